@@ -1,0 +1,565 @@
+===========================================
+Wodonga-LSU Interface Specification
+===========================================
+
+1. Overview
+===========
+
+Wodonga-LSU is the load-store subsystem of a 4-wide out-of-order RV64GC core.
+It sees every decode group, tracks register values so that loads and stores
+with a known base get their addresses at decode, issues those loads early into
+an 8 KB stack cache or the 32 KB L1 data cache, runs the back-end load and
+store pipelines, and ends at a MESI port on the L2. It holds 64 loads and 48
+stores. Fetch, decode, rename, the ROB, the integer pipes, the page-table walker
+and the L2 lie outside and talk to the block through the ports below.
+
+The scheme is the one of *Early Load Address Resolution Via Register Tracking*
+(Bekerman et al.), sections 2 and 3, carried over to RISC-V: the trackable
+operations are addi, lui, auipc, mv, li and the x0 idioms, and sp, s0, gp and tp
+are the tracked bases.
+
+In this document D is the cycle in which a group is accepted on the decode
+port, and the core dispatches it at D+6. I is the cycle in which a load or
+store is accepted on an issue port.
+
+2. Clock, reset and build options
+=================================
+
+2.1 Clock and reset
+-------------------
+
+The block has one clock, ``clk_i``, with a 2.5 ns target at the ASAP7 slow
+corner, and one active-low asynchronous reset, ``rst_ni``, which must be
+released synchronously to ``clk_i``. There is a single clock and reset domain.
+
+While ``rst_ni`` is low every ready and valid output is low and no port
+accepts a transfer. Inputs without a handshake (writeback, commit, flush,
+recovery, L2 responses) are ignored. Reset has the following effect on each
+unit.
+
+===================  ==========================================================
+Unit                 State after reset
+===================  ==========================================================
+Tracker              x0 KNOWN zero, every other register UNKNOWN
+Checkpoints          no checkpoint valid
+Early address unit   micro-TLB empty, EIQ empty, no hold-off, generation 0
+Disambiguator        empty
+Load queue           empty, head and tail at entry 0
+Store queue          empty, commit buffer empty, no reservation
+Stack cache          every line invalid, LRU cleared
+Data cache           every line invalid, LRU cleared, no reservation
+DTLB                 empty, no walk in flight
+Miss handling        every MSHR, writeback and migration buffer free
+Registers            control bits at their reset values, counters zero
+===================  ==========================================================
+
+RAM contents are not reset, and no RAM is read before a fill writes it. Ready
+outputs are driven from reset flops and rise in the first cycle after
+``rst_ni`` rises. A transfer presented in that cycle is accepted when its ready
+is high, so an access in the first cycle after reset is legal and completes
+normally. Because no state survives reset, the L2 must treat a reset of the
+block as the loss of every line it holds, and the core must not reset the
+block while it expects a result.
+
+2.2 Build options
+-----------------
+
+Three parameters of ``wd_lsu`` select the build. Every one of the eight
+combinations is linted, elaborated and tested.
+
+===============  ========  =====================================================
+Parameter        Default   When 0
+===============  ========  =====================================================
+TRACK_ALL_GPRS   1         only sp and s0 are tracked, other bases never known
+STACK_CACHE      1         no stack cache, every access goes to the data cache
+FED              1         no disambiguator, an early load is claimed only
+                           when no store is in flight from decode to its
+                           cache write
+===============  ========  =====================================================
+
+3. Ports
+========
+
+All ports are synchronous to ``clk_i``. Port types are the packed structs of
+``wd_pkg``. A valid/ready transfer happens in a cycle in which both are high.
+A valid, once raised, must be held with stable content until the transfer.
+Ports without a ready are always accepted.
+
+3.1 Decode and allocation
+-------------------------
+
+The core presents a group of up to four uops in program order.
+
+=======================  ===  ============  ================================================
+Signal                   Dir  Type          Meaning
+=======================  ===  ============  ================================================
+core_lsu_dec_valid_d     in   logic         a group is presented
+lsu_core_dec_ready_d     out  logic         the group is accepted (cycle D)
+core_lsu_dec_uop_d[4]    in   wd_dec_uop_t  slots in program order, slot 0 oldest
+lsu_core_alloc_d[4]      out  wd_alloc_t    LQ and SQ index of each slot, valid in D
+=======================  ===  ============  ================================================
+
+The fields of ``wd_dec_uop_t`` are listed below.
+
+============  ===================================================================
+Field         Meaning
+============  ===================================================================
+valid         the slot holds a uop, valid slots are contiguous from slot 0
+op            class of the uop, section 4.1
+branch        the uop takes a checkpoint (``ckpt_id``)
+rd rs1 rs2    integer register numbers (rd of an FP load is ignored)
+imm           sign-extended immediate: the I or S immediate, or the U immediate
+              already shifted (lui, auipc)
+pc            the uop's PC
+rob_tag       ROB tag, 8 bits, unique among uncommitted uops
+size          access size of a memory uop
+mem_unsigned  zero-extend the loaded value
+fp            FP load or store: rd or the store data is an FP register
+amo_op aq rl  AMO function and ordering bits
+============  ===================================================================
+
+``lsu_core_dec_ready_d`` is low when the group's loads do not fit in the load
+queue or its store-queue uops (stores, AMOs, LR, SC, fences) do not fit in the
+store queue. It may depend on the presented group. Both queues are allocated
+in order in cycle D, and ``lsu_core_alloc_d`` gives each load its LQ index and
+each store-queue uop its SQ index. A group is never split. Ready is also low
+in a cycle with a recovery or a full flush, because a group presented then is
+on the squashed path.
+
+Immediates of addi, loads and stores are sign-extended from bit 11. Every uop
+whose destination is not an integer register carries rd zero, except FP loads,
+which carry ``fp``.
+
+3.2 Elimination and claim
+-------------------------
+
+==================  ===  ===========  ===========================================================
+Signal              Dir  Type         Meaning
+==================  ===  ===========  ===========================================================
+lsu_core_elim_t2    out  wd_elim_t    cycle D+2: result of a trackable ALU uop whose result is known
+lsu_core_claim_d4   out  wd_claim_t   cycle D+4: for each load of the group, whether the LSU owns it
+==================  ===  ===========  ===========================================================
+
+An eliminated uop is written by the core with the given value and is never
+executed. An elimination or claim that names a uop squashed in the same cycle
+is ignored by the core. In the reduced tracking build an addi whose rd is not
+tracked may still be eliminated. A claimed load is never scheduled by the core, and its result
+arrives on a result port. An unclaimed load is issued by the core on a load
+issue port.
+
+3.3 Issue
+---------
+
+========================  ===  =============  ====================================
+Signal                    Dir  Type           Meaning
+========================  ===  =============  ====================================
+core_lsu_ld_issue[2]      in   wd_ld_issue_t  LQ index, base value, immediate
+lsu_core_ld_issue_ready   out  logic[2]       load port accepts
+core_lsu_st_issue         in   wd_st_issue_t  SQ index, base, immediate, data
+lsu_core_st_issue_ready   out  logic          store port accepts
+========================  ===  =============  ====================================
+
+The store port carries every store-queue uop that has an address (stores,
+AMOs, LR, SC), each once, with rs2 data (zero for LR). Fences are never issued.
+A load port's ready is low in a cycle in which the load queue reissues a
+waiting load on that pipe. The core may drop an issue valid, without a
+transfer, for a uop squashed in that cycle.
+
+3.4 Results and store completion
+--------------------------------
+
+========================  ===  ============  =====================================
+Signal                    Dir  Type          Meaning
+========================  ===  ============  =====================================
+lsu_core_result[0:1]      out  wd_result_t   early result ports
+lsu_core_result[2:3]      out  wd_result_t   back-end result ports
+lsu_core_st_done          out  wd_st_done_t  store completion, AMO, LR and SC data
+========================  ===  ============  =====================================
+
+Result ports 0 and 1 carry early stack-cache hits only, port p in D+6 for the
+load that read stack-cache port p in D+4. Ports 2 and 3 carry every other
+result, in I+4 for a hit of an issued load. Every load gets exactly one result: data, or an exception with cause and tval.
+32-bit FP loads are NaN-boxed.
+Every store-queue uop other than a fence gets exactly one store completion.
+AMOs, LR and SC return their rd value in ``data`` with ``has_data`` set (SC
+returns 0 on success and 1 on failure). Results have no ready. A result is
+never given for a uop in or after the cycle in which it is squashed.
+
+3.5 Writeback, commit, recovery and flush
+-----------------------------------------
+
+=====================  ===  ============  ============================================================
+Signal                 Dir  Type          Meaning
+=====================  ===  ============  ============================================================
+core_lsu_wb[4]         in   wd_learn_t    integer-pipe results (ROB tag, rd, value) for learning
+core_lsu_commit        in   wd_commit_t   loads and store-queue uops committed this cycle, oldest tag
+core_lsu_recover       in   wd_recover_t  branch recovery: checkpoint id and branch ROB tag
+core_lsu_flush         in   wd_flush_t    full flush with the architectural sp, s0, gp and tp
+lsu_core_replay        out  wd_replay_t   request to flush from a load's ROB tag, load included
+=====================  ===  ============  ============================================================
+
+``core_lsu_commit`` counts loads (``ld_count``) and store-queue uops
+(``st_count``, fences included) committed in the cycle, in order, and gives the
+ROB tag of the oldest uop still uncommitted after those commits. Ages inside the block are taken relative
+to that tag. A recovery squashes every uop younger than the branch. A full flush
+squashes every uncommitted uop and is raised only when the flushing uop is the
+oldest uncommitted one. ``lsu_core_replay`` shows at most one replay a cycle,
+oldest first, and is withdrawn when its load commits or is squashed. A replay
+of a tag already squashed, or younger than a replay being handled, is ignored
+by the core. The core flushes every younger uop after a privilege
+change, after a write to satp, SUM, MXR or MPRV, and when an sfence.vma
+completes. The core never presents a writeback of a squashed uop in the
+recovery or flush cycle or later. A recovery arrives no earlier than D+7 of the
+branch. Commits in a flush cycle are applied before the flush.
+
+3.6 Ordered start
+-----------------
+
+AMOs, LR, SC and non-cacheable loads and stores have side effects that must
+not be repeated, so they start only after a handshake.
+
+=====================  ===  ==============  ===========================================
+Signal                 Dir  Type            Meaning
+=====================  ===  ==============  ===========================================
+lsu_core_start_req     out  wd_start_req_t  the uop with this ROB tag asks to start
+core_lsu_start_grant   in   logic           one-cycle grant of the pending request
+=====================  ===  ==============  ===========================================
+
+The LSU raises the request only for the oldest uncommitted uop and holds it
+until the grant or until the uop is squashed. After granting, the core takes no
+interrupt and no flush, and the LSU requests no replay of that uop, until the
+uop has returned its result or its exception and committed.
+
+3.7 System and registers
+------------------------
+
+======================  ===  ============  ==========================================================
+Signal                  Dir  Type          Meaning
+======================  ===  ============  ==========================================================
+core_lsu_sys            in   wd_sys_t      effective data privilege, satp, SUM, MXR
+core_lsu_sfence         in   wd_sfence_t   sfence.vma or satp write, held until done
+lsu_core_sfence_done    out  logic         one-cycle completion of the request
+core_lsu_reg_req        in   wd_reg_req_t  register read or write
+lsu_core_reg_rsp        out  wd_reg_rsp_t  read data, the cycle after a read
+lsu_core_buserr_irq     out  logic         bus-error interrupt, level
+======================  ===  ============  ==========================================================
+
+The core raises ``core_lsu_sfence`` when the sfence.vma or the satp write is
+the oldest uncommitted uop, with the new satp already on ``core_lsu_sys``, and
+lowers it in the cycle after ``lsu_core_sfence_done``.
+Before done, the LSU waits until every older store has left the store queue
+and the commit buffer and has been written to a cache, flushes the matching
+entries of the DTLB and the micro-TLB, and advances the TLB generation. A walk
+that started before the flush is not installed. Early issue and early store
+resolution are held off from the decode of an ``OP_TLBSYS`` uop until done, or
+until that uop is squashed.
+
+3.8 Page walk
+-------------
+
+==================  ===  ============  ====================================================
+Signal              Dir  Type          Meaning
+==================  ===  ============  ====================================================
+lsu_ptw_req         out  wd_ptw_req_t  walk request: VPN and ASID
+ptw_lsu_req_ready   in   logic         walker accepts
+ptw_lsu_rsp         in   wd_ptw_rsp_t  leaf PTE and level, or page or access fault
+==================  ===  ============  ====================================================
+
+At most one walk is outstanding. The walker reads memory through its own path,
+so it never sees the store queue or the commit buffer, and section 3.7 makes the
+sfence.vma wait for both.
+
+3.9 L2 channels
+---------------
+
+The L2 port has five valid/ready channels, shown below.
+
+=====================  ===  ============  =====================================================
+Signal                 Dir  Type          Meaning
+=====================  ===  ============  =====================================================
+lsu_l2_req             out  wd_l2_req_t   GetS, GetM (S hint), non-cacheable read and write
+l2_lsu_req_ready       in   logic
+l2_lsu_snp             in   wd_l2_snp_t   invalidate or downgrade to S
+lsu_l2_snp_ready       out  logic
+lsu_l2_srsp            out  wd_l2_srsp_t  snoop ack (with data if M), PutM, clean eviction
+l2_lsu_srsp_ready      in   logic
+l2_lsu_rsp             in   wd_l2_rsp_t   grant S, E or M, eviction ack, NC data or ack
+lsu_l2_rsp_ready       out  logic         high whenever not in reset
+lsu_l2_ack             out  wd_l2_ack_t   grant acknowledgement
+l2_lsu_ack_ready       in   logic
+=====================  ===  ============  =====================================================
+
+A line moves as two 256-bit beats, beat 0 holding bytes 0 to 31. Non-cacheable
+data, in either direction, is right-aligned in bits 63:0 of a single beat.
+A grant with ``error`` set installs nothing and is not acknowledged. Requests
+carry an identifier (the MSHR index, or for evictions the writeback-buffer
+index) that the L2 returns in the matching response. The rules of the protocol
+are in section 6.
+
+4. Uop classes and tracking
+===========================
+
+4.1 Classes
+-----------
+
+The core maps every uop to one class. The tracker acts on the classes as
+follows.
+
+=========  ==============================================  ======================================
+Class      Uops                                            Tracker effect on rd
+=========  ==============================================  ======================================
+OP_ADDI    addi, mv, li, c.addi16sp and alike              KNOWN source gives KNOWN v+imm
+OP_LUI     lui                                             KNOWN imm
+OP_AUIPC   auipc, and the link of jal and jalr             KNOWN pc+imm (imm is 2 or 4 for links)
+OP_ADD     add                                             idiom or own tag
+OP_SUB     sub                                             idiom or own tag
+OP_OR      or                                              idiom or own tag
+OP_XOR     xor                                             idiom or own tag
+OP_AND     and                                             zero with x0, else own tag
+OP_OTHER   any other uop that writes an integer rd          PENDING(own tag, 0)
+OP_LOAD    loads (FP loads with ``fp``)                    PENDING(own tag, 0), not for FP
+OP_STORE   stores                                          none
+OP_AMO     AMOs                                            PENDING(own tag, 0)
+OP_LR      lr.w, lr.d                                      PENDING(own tag, 0)
+OP_SC      sc.w, sc.d                                      PENDING(own tag, 0)
+OP_FENCE   fence                                           none
+OP_TLBSYS  sfence.vma, any write to satp                   none, starts the hold-off
+OP_NONE    anything else                                   none
+=========  ==============================================  ======================================
+
+The x0 idioms are add, or, xor and sub with x0 as rs2 (copy of rs1), add and
+or with x0 as rs1 (copy of rs2), and and with x0 (zero). A copy follows the
+state of its source exactly like addi with immediate zero.
+
+4.2 Register states
+-------------------
+
+Each register is KNOWN (value), PENDING (ROB tag of the last untrackable
+producer and a 64-bit delta) or UNKNOWN. x0 is always KNOWN zero. The rules are
+applied in program order within a group.
+
+=========================  =============================================================
+Event                      Result
+=========================  =============================================================
+copy or addi of KNOWN v    rd KNOWN v+imm, and the uop is eliminated at D+2
+copy or addi of PENDING    rd PENDING(t, d+imm)
+copy or addi of UNKNOWN    rd PENDING(own tag, 0), so its own writeback teaches rd
+lui, auipc                 rd KNOWN
+other write of rd          rd PENDING(own tag, 0)
+learn (t, v)               every register PENDING(t, d) becomes KNOWN v+d
+full flush                 sp, s0, gp, tp KNOWN from the flush; others UNKNOWN
+recovery                   section 4.3
+=========================  =============================================================
+
+A learn comes from a core writeback port, an LSU result port or the store
+completion port, and is matched against the pending tag of every register, not
+only its own rd. A register that copied a pending register therefore becomes
+KNOWN when the common producer writes back. With ``TRACK_ALL_GPRS`` off only sp
+and s0 leave UNKNOWN.
+
+A memory uop whose base is KNOWN has its address formed in T2 and is resolved
+early. The early address unit translates it in D+3 and decides the claim in
+D+4 (section 5.2).
+
+4.3 Checkpoints and recovery
+----------------------------
+
+A branch in slot k takes a checkpoint of the state after slots 0 to k. Up to
+four are taken a cycle, and 24 may be live. Recovery to a checkpoint completes
+in the recovery cycle: a register written since the checkpoint returns to its
+checkpointed state if it is sp, s0, gp or tp and becomes UNKNOWN otherwise.
+Registers not written since keep their current state. A base that was PENDING
+on a producer that wrote back before the recovery becomes KNOWN with the
+written value plus its delta. The new state is visible to the first group
+accepted after the recovery. Learns from uops older than the branch that
+arrive in or after the recovery cycle apply to the restored state.
+
+A learn presented in cycle L is applied in L+1. A group whose T2 is in L+1 or
+later sees it, and a checkpoint written in L+1 or later holds it. A uop
+executes no earlier than its dispatch at D+6, so its own writeback never
+meets its own T2.
+
+5. Timing
+=========
+
+5.1 Decode path
+---------------
+
+The events of one decode group are shown below.
+
+=========  ==================================================================
+Cycle      Event
+=========  ==================================================================
+D          group accepted, LQ and SQ allocated, allocation returned
+D+1 (T1)   in-group chains and prefix sums formed
+D+2 (T2)   values and addresses formed, elimination results driven,
+           checkpoints written
+D+3        micro-TLB lookup, stack-cache port pick
+D+4        disambiguation, stack-cache tag compare, claim driven
+D+5        stack-cache data read
+D+6        early stack-cache hit data on an early result port
+D+7        earliest recovery to a checkpoint taken at D+2
+=========  ==================================================================
+
+An early load that hits the stack cache and meets no port conflict returns its
+data in D+6. A claimed load that waited in the EIQ, missed or conflicted
+returns later on any result port.
+
+5.2 Claim conditions
+--------------------
+
+A load with an early address is claimed at D+4 when all of the following hold,
+and is otherwise dropped and left to the core. The first failing condition in
+this order is counted as its cause.
+
+1. Early issue is enabled (``CTRL.EARLY_EN``).
+2. Early issue is not held off (section 3.7).
+3. The access neither crosses a line nor a page.
+4. The micro-TLB hits.
+5. The translation has no fault.
+6. The physical address is cacheable (bit 43 clear).
+7. Every older store in flight has a resolved address (FED builds), or no
+   store is in flight (FED-off builds).
+8. No older resolved store and no commit-buffer entry overlaps the load.
+9. The disambiguator has not overflowed.
+10. A stack-cache port or an EIQ entry is free.
+
+5.3 Back-end path
+-----------------
+
+A load accepted in cycle I is in E1 (address add) during I, E2 (DTLB lookup,
+tag read) during I+1, E3 (tag compare, forwarding search, data read) during
+I+2 and E4 (alignment and merge) during I+3. A hit returns its result in I+4 on
+a back-end result port. A load that cannot finish (miss, bank conflict, store
+data not arrived, DTLB miss, no MSHR free) waits in the load queue and is
+reissued by the LSU, which then holds that port's ready low for one cycle.
+
+Each byte of a load takes the youngest older store in the store queue or the
+commit buffer that writes it, and the cache supplies the rest. A load that
+needs a byte of a store whose data has not arrived waits for it. Misaligned
+loads and stores are done in hardware. A load that crosses a line is split and
+merged, and a part in another page is translated separately. Misaligned AMO,
+LR and SC raise an address-misaligned exception.
+
+6. Ordering and meeting points
+==============================
+
+6.1 Memory ordering
+-------------------
+
+A back-end load may pass older stores whose addresses are unknown. When a
+store's address resolves, the oldest younger performed load that overlaps it
+is replayed through ``lsu_core_replay``. A snoop invalidation or an eviction of
+a line replays the oldest performed, uncommitted load of that line, which gives
+same-address load-load ordering. An early load never passes an overlapping
+older store. A fence takes a store-queue entry, and no store merges across it
+in the commit buffer.
+
+AMOs, LR, SC and non-cacheable accesses start only when the uop is the oldest
+uncommitted one, every older store has left the store queue and the commit
+buffer and has been written to a cache, and the core has granted the start
+(section 3.6). AMOs run in the data cache with the line held in M. The LR
+reservation is kept by physical address in the data cache. It is cleared by
+SC, by a snoop invalidation of its line and by an eviction of its line to the
+L2. Migration of the line between the two caches does not clear it, so an
+LR/SC loop whose line is touched by the core's own stack accesses still
+succeeds.
+
+6.2 Meeting points
+------------------
+
+Where two requests meet on one register, address or resource in one cycle, the
+outcome is given below.
+
+===========================================  ===========================================================
+Meeting                                      Outcome
+===========================================  ===========================================================
+learn and T2 update of one register          the learn is applied to the state T2 writes: if T2 leaves
+                                             the register PENDING on the learn's tag with delta d', it
+                                             becomes KNOWN v+d'; if T2 makes it PENDING on another tag
+                                             or KNOWN, T2 wins
+learn and checkpoint write of one register   the checkpoint captures the learned value
+writeback in a recovery cycle                applied to the restored state (it is older than the branch)
+writeback in a full-flush cycle              never presented (every uncommitted uop is squashed)
+LSU result in a recovery or flush cycle      cancelled when its load is squashed
+two early loads and a back-end load on one   the back-end load takes the port (announced a cycle
+stack-cache port                             ahead); early loads take the other port or wait in the EIQ
+store drain and early read of one line       order free: a claimed load never overlaps a store still
+                                             in the store queue or the commit buffer
+commit and flush in one cycle                commit first
+snoop and outstanding miss of one line       the snoop is answered as for a line not held; the L2
+                                             never snoops between a grant and its acknowledgement
+snoop and migration of one line              invalidate: answered from the migration buffer, the
+                                             migration is cancelled and the waiters miss again to
+                                             the L2; downgrade: the migration finishes in S
+snoop and eviction of one line               answered from the writeback buffer
+new request and pending eviction of one      the request waits until the L2 acknowledges the eviction
+line
+two misses on one line                       the second merges into the first MSHR
+===========================================  ===========================================================
+
+7. L2 protocol
+==============
+
+The L2 is the ordering point for every line and keeps a directory. This L1
+holds a line in at most one of its two caches, in state M, E or S.
+
+================  =====================================================================
+Message           Rule
+================  =====================================================================
+GetS              asks for a line to read; granted S or E
+GetM              asks for a line to write; ``shared_hint`` when this L1 holds it in S;
+                  granted M
+Grant             two beats, then the L1 sends a grant acknowledgement; the L2 sends no
+                  snoop for the line between the grant and the acknowledgement
+PutM              two beats of a dirty victim; acknowledged by an eviction ack
+Eviction notice   a clean victim (S or E); acknowledged by an eviction ack
+Snoop             invalidate or downgrade; answered by an ack, with two beats of data when
+                  the line was M; a line not held is answered with a plain ack
+NC read, write    one naturally aligned access of up to 8 bytes; answered with NC data or
+                  an NC ack
+Error             a response with ``error`` set; a grant with error installs nothing
+================  =====================================================================
+
+A GetS or GetM for a line that has a PutM or an eviction notice outstanding is
+not sent until that eviction is acknowledged. Without this rule a new request
+could reach the L2 ahead of the eviction, and the late eviction would remove
+this L1 from the directory while it still holds the line.
+
+The L1 answers every snoop within 8 cycles of accepting it, not counting cycles
+in which the L2 holds ``l2_lsu_srsp_ready`` low. To keep this bound,
+``lsu_l2_snp_ready`` is low while two accepted snoops are unanswered, and snoop
+answers take the snoop-response channel ahead of PutM and eviction notices at
+message boundaries. ``lsu_l2_rsp_ready`` is always high outside reset, because
+every MSHR owns a fill buffer.
+
+An L2 error on a fill leaves the line uncached and fails every load waiting on
+it with an access fault, a claimed early load included. A committed store
+whose GetM fails cannot trap precisely, so its commit-buffer entry is dropped,
+its physical address is logged in ``BUSERR_ADDR`` and the bus-error interrupt is
+raised.
+
+8. Errors
+=========
+
+Page faults and access faults are returned with their cause and tval on the
+result or store-completion port, and the core traps at commit. A PTE whose PPN
+does not fit in 44 bits, an L2 error and an AMO to non-cacheable memory raise an
+access fault. The DTLB never sets A or D: A clear, or D clear on a store,
+raises a page fault. Translation faults never reach a claimed load, because a
+load that would fault is dropped to the normal path.
+
+9. Registers
+============
+
+The registers are 64 bits wide at 8-byte offsets and are read and written
+through ``core_lsu_reg_req``. A read returns its data on ``lsu_core_reg_rsp`` in
+the next cycle. Writes to read-only registers and to undefined offsets are
+ignored, and undefined offsets read as zero. The table is generated from the
+register list with the register header and the register constants.
+
+.. include:: registers.rst
+
+The counters count loads at T2 by cause of resolution, and resolved loads at D+4
+by cause of claim or drop. They wrap at 2^64 and are cleared by reset and by
+writing 1 to ``CTRL.CNT_CLEAR``.

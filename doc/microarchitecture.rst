@@ -1,0 +1,253 @@
+=====================================
+Wodonga-LSU Microarchitecture
+=====================================
+
+1. Units
+========
+
+The block is split into the units below. Each unit is one directory under
+``rtl/`` and its top module carries the unit's name. The checkpoint array is
+instantiated inside the tracker, the disambiguator inside the early address
+unit and the commit buffer inside the store queue, because each pair shares a
+pipeline. Every other unit is instantiated by ``wd_lsu``.
+
+The following table lists the units.
+
+=================  ==========  =================================================
+Unit               Module      Contents
+=================  ==========  =================================================
+Tracker            wd_rvt      LVT, T1 and T2, learning, elimination, kill
+Checkpoints        wd_ckpt     24 checkpoints, capture of pending producers
+Early address      wd_eau      micro-TLB, port pick, claim, EIQ, hold-off
+Disambiguator      wd_fed      32 decoded stores, overlap check
+Load queue         wd_lq       64 entries, back-end load pipes, results, replay
+Store queue        wd_sq       48 entries, store pipe, forwarding, atomics order
+Commit buffer      wd_cb       8 merging line entries, drain
+Stack cache        wd_sc       8 KB, 4 ways, 2 reads and 1 write a cycle
+Data cache         wd_dc       32 KB, 8 ways, 4 banks, atomics, reservation
+DTLB               wd_dtlb     48 entries, page walks, sfence.vma
+Miss handling      wd_mhu      16 MSHRs, migration, snoops, L2 port
+Registers          wd_regs     control bits, counters, bus-error log
+=================  ==========  =================================================
+
+2. Cycle names
+==============
+
+D is the cycle in which a group is accepted on the decode port
+(``core_lsu_dec_valid_d`` and ``lsu_core_dec_ready_d`` both high). T1 is D+1
+and T2 is D+2. A back-end load accepted on an issue port in cycle I is in E1
+during I, E2 during I+1, E3 during I+2 and E4 during I+3, and its result is on a
+back-end result port in I+4. Signal names carry the cycle in which they are
+valid (``_d``, ``_t2``, ``_d4``, ``_e3`` and so on). A signal with no suffix is
+valid in the cycle it is asserted.
+
+3. Unit interfaces
+==================
+
+3.1 Allocation
+--------------
+
+The load queue, store queue and disambiguator allocate at decode, in order,
+from their own tail pointers. In cycle D each drives, per slot, the index given
+to that slot and its tail pointer after the slot (``lq_top_tail_d``,
+``sq_top_tail_d``, ``eau_top_fed_tail_d``). The pointers carry one wrap bit
+above the index. ``lq_top_dec_ready_d`` and ``sq_top_dec_ready_d`` are high when
+the group's loads and stores fit; each may depend on the group's op fields and
+is low during reset.
+
+Loads (``OP_LOAD``) take a load-queue entry. Stores, AMOs, LR, SC and fences
+take a store-queue entry. Every store-queue entry takes a disambiguator entry
+while the disambiguator has room. An entry that is not a plain store or SC
+(fence, LR, AMO) is resolved at allocation with an empty byte range, except
+that AMOs are treated as stores of their size.
+
+3.2 Kill
+--------
+
+``rvt_all_kill`` is combinational from the core's recover and flush inputs and
+is valid in the recovery or flush cycle. On ``recover`` every unit drops entries
+younger than ``rob_tag`` (ages are taken relative to ``core_lsu_commit.oldest_tag``)
+and restores its tail from ``tails``. Every entry in T1, T2, D+3 and D+4 is
+younger than a recovering branch, because a branch resolves no earlier than D+7.
+On ``flush`` every uncommitted entry is dropped. Commits presented in the flush
+cycle are applied first.
+
+3.3 Tracker to early address unit
+---------------------------------
+
+``rvt_eau_mem_t2`` is registered at the end of T2 and is valid in D+3, one
+element per decode slot. ``addr_known`` is set when the base was KNOWN, and
+``vaddr`` is then the full virtual address. ``stack_base`` is set when the base is sp
+or s0.
+
+3.4 Stack-cache read ports
+--------------------------
+
+A stack-cache read port takes a request in cycle X, either from the early
+address unit (``eau_sc_rd_req``) or from the load queue (``lq_sc_rd_req``), never
+both. The load queue announces in X-1, on ``lq_eau_sc_busy``, the ports it will
+use in X. ``eau_sc_rd_kill`` in X+1 cancels the early request of cycle X: no
+response is given and no miss is sent. The response ``sc_lq_rd_rsp`` is valid in
+X+1 and carries the two doublewords from ``paddr[5:3]`` onward (the second is
+undefined when ``paddr[5:3]`` is 7), the hit flag and the request tag. On a miss
+the stack cache sends the miss to the MHU in X+1 and reports ``miss_accepted``
+and the MSHR index in the same response.
+
+3.5 Data-cache load pipes
+-------------------------
+
+For each load pipe the load queue drives ``lq_dc_index_e2`` in E2 (virtual
+address bits 11:0) and ``lq_dc_req_e3`` in E3 (physical address, size, tag; a
+low valid cancels). ``dc_lq_rsp_e4`` is valid in E4 with hit, bank conflict,
+miss acceptance and the same two-doubleword data as the stack cache. A bank
+conflict or an unaccepted miss is replayed from the load queue. Early
+data-cache loads from the EIQ are offered on ``eau_lq_dc_req`` and enter E2 of a
+pipe that no issue or reissue uses in that cycle.
+
+3.6 Translation
+---------------
+
+``lq_dtlb_req`` and ``sq_dtlb_req`` are presented in E2 with the virtual
+address. ``dtlb_lq_rsp`` and ``dtlb_sq_rsp`` are registered and valid in E3. A
+miss starts a walk, or waits on the walk of the same page, and the requester
+waits for ``dtlb_all_wake``, which pulses when a walk ends. A walk that ends in
+a fault leaves a record, so the retried lookup returns the fault.
+``eau_dtlb_refill_req`` is a lookup only: a miss starts no walk. The response is
+registered and carries the generation of the request. ``dtlb_eau_flush`` and
+``dtlb_eau_gen`` tell the micro-TLB what to drop and the generation now current.
+
+3.7 Forwarding and store resolution
+-----------------------------------
+
+``lq_sq_fwd_req_e3`` is presented in E3 with the physical address, the size and
+the store-queue tail recorded at the load's allocation; stores before that tail
+are older. ``sq_lq_fwd_rsp_e4`` is valid in E4. Byte i of ``byte_valid`` and
+``data`` covers byte i of the 16-byte window that starts at the doubleword of
+``paddr``. Each byte takes the youngest older store in the store queue or the
+commit buffer that writes it. ``wait_data`` is set when a needed byte belongs to
+a store whose data has not arrived, and the load then waits for
+``sq_lq_data`` with that index.
+
+``sq_all_resolve`` is valid in the cycle the store pipe writes a store's
+physical address (one part of a split store per pulse, ``bytes`` bytes from
+``paddr``). The load queue searches it against younger performed loads. The
+disambiguator marks the entry resolved.
+
+``sq_eau_to_cb`` counts store-queue entries freed at the head this cycle.
+``sq_eau_inflight`` is the store-queue occupancy. ``sq_eau_empty`` is high when
+the store queue and the commit buffer are both empty. ``eau_cb_probe_d4`` asks,
+in D+4, whether any commit-buffer byte overlaps a claimable load, and
+``cb_eau_probe_hit_d4`` answers in the same cycle.
+
+3.8 Commit-buffer drain and atomics
+-----------------------------------
+
+The commit buffer writes one doubleword part a cycle with byte enables to the
+cache the store was steered to (``cb_sc_wr_req`` for sp and s0 bases when the
+stack cache is built, ``cb_dc_wr_req`` otherwise), with valid and ready. Each
+accepted write gets one response, in order: ``done`` when written, or a miss
+with ``miss_accepted`` and the MSHR index. A write whose miss was not accepted
+is retried after ``mhu_all_mshr_free``.
+
+AMOs, LR and SC are sent by the store queue to the data cache on
+``sq_dc_amo_req`` only when they are the oldest uncommitted uop, every older
+store has left the store queue and the commit buffer, and the core has granted
+the start. The data cache obtains the line in M, performs the operation and
+answers with the old value or the SC result. The reservation is held in the
+data cache by physical line address, is set by LR and is cleared by SC and by
+every ``mhu_all_inval`` of its line. Migration of the line does not clear it.
+
+3.9 Miss handling
+-----------------
+
+Miss ports are numbered 0 and 1 (data-cache load pipes), 2 (data-cache store and
+atomic), 3 and 4 (stack-cache read ports) and 5 (stack-cache write).
+``mhu_cache_miss_rsp`` is combinational in the cycle of the request and gives
+acceptance (new or merged MSHR) and the index. ``mhu_all_wake`` pulses when an
+MSHR ends, with the line installed or with an error. ``mhu_all_mshr_free``
+pulses when an MSHR is freed. ``mhu_all_inval`` reports every line invalidated
+by a snoop or evicted to the L2, from either cache. Migrations are not reported.
+
+The coherence port of each cache (``mhu_dc_coh_req``, ``mhu_sc_coh_req``) looks
+up one line. When it hits, the old state and, with ``read``, the line data are
+returned, and then the line is invalidated (``inv``) or taken to S (``down``).
+``snoop`` marks a request made for an L2 snoop. The cache gives the port
+priority over its own traffic and answers in order. A fill
+(``mhu_dc_fill``, ``mhu_sc_fill``) installs a whole line with its state. The
+cache picks the victim and reports a valid victim on its victim output, which
+the MHU always accepts because it reserves writeback space before the fill.
+``fill_done`` reports the installed line's MSHR.
+
+4. Contract figures
+===================
+
+4.1 Tracker
+-----------
+
+A learn presented in cycle L is registered and applied in L+1. The group in
+T2 in L+1 sees it through the bypass, and the LVT and the checkpoints hold it
+at the end of L+1. ``rvt_eau_mem_t2.fed_ptr`` is the disambiguator tail after
+the slot, so a store's own entry is ``fed_ptr - 1``. AMO, LR and SC appear on
+``rvt_eau_mem_t2`` with ``addr_known`` low and ``RES_INELIGIBLE``. Fences do
+not appear. ``rvt_regs_evt`` is registered and counts the loads of the T2
+group in D+3.
+
+4.2 Load queue
+--------------
+
+Result ports 0 and 1 carry only early stack-cache hits: port p answers
+stack-cache read port p in D+6 when the read was in D+4. Ports 2 and 3 carry
+everything that leaves back-end pipe 0 and 1 in I+4: issued and reissued
+loads (claimed loads after a miss included), early data-cache loads from the
+EIQ, faults and non-cacheable data. The replay output is registered and shows
+one replay a cycle, oldest first. A replay is withdrawn when its load commits
+or is squashed in the cycle it would be shown. A search event in cycle c gives
+its replay in c+2 at the earliest. The load queue treats wake events of the
+cycle of a load's E4, and of the cycle before, as already seen, so the MHU
+never reports ``miss_accepted`` with an MSHR whose wake pulsed more than one
+cycle earlier. Non-cacheable read data is right-aligned. 32-bit FP loads are
+NaN-boxed.
+
+4.3 Stack cache
+---------------
+
+A read that loses its banks to a coherence lookup, a fill's victim pick or a
+partial write's read answers ``conflict`` with no miss, and the load queue
+replays it. A read of a line whose accepted fill has not reported
+``fill_done`` also answers ``conflict``. The coherence port takes one request
+a cycle and answers exactly 2 cycles after acceptance. A hit in M always
+returns the line data. Fills run one every 2 cycles, and ``fill_done`` and the
+victim are given in the same cycle. The write port holds a stage and a skid
+entry. Its response leaves one cycle after the decision, and a ``done`` in
+cycle t means the banks were written at the end of t-1. The MHU sends no
+coherence request for a line whose fill is accepted and not done, sends fills
+only in a state other than I, and refills a present line only while it is in
+S, which rewrites the line in place with no victim.
+
+4.4 Data cache
+--------------
+
+The coherence response is valid exactly 3 cycles after acceptance, and
+``dc_mhu_coh_ready`` is low for at most one cycle while a request waits. A
+fill must be held until ``dc_mhu_fill_ready``, which is given in the install
+cycle together with ``fill_done``. A fill takes at least 5 cycles, 7 with a
+dirty victim, and is sent only for a line absent from the data cache or held
+there in S. A clean victim is reported in the cycle after the fill's compare,
+a dirty one in the cycle after its second bank read, so the MHU matches a
+coherence miss against its writeback buffer including a victim that arrives
+in the same cycle. Each commit-buffer write is answered exactly 2 cycles after
+acceptance, and ``dc_cb_wr_ready`` depends on ``paddr[4:3]``. The write is
+visible to loads whose E3 follows the response cycle, so the commit buffer
+forwards the entry through the response cycle. An SC with no valid
+reservation fails at once. An MSHR that brings a line back is woken only
+after any ``mhu_all_inval`` for its earlier loss has been reported.
+
+4.5 DTLB
+--------
+
+``core_lsu_sfence.valid`` falls in the cycle after done. The flush waits for
+``sq_dtlb_drained``, then flushes, sends ``dtlb_eau_flush`` and steps the
+generation in one cycle, and done follows a cycle later. ``dtlb_all_wake``
+pulses 2 cycles after the walk response. In bare mode or with effective
+privilege M the refill port answers with an identity 4 KB entry, and any
+change of privilege or satp flushes the micro-TLB and steps the generation.

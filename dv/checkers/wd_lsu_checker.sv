@@ -1,0 +1,95 @@
+// ============================================================================
+// wd_lsu_checker.sv  Port protocol assertions of the top level
+// ============================================================================
+
+module wd_lsu_checker
+  import wd_pkg::*;
+(
+  input logic                            clk_i,
+  input logic                            rst_ni,
+  input logic                            core_lsu_dec_valid_d,
+  input logic                            lsu_core_dec_ready_d,
+  input wd_alloc_t   [DEC_WIDTH-1:0]     lsu_core_alloc_d,
+  input logic        [NUM_LD_PIPES-1:0]  lsu_core_ld_issue_ready,
+  input logic                            lsu_core_st_issue_ready,
+  input wd_result_t  [NUM_RESULTS-1:0]   lsu_core_result,
+  input wd_st_done_t                     lsu_core_st_done,
+  input wd_commit_t                      core_lsu_commit,
+  input wd_start_req_t                   lsu_core_start_req,
+  input wd_sfence_t                      core_lsu_sfence,
+  input logic                            lsu_core_sfence_done,
+  input wd_ptw_req_t                     lsu_ptw_req,
+  input logic                            ptw_lsu_req_ready,
+  input wd_l2_req_t                      lsu_l2_req,
+  input logic                            l2_lsu_req_ready,
+  input logic                            lsu_l2_snp_ready,
+  input wd_l2_srsp_t                     lsu_l2_srsp,
+  input logic                            l2_lsu_srsp_ready,
+  input logic                            lsu_l2_rsp_ready,
+  input wd_l2_ack_t                      lsu_l2_ack,
+  input logic                            l2_lsu_ack_ready
+);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  // Checked while in reset, so these carry no disable clause
+  a_reset_no_ready: assert property (@(posedge clk_i)
+    !rst_ni |-> !lsu_core_dec_ready_d && lsu_core_ld_issue_ready == '0 &&
+                !lsu_core_st_issue_ready && !lsu_l2_snp_ready && !lsu_l2_rsp_ready);
+
+  a_reset_no_valid: assert property (@(posedge clk_i)
+    !rst_ni |-> !lsu_l2_req.valid && !lsu_l2_srsp.valid && !lsu_l2_ack.valid &&
+                !lsu_ptw_req.valid && !lsu_core_st_done.valid);
+
+  // ==========================================================================
+  // Handshakes hold until accepted
+  // ==========================================================================
+
+  a_l2_req_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_l2_req.valid && !l2_lsu_req_ready |=> lsu_l2_req.valid && $stable(lsu_l2_req));
+
+  a_l2_srsp_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_l2_srsp.valid && !l2_lsu_srsp_ready |=> lsu_l2_srsp.valid && $stable(lsu_l2_srsp));
+
+  a_l2_ack_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_l2_ack.valid && !l2_lsu_ack_ready |=> lsu_l2_ack.valid && $stable(lsu_l2_ack));
+
+  a_ptw_req_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_ptw_req.valid && !ptw_lsu_req_ready |=> lsu_ptw_req.valid && $stable(lsu_ptw_req));
+
+  // ==========================================================================
+  // Port rules of the specification
+  // ==========================================================================
+
+  a_rsp_always_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(rst_ni) |-> lsu_l2_rsp_ready);
+
+  a_sfence_done_only_on_request: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_core_sfence_done |-> core_lsu_sfence.valid);
+
+  a_start_only_oldest: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_core_start_req.valid |-> core_lsu_commit.oldest_valid &&
+                                 lsu_core_start_req.rob_tag == core_lsu_commit.oldest_tag);
+
+  // Two result ports never carry the same load in one cycle
+  for (genvar a = 0; a < NUM_RESULTS; a++) begin : g_res_a
+    for (genvar b = a + 1; b < NUM_RESULTS; b++) begin : g_res_b
+      a_result_unique: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsu_core_result[a].valid && lsu_core_result[b].valid |->
+          lsu_core_result[a].lq_idx != lsu_core_result[b].lq_idx);
+    end
+  end
+
+  // Allocation is in order within a group
+  for (genvar slot = 1; slot < DEC_WIDTH; slot++) begin : g_alloc
+    a_alloc_lq_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_lsu_dec_valid_d && lsu_core_dec_ready_d && lsu_core_alloc_d[slot].ld_valid &&
+      lsu_core_alloc_d[slot-1].ld_valid |->
+        lsu_core_alloc_d[slot].lq_idx ==
+          ((lsu_core_alloc_d[slot-1].lq_idx == lq_idx_t'(LQ_ENTRIES - 1)) ?
+             '0 : lsu_core_alloc_d[slot-1].lq_idx + 1'b1));
+  end
+
+endmodule

@@ -1,0 +1,24 @@
+#!/usr/bin/env bash
+# ============================================================================
+# elab.sh  Yosys structural checks of one build combination
+# ============================================================================
+# Usage: elab.sh TSF (TRACK_ALL_GPRS, STACK_CACHE, FED as three bits)
+set -euo pipefail
+combo=$1
+root=$(cd "$(dirname "$0")/.." && pwd)
+rtl=${RTL_DIR:-$root/rtl}
+log=${BUILD:-$root/build}/elab/$combo.log
+mkdir -p "$(dirname "$log")"
+params="-G TRACK_ALL_GPRS=${combo:0:1} -G STACK_CACHE=${combo:1:1} -G FED=${combo:2:1}"
+
+# RAM macros are black boxes here, as in synthesis
+if yosys -q -l "$log" -p "read_slang --top wd_lsu $params -F $rtl/wd_lsu.f $root/syn/wd_macros_bb.sv;
+    hierarchy -check -top wd_lsu; proc;
+    select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr;
+    opt_clean; check -assert; flatten; scc -expect 0" >/dev/null 2>&1; then
+  echo "elab $combo: no latch, loop, undriven or multiply driven net"
+else
+  echo "elab $combo: FAILED, see $log"
+  grep -E "ERROR|Warning" "$log" | head -20
+  exit 1
+fi
