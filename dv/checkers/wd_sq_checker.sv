@@ -1,0 +1,217 @@
+// ============================================================================
+// wd_sq_checker.sv  Store-queue pointer, handshake and order assertions
+// ============================================================================
+// bind wd_sq wd_sq_checker u_checker (.*);
+
+module wd_sq_checker
+  import wd_pkg::*;
+  import wd_sq_pkg::*;
+(
+    // A checker reads only the fields its properties need
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                        core_sq_dec_fire_d,
+    input logic                        sq_top_dec_ready_d,
+    input wd_st_issue_t                core_sq_st_issue,
+    input logic                        sq_core_st_issue_ready,
+    input wd_st_done_t                 sq_core_st_done,
+    input wd_learn_t                   sq_rvt_learn,
+    input wd_dtlb_req_t                sq_dtlb_req,
+    input wd_dtlb_rsp_t                dtlb_sq_rsp,
+    input wd_st_resolve_t              sq_all_resolve,
+    input logic           [       1:0] sq_eau_to_cb,
+    input logic           [SQ_IDX_W:0] sq_eau_inflight,
+    input wd_amo_req_t                 sq_dc_amo_req,
+    input logic                        dc_sq_amo_ready,
+    input wd_nc_req_t                  sq_mhu_nc_req,
+    input logic                        mhu_sq_nc_ready,
+    input wd_start_req_t               sq_core_start_req,
+    input wd_kill_t                    rvt_sq_kill,
+    input wd_commit_t                  core_sq_commit,
+
+    // Internal state
+    input sq_ptr_t                       head_q,
+    input sq_ptr_t                       cmt_q,
+    input sq_ptr_t                       tail_q,
+    input logic         [    SQ_IDX_W:0] occupancy,
+    input logic         [    SQ_IDX_W:0] committed_count,
+    input logic         [    SQ_IDX_W:0] group_count,
+    input logic         [SQ_ENTRIES-1:0] live,
+    input wd_sq_entry_t                  entry_q        [SQ_ENTRIES],
+    input wd_sq_move_t                   move_q,
+    input logic                          merge_accept,
+    input logic                          cb_empty,
+    input logic                          fence_done_q,
+    input logic                          kill_any
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  sq_idx_t head_idx;
+  sq_idx_t cmt_idx;
+
+  assign head_idx = head_q[SQ_IDX_W-1:0];
+  assign cmt_idx  = cmt_q[SQ_IDX_W-1:0];
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      a_ready_low_in_reset : assert (!sq_top_dec_ready_d && !sq_core_st_issue_ready);
+    end
+  end
+
+  // ==========================================================================
+  // Pointers
+  // ==========================================================================
+
+  a_index_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (head_idx < SQ_IDX_W'(SQ_ENTRIES)) && (cmt_idx < SQ_IDX_W'(SQ_ENTRIES))
+    && (tail_q[SQ_IDX_W-1:0] < SQ_IDX_W'(SQ_ENTRIES)));
+
+  a_occupancy_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= (SQ_IDX_W + 1)'(SQ_ENTRIES));
+
+  a_commit_within_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) committed_count <= occupancy);
+
+  a_inflight_is_occupancy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_eau_inflight == occupancy);
+
+  a_group_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_sq_dec_fire_d |-> (group_count <= (SQ_IDX_W + 1)'(SQ_ENTRIES) - occupancy));
+
+  a_flush_drops_uncommitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rvt_sq_kill.flush |=> (tail_q == cmt_q));
+
+  a_one_free_a_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_eau_to_cb <= 2'd1);
+
+  a_free_moves_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sq_eau_to_cb != 2'd0) |=> (head_q != $past(
+      head_q
+  )));
+
+  // Only committed entries leave the head
+  a_free_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sq_eau_to_cb != 2'd0) |-> (committed_count != '0));
+
+  // ==========================================================================
+  // Commit and completion
+  // ==========================================================================
+
+  a_commit_done_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (core_sq_commit.st_count != '0)
+      |-> entry_q[cmt_idx].done || ((entry_q[cmt_idx].kind == SQ_FENCE) && fence_done_q));
+
+  // A fence completes only at the head, with no older store left outside a cache
+  a_fence_done_at_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_core_st_done.valid && (entry_q[sq_core_st_done.sq_idx].kind == SQ_FENCE)
+      |-> (sq_core_st_done.sq_idx == head_q[SQ_IDX_W-1:0]) && cb_empty && (committed_count == '0));
+
+  a_fence_barrier :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((sq_eau_to_cb != 2'd0) && (entry_q[head_idx].kind == SQ_FENCE)) |-> cb_empty);
+
+  a_done_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_core_st_done.valid |-> live[sq_core_st_done.sq_idx] && !entry_q[sq_core_st_done.sq_idx].done);
+
+  a_learn_with_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_rvt_learn.valid |-> sq_core_st_done.valid && sq_core_st_done.has_data
+                           && (sq_rvt_learn.rob_tag == sq_core_st_done.rob_tag));
+
+  a_resolve_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_all_resolve.valid |-> live[sq_all_resolve.sq_idx]
+                             && (sq_all_resolve.bytes != '0) && (sq_all_resolve.bytes <= 4'd8));
+
+  a_resolve_stays_in_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_all_resolve.valid |-> ({1'b0, sq_all_resolve.paddr[LINE_OFF_W-1:0]}
+                               + {3'b0, sq_all_resolve.bytes} <= 7'd64));
+
+  // ==========================================================================
+  // Issue and translation
+  // ==========================================================================
+
+  a_issue_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (core_sq_st_issue.valid && sq_core_st_issue_ready && !kill_any)
+      |-> live[core_sq_st_issue.sq_idx]);
+
+  // Each entry is issued once; retries come from the queue itself
+  a_issue_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (core_sq_st_issue.valid && sq_core_st_issue_ready && !kill_any)
+      |-> !entry_q[core_sq_st_issue.sq_idx].done && (entry_q[core_sq_st_issue.sq_idx].pa_valid == '0)
+          && !entry_q[core_sq_st_issue.sq_idx].tlb_wait && !entry_q[core_sq_st_issue.sq_idx].retry);
+
+  a_dtlb_answers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_dtlb_req.valid |=> dtlb_sq_rsp.valid);
+
+  // ==========================================================================
+  // Oldest-uop requests
+  // ==========================================================================
+
+  // An atomic reaches the data cache only with no older store in either queue
+  a_amo_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_dc_amo_req.valid |-> cb_empty && (committed_count == '0) && (occupancy != '0)
+                            && !move_q.valid
+                            && ((entry_q[head_idx].kind == SQ_AMO) || (entry_q[head_idx].kind == SQ_LR)
+                                || (entry_q[head_idx].kind == SQ_SC)));
+
+  a_nc_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_mhu_nc_req.valid |-> cb_empty && (committed_count == '0) && !move_q.valid
+                            && (entry_q[head_idx].kind == SQ_STORE) && entry_q[head_idx].nc);
+
+  a_start_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_core_start_req.valid |-> core_sq_commit.oldest_valid
+                                && (sq_core_start_req.rob_tag == entry_q[head_idx].rob_tag));
+
+  a_amo_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sq_dc_amo_req.valid && !dc_sq_amo_ready) |=> sq_dc_amo_req.valid && $stable(
+      sq_dc_amo_req
+  ));
+
+  a_nc_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sq_mhu_nc_req.valid && !mhu_sq_nc_ready) |=> sq_mhu_nc_req.valid && $stable(
+      sq_mhu_nc_req
+  ));
+
+  // ==========================================================================
+  // Head to commit buffer
+  // ==========================================================================
+
+  a_move_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    move_q.valid |-> (move_q.idx == head_idx) && (committed_count != '0)
+                     && (entry_q[move_q.idx].kind == SQ_STORE) && !entry_q[move_q.idx].nc
+                     && entry_q[move_q.idx].done && !entry_q[move_q.idx].fault);
+
+  a_move_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (move_q.valid && !merge_accept) |=> move_q.valid && $stable(
+      move_q
+  ));
+
+  a_move_has_bytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    move_q.valid |-> (move_q.merge.mask != '0));
+
+endmodule
