@@ -1,0 +1,259 @@
+// ============================================================================
+// wd_lq_checker.sv  Load-queue pointer, result and handshake assertions
+// ============================================================================
+// bind wd_lq wd_lq_checker u_checker (.*);
+
+// Entry and port structs are read field by field
+/* verilator lint_off UNUSEDSIGNAL */
+// The reset is both the disable condition and a sampled input of the reset checks
+/* verilator lint_off SYNCASYNCNET */
+module wd_lq_checker
+  import wd_pkg::*;
+  import wd_lq_pkg::*;
+(
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                active_q,
+    input lq_ptr_t                             head_q,
+    input lq_ptr_t                             occupancy,
+    input logic             [             2:0] group_loads,
+    input logic                                alloc_fire,
+    input logic                                kill_any,
+    input logic             [  LQ_ENTRIES-1:0] kill_mask,
+    input logic             [  LQ_ENTRIES-1:0] commit_mask,
+    input wd_lq_ctrl_t      [  LQ_ENTRIES-1:0] entry_ctrl_q,
+    input wd_lq_static_t    [  LQ_ENTRIES-1:0] entry_static_q,
+    input logic             [NUM_LD_PIPES-1:0] issue_fire,
+    input wd_ld_issue_t     [NUM_LD_PIPES-1:0] core_lq_ld_issue,
+    input logic             [NUM_LD_PIPES-1:0] lq_core_ld_issue_ready,
+    input logic                                lq_top_dec_ready_d,
+    input logic                                lq_eau_dc_ready,
+    input wd_early_dc_req_t                    eau_lq_dc_req,
+    input wd_claim_ld_t     [   DEC_WIDTH-1:0] eau_lq_claim_d4,
+    input wd_commit_t                          core_lq_commit,
+    input wd_result_t       [ NUM_RESULTS-1:0] lq_core_result,
+    input wd_learn_t        [ NUM_RESULTS-1:0] lq_rvt_learn,
+    input wd_replay_t                          lq_core_replay,
+    input wd_start_req_t                       lq_core_start_req,
+    input logic                                core_lq_start_grant,
+    input wd_nc_req_t                          lq_mhu_nc_req,
+    input logic                                mhu_lq_nc_ready,
+    input wd_nc_rsp_t                          mhu_lq_nc_rsp,
+    input logic                                nc_waiting,
+    input wd_cache_rd_req_t [NUM_SC_PORTS-1:0] lq_sc_rd_req,
+    input logic             [NUM_SC_PORTS-1:0] lq_eau_sc_busy
+);
+
+
+  // ==========================================================================
+  // Derived views
+  // ==========================================================================
+
+  logic [LQ_ENTRIES-1:0] in_range;
+  logic [LQ_ENTRIES-1:0] entry_valid;
+  logic [LQ_ENTRIES-1:0] entry_done;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      lq_idx_t from_head;
+      from_head          = LQ_IDX_W'(entry) - head_q[LQ_IDX_W-1:0];
+      in_range[entry]    = {1'b0, from_head} < occupancy;
+      entry_valid[entry] = entry_ctrl_q[entry].valid;
+      entry_done[entry]  = entry_ctrl_q[entry].valid && entry_ctrl_q[entry].state == ST_DONE;
+    end
+  end
+
+  // a replay names a live, performed load
+  logic [LQ_ENTRIES-1:0] replay_match;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      replay_match[entry] = entry_valid[entry] && !kill_mask[entry] && !commit_mask[entry]
+                         && entry_ctrl_q[entry].perf
+                         && entry_static_q[entry].rob_tag == lq_core_replay.rob_tag;
+    end
+  end
+
+  // one result per allocated load
+  logic [LQ_ENTRIES-1:0] returned_q;
+  logic [LQ_ENTRIES-1:0] returned_d;
+
+  always_comb begin
+    returned_d = returned_q;
+    for (int port = 0; port < NUM_RESULTS; port++) begin
+      if (lq_core_result[port].valid) begin
+        returned_d[lq_core_result[port].lq_idx] = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      if (!entry_valid[entry] || kill_mask[entry] || commit_mask[entry]) begin
+        returned_d[entry] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returned_q <= '0;
+    end else begin
+      returned_q <= returned_d;
+    end
+  end
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  ready_low_until_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !active_q |-> !lq_top_dec_ready_d && lq_core_ld_issue_ready == '0 && !lq_eau_dc_ready);
+
+  ready_low_in_reset :
+  assert property (@(posedge clk_i)
+    !rst_ni |-> !lq_top_dec_ready_d && lq_core_ld_issue_ready == '0 && !lq_eau_dc_ready);
+
+  // ==========================================================================
+  // Pointers and allocation
+  // ==========================================================================
+
+  occupancy_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= lq_ptr_t'(LQ_ENTRIES));
+
+  valid_matches_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid == in_range);
+
+  commit_within_occupancy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lq_ptr_t'(core_lq_commit.ld_count) <= occupancy);
+
+  commit_only_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_mask & ~entry_done) == '0);
+
+  commit_only_returned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_mask & ~returned_q) == '0);
+
+  alloc_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_fire |-> {1'b0, occupancy} + 8'(group_loads) <= 8'(LQ_ENTRIES));
+
+  // verilog_format: off
+  recover_tail_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kill_any |=> occupancy <= $past(occupancy));
+  // verilog_format: on
+
+  // ==========================================================================
+  // Issue and claims
+  // ==========================================================================
+
+  for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_issue
+    issue_waiting_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_fire[pipe] && !kill_mask[core_lq_ld_issue[pipe].lq_idx]
+      |-> entry_ctrl_q[core_lq_ld_issue[pipe].lq_idx].valid
+          && entry_ctrl_q[core_lq_ld_issue[pipe].lq_idx].state == ST_ISSUE);
+  end
+
+  for (genvar slot = 0; slot < DEC_WIDTH; slot++) begin : g_claim
+    claim_waiting_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eau_lq_claim_d4[slot].valid
+      |-> entry_ctrl_q[eau_lq_claim_d4[slot].lq_idx].valid
+          && entry_ctrl_q[eau_lq_claim_d4[slot].lq_idx].state == ST_ISSUE);
+  end
+
+  early_dc_claimed_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    eau_lq_dc_req.valid && lq_eau_dc_ready && !kill_mask[eau_lq_dc_req.lq_idx]
+    |-> entry_ctrl_q[eau_lq_dc_req.lq_idx].claimed
+        && entry_ctrl_q[eau_lq_dc_req.lq_idx].state == ST_EARLY);
+
+  // ==========================================================================
+  // Results, learning and replay
+  // ==========================================================================
+
+  for (genvar port = 0; port < NUM_RESULTS; port++) begin : g_result
+    result_live_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_core_result[port].valid
+      |-> !kill_mask[lq_core_result[port].lq_idx]
+          && entry_ctrl_q[lq_core_result[port].lq_idx].valid
+          && entry_static_q[lq_core_result[port].lq_idx].rob_tag
+             == lq_core_result[port].rob_tag);
+
+    result_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_core_result[port].valid |-> !returned_q[lq_core_result[port].lq_idx]);
+
+    learn_follows_result :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_rvt_learn[port].valid
+      |-> lq_core_result[port].valid && !lq_core_result[port].exc
+          && lq_rvt_learn[port].value == lq_core_result[port].data
+          && lq_rvt_learn[port].rd != '0);
+  end
+
+  for (genvar first = 0; first < NUM_RESULTS; first++) begin : g_pair
+    for (genvar second = first + 1; second < NUM_RESULTS; second++) begin : g_other
+      result_ports_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lq_core_result[first].valid && lq_core_result[second].valid
+        |-> lq_core_result[first].lq_idx != lq_core_result[second].lq_idx);
+    end
+  end
+
+  replay_performed_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lq_core_replay.valid |-> |replay_match);
+
+  // ==========================================================================
+  // Start and non-cacheable handshakes
+  // ==========================================================================
+
+  // verilog_format: off
+  for (genvar port = 0; port < NUM_SC_PORTS; port++) begin : g_sc_port
+    sc_read_announced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_sc_rd_req[port].valid |-> $past(lq_eau_sc_busy[port]));
+  end
+
+  start_held_until_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lq_core_start_req.valid && !core_lq_start_grant
+    |=> (lq_core_start_req.valid && $stable(lq_core_start_req.rob_tag)) || kill_any);
+
+  start_only_when_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(lq_core_start_req.valid)
+    |-> $past(core_lq_commit.oldest_valid)
+        && $past(core_lq_commit.oldest_tag) == lq_core_start_req.rob_tag);
+
+  nc_held_until_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lq_mhu_nc_req.valid && !mhu_lq_nc_ready
+    |=> lq_mhu_nc_req.valid && $stable(lq_mhu_nc_req.paddr));
+  // verilog_format: on
+
+  nc_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mhu_lq_nc_rsp.valid && mhu_lq_nc_rsp.to_lq |-> nc_waiting);
+
+  nc_single_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lq_mhu_nc_req.valid |-> !lq_core_start_req.valid);
+
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  cover_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) occupancy == lq_ptr_t'(LQ_ENTRIES));
+  cover_replay :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lq_core_replay.valid);
+  cover_dual_backend :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    lq_core_result[2].valid && lq_core_result[3].valid);
+  cover_dual_early :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    lq_core_result[0].valid && lq_core_result[1].valid);
+
+endmodule
