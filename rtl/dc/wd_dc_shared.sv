@@ -1,0 +1,640 @@
+// ============================================================================
+// wd_dc_shared.sv  Shared tag port pipe and line fill engine
+// ============================================================================
+
+module wd_dc_shared
+  import wd_pkg::*;
+  import wd_dc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic live_i,
+
+    // Coherence and fill
+    input  wd_coh_req_t   mhu_dc_coh_req,
+    output logic          dc_mhu_coh_ready,
+    output wd_coh_rsp_t   dc_mhu_coh_rsp,
+    input  wd_fill_req_t  mhu_dc_fill,
+    output logic          dc_mhu_fill_ready,
+    output wd_fill_done_t dc_mhu_fill_done,
+    output wd_victim_t    dc_mhu_victim,
+
+    // Store drain
+    input  wd_cache_wr_req_t cb_dc_wr_req,
+    output logic             dc_cb_wr_ready,
+    output wd_cache_wr_rsp_t dc_cb_wr_rsp,
+
+    // Atomic engine
+    input  sh_op_t         amo_sh_op,
+    output logic           sh_amo_op_ready,
+    output sh_result_t     sh_amo_result,
+    input  logic           amo_sh_res_valid,
+    input  line_addr_t     amo_sh_res_line,
+    input  logic           amo_sh_lost,
+    output wd_line_inval_t sh_amo_snoop_inv,
+    output wd_line_inval_t sh_amo_line_change,
+    output wd_line_inval_t sh_amo_evict,
+
+    // Store and atomic miss port
+    output wd_miss_req_t dc_mhu_miss_st,
+    input  wd_miss_rsp_t mhu_dc_miss_rsp_st,
+
+    // Metadata
+    input  wd_mesi_e  [DC_SETS-1:0][DC_WAYS-1:0] state_i,
+    input  plru_t     [DC_SETS-1:0]              plru_i,
+    input  way_mask_t [DC_SETS-1:0]              pin_i,
+    output logic                                 state_wr_a_valid,
+    output set_t                                 state_wr_a_set,
+    output way_t                                 state_wr_a_way,
+    output wd_mesi_e                             state_wr_a_state,
+    output logic                                 state_wr_b_valid,
+    output set_t                                 state_wr_b_set,
+    output way_t                                 state_wr_b_way,
+    output wd_mesi_e                             state_wr_b_state,
+    output logic                                 plru_touch_a_valid,
+    output set_t                                 plru_touch_a_set,
+    output way_t                                 plru_touch_a_way,
+    output logic                                 plru_touch_b_valid,
+    output set_t                                 plru_touch_b_set,
+    output way_t                                 plru_touch_b_way,
+    output logic                                 pin_set_valid,
+    output set_t                                 pin_set_set,
+    output way_t                                 pin_set_way,
+
+    // Shared tag copy and tag writes
+    output logic     tag_sh_en,
+    output logic     tag_sh_we,
+    output set_t     tag_sh_set,
+    input  tag_row_t tag_sh_rdata,
+    output logic     tag_write,
+    output tag_row_t tag_write_row,
+
+    // Banks
+    output bank_mask_t                bank_sh_busy,
+    output bank_mask_t                bank_sh_en,
+    output bank_mask_t                bank_sh_we,
+    output row_t       [DC_BANKS-1:0] bank_sh_row,
+    output xlen_t      [DC_BANKS-1:0] bank_sh_wdata,
+    input  xlen_t      [DC_BANKS-1:0] bank_rdata
+);
+
+  typedef enum logic [2:0] {
+    FILL_IDLE = 3'd0,
+    FILL_RD0  = 3'd1,
+    FILL_RD1  = 3'd2,
+    FILL_WR0  = 3'd3,
+    FILL_WR1  = 3'd4,
+    FILL_DONE = 3'd5
+  } fill_state_e;
+
+  typedef struct packed {
+    sh_op_t   op;
+    way_t     way;
+    logic     hit;
+    wd_mesi_e state;
+    logic     ok;
+    logic     partial;
+    logic     sc_fail;
+    logic     miss;
+    logic     present_s;
+  } s3_t;
+
+  typedef struct packed {
+    logic     valid;
+    logic     hit;
+    wd_mesi_e state;
+  } s4_t;
+
+  // ==========================================================================
+  // S1 admission
+  // ==========================================================================
+
+  sh_op_t      s2_q;
+  s3_t         s3_q;
+  s4_t         s4_q;
+  sh_op_t      s1_op;
+  sh_op_t      cb_op;
+  sh_op_t      coh_op;
+  sh_op_t      fill_op;
+  logic        coh_open;
+  logic        coh_go;
+  logic        fill_go;
+  logic        other_ok;
+  logic        amo_go;
+  logic        cb_go;
+  logic        s2_next_all;
+  logic        s2_next_one;
+  logic        fill_busy_q;
+  logic        fill_last_q;
+  logic        other_wants;
+  fill_state_e fill_state_q;
+
+  // Banks the op now in S2 still needs in the next cycle
+  assign s2_next_all = s2_q.valid && (s2_q.kind == SH_COH) && s2_q.read;
+  assign s2_next_one = s2_q.valid && (s2_q.kind == SH_WR) && (s2_q.byte_en != 8'hff);
+
+  function automatic logic bank_clash(bank_t bank);
+    return s2_next_all || (s2_next_one && (s2_q.dw[BANK_W-1:0] == bank));
+  endfunction
+
+  // Coherence requests come first and wait at most one cycle for the banks.
+  // The ready looks at no field of the request, so that the MHU may build its
+  // request from the stack cache's ready without a combinational loop.
+  assign coh_open = live_i && !s2_next_all && !s2_next_one;
+  assign coh_go = mhu_dc_coh_req.valid && coh_open;
+
+  // Fills and core ops take turns, so that a stream of fills cannot hold off the
+  // commit buffer or an atomic.
+  assign other_wants = amo_sh_op.valid || cb_dc_wr_req.valid;
+  assign fill_go  = live_i && !mhu_dc_coh_req.valid && mhu_dc_fill.valid && !fill_busy_q
+                 && !(fill_last_q && other_wants);
+  assign other_ok = live_i && !mhu_dc_coh_req.valid && !fill_busy_q
+                 && (!mhu_dc_fill.valid || fill_last_q);
+  assign amo_go = other_ok && amo_sh_op.valid && !bank_clash(amo_sh_op.dw[BANK_W-1:0]);
+  assign cb_go = other_ok && !amo_sh_op.valid && cb_dc_wr_req.valid && !bank_clash(
+      cb_dc_wr_req.paddr[4:3]
+  );
+
+  assign dc_mhu_coh_ready = coh_open;
+  assign sh_amo_op_ready = amo_go;
+  assign dc_cb_wr_ready = other_ok && !amo_sh_op.valid && !bank_clash(cb_dc_wr_req.paddr[4:3]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_last_q <= 1'b0;
+    end else if (fill_go) begin
+      fill_last_q <= 1'b1;
+    end else if (amo_go || cb_go) begin
+      fill_last_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    coh_op        = '0;
+    coh_op.valid  = 1'b1;
+    coh_op.kind   = SH_COH;
+    coh_op.line   = mhu_dc_coh_req.line;
+    coh_op.snoop  = mhu_dc_coh_req.snoop;
+    coh_op.read   = mhu_dc_coh_req.read;
+    coh_op.inv    = mhu_dc_coh_req.inv;
+    coh_op.down   = mhu_dc_coh_req.down;
+
+    fill_op       = '0;
+    fill_op.valid = 1'b1;
+    fill_op.kind  = SH_FILL;
+    fill_op.line  = mhu_dc_fill.line;
+
+    cb_op         = '0;
+    cb_op.valid   = 1'b1;
+    cb_op.kind    = SH_WR;
+    cb_op.line    = cb_dc_wr_req.paddr[PALEN-1:LINE_OFF_W];
+    cb_op.dw      = cb_dc_wr_req.paddr[5:3];
+    cb_op.byte_en = cb_dc_wr_req.byte_en;
+    cb_op.data    = cb_dc_wr_req.data;
+
+    s1_op         = '0;
+    if (coh_go) begin
+      s1_op = coh_op;
+    end else if (fill_go) begin
+      s1_op = fill_op;
+    end else if (amo_go) begin
+      s1_op = amo_sh_op;
+    end else if (cb_go) begin
+      s1_op = cb_op;
+    end
+  end
+
+  // ==========================================================================
+  // S2 tag compare
+  // ==========================================================================
+
+  set_t      s2_set;
+  tag_t      s2_tag;
+  way_mask_t s2_valid_ways;
+  way_mask_t s2_hit_mask;
+  logic      s2_hit;
+  way_t      s2_hit_way;
+  wd_mesi_e  s2_hit_state;
+  logic      s2_me;
+  logic      s2_sc_ok;
+  logic      s2_lost;
+  logic      s2_wr_ok;
+  logic      s2_rd_ok;
+  logic      s2_full;
+
+  assign s2_set = line_set(s2_q.line);
+  assign s2_tag = line_tag(s2_q.line);
+
+  always_comb begin
+    for (int way = 0; way < DC_WAYS; way++) begin
+      s2_valid_ways[way] = (state_i[s2_set][way] != MESI_I);
+      s2_hit_mask[way]   = s2_valid_ways[way] && (tag_sh_rdata[way*TAG_W+:TAG_W] == s2_tag);
+    end
+  end
+
+  assign s2_hit       = |s2_hit_mask;
+  assign s2_hit_way   = way_encode(s2_hit_mask);
+  assign s2_hit_state = s2_hit ? state_i[s2_set][s2_hit_way] : MESI_I;
+  assign s2_me        = (s2_hit_state == MESI_M) || (s2_hit_state == MESI_E);
+  assign s2_full      = (s2_q.byte_en == 8'hff);
+  assign s2_sc_ok     = !s2_q.is_sc || (amo_sh_res_valid && (amo_sh_res_line == s2_q.line));
+  assign s2_lost      = s2_q.check_lost && amo_sh_lost;
+  assign s2_wr_ok     = s2_q.valid && (s2_q.kind == SH_WR) && s2_me && s2_sc_ok && !s2_lost;
+  assign s2_rd_ok     = s2_q.valid && (s2_q.kind == SH_RD) && s2_me;
+
+  // ==========================================================================
+  // S2 fill lookup and victim choice
+  // ==========================================================================
+
+  fill_look_t s2_fill;
+  way_t       s2_lru_way;
+  way_mask_t  s2_unpinned;
+  way_t       s2_victim_way;
+
+  assign s2_lru_way  = plru_victim(plru_i[s2_set]);
+  assign s2_unpinned = ~pin_i[s2_set];
+
+  // Free way first, then the LRU way unless an upgrade is pending on it
+  always_comb begin
+    if (~&s2_valid_ways) begin
+      s2_victim_way = first_way(~s2_valid_ways);
+    end else if (s2_unpinned[s2_lru_way] || ~|s2_unpinned) begin
+      s2_victim_way = s2_lru_way;
+    end else begin
+      s2_victim_way = first_way(s2_unpinned);
+    end
+  end
+
+  always_comb begin
+    s2_fill                                   = '0;
+    s2_fill.valid                             = s2_q.valid && (s2_q.kind == SH_FILL);
+    s2_fill.present                           = s2_hit;
+    s2_fill.way                               = s2_hit ? s2_hit_way : s2_victim_way;
+    s2_fill.victim_state                      = s2_hit ? MESI_I : state_i[s2_set][s2_victim_way];
+    s2_fill.victim_line                       = {tag_sh_rdata[s2_fill.way*TAG_W+:TAG_W], s2_set};
+    s2_fill.tag_row                           = tag_sh_rdata;
+    s2_fill.tag_row[s2_fill.way*TAG_W+:TAG_W] = s2_tag;
+  end
+
+  // ==========================================================================
+  // S2 state, LRU and events
+  // ==========================================================================
+
+  always_comb begin
+    state_wr_a_valid = 1'b0;
+    state_wr_a_set   = s2_set;
+    state_wr_a_way   = s2_hit_way;
+    state_wr_a_state = s2_hit_state;
+    if (s2_q.valid && (s2_q.kind == SH_COH) && s2_hit) begin
+      if (s2_q.inv) begin
+        state_wr_a_valid = 1'b1;
+        state_wr_a_state = MESI_I;
+      end else if (s2_q.down) begin
+        state_wr_a_valid = 1'b1;
+        state_wr_a_state = MESI_S;
+      end
+    end
+    if (s2_wr_ok) begin
+      state_wr_a_valid = 1'b1;
+      state_wr_a_state = MESI_M;
+    end
+
+    // A clean victim or an upgraded copy is dropped before the new data lands
+    if (s2_fill.valid && (s2_fill.present || (s2_fill.victim_state != MESI_M))) begin
+      state_wr_a_valid = 1'b1;
+      state_wr_a_way   = s2_fill.way;
+      state_wr_a_state = MESI_I;
+    end
+  end
+
+  assign plru_touch_a_valid = s2_wr_ok || s2_rd_ok;
+  assign plru_touch_a_set   = s2_set;
+  assign plru_touch_a_way   = s2_hit_way;
+
+  always_comb begin
+    sh_amo_snoop_inv        = '0;
+    sh_amo_snoop_inv.valid  = s2_q.valid && (s2_q.kind == SH_COH) && s2_q.snoop && s2_q.inv;
+    sh_amo_snoop_inv.line   = s2_q.line;
+
+    sh_amo_line_change      = '0;
+    sh_amo_line_change.line = s2_q.line;
+    if (s2_q.valid && (s2_q.kind == SH_COH) && s2_hit && (s2_q.inv || s2_q.down)) begin
+      sh_amo_line_change.valid = 1'b1;
+    end
+    if (s2_fill.valid && !s2_fill.present && (s2_fill.victim_state != MESI_I)) begin
+      sh_amo_line_change.valid = 1'b1;
+      sh_amo_line_change.line  = s2_fill.victim_line;
+    end
+
+    sh_amo_evict       = '0;
+    sh_amo_evict.valid = s2_fill.valid && !s2_fill.present && (s2_fill.victim_state != MESI_I);
+    sh_amo_evict.line  = s2_fill.victim_line;
+  end
+
+  // ==========================================================================
+  // Pipe registers
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_q <= '0;
+      s3_q <= '0;
+      s4_q <= '0;
+    end else begin
+      s2_q <= s1_op;
+
+      s3_q.op <= s2_q;
+      s3_q.way <= s2_hit_way;
+      s3_q.hit <= s2_hit;
+      s3_q.state <= s2_hit_state;
+      s3_q.ok <= s2_wr_ok || s2_rd_ok;
+      s3_q.partial <= !s2_full;
+      s3_q.sc_fail <= s2_q.valid && (s2_q.kind == SH_WR) && !s2_sc_ok;
+      s3_q.miss      <= s2_q.valid && ((s2_q.kind == SH_WR) || (s2_q.kind == SH_RD))
+                     && !s2_me && s2_sc_ok && !s2_q.check_lost;
+      s3_q.present_s <= (s2_hit_state == MESI_S);
+
+      s4_q.valid <= s3_q.op.valid && (s3_q.op.kind == SH_COH);
+      s4_q.hit <= s3_q.hit;
+      s4_q.state <= s3_q.state;
+    end
+  end
+
+  // ==========================================================================
+  // S3 partial write, miss and responses
+  // ==========================================================================
+
+  set_t  s3_set;
+  bank_t s3_bank;
+  xlen_t s3_merged;
+  logic  s3_wr;
+  logic  s3_rd;
+
+  assign s3_set  = line_set(s3_q.op.line);
+  assign s3_bank = s3_q.op.dw[BANK_W-1:0];
+  assign s3_wr   = s3_q.op.valid && (s3_q.op.kind == SH_WR);
+  assign s3_rd   = s3_q.op.valid && (s3_q.op.kind == SH_RD);
+
+  always_comb begin
+    for (int byte_idx = 0; byte_idx < 8; byte_idx++) begin
+      s3_merged[byte_idx*8+:8] = s3_q.op.byte_en[byte_idx] ? s3_q.op.data[byte_idx*8+:8]
+                                                            : bank_rdata[s3_bank][byte_idx*8+:8];
+    end
+  end
+
+  always_comb begin
+    dc_mhu_miss_st          = '0;
+    dc_mhu_miss_st.valid    = (s3_wr || s3_rd) && s3_q.miss;
+    dc_mhu_miss_st.line     = s3_q.op.line;
+    dc_mhu_miss_st.want_m   = 1'b1;
+    dc_mhu_miss_st.to_stack = 1'b0;
+  end
+
+  // An accepted upgrade pins its way until the fill replaces the S copy
+  assign pin_set_valid = dc_mhu_miss_st.valid && s3_q.present_s && mhu_dc_miss_rsp_st.accepted;
+  assign pin_set_set   = s3_set;
+  assign pin_set_way   = s3_q.way;
+
+  always_comb begin
+    dc_cb_wr_rsp                = '0;
+    dc_cb_wr_rsp.valid          = s3_wr && !s3_q.op.from_amo;
+    dc_cb_wr_rsp.done           = s3_q.ok;
+    dc_cb_wr_rsp.miss_accepted  = s3_q.miss && mhu_dc_miss_rsp_st.accepted;
+    dc_cb_wr_rsp.mshr           = mhu_dc_miss_rsp_st.mshr;
+
+    sh_amo_result               = '0;
+    sh_amo_result.valid         = (s3_wr || s3_rd) && s3_q.op.from_amo;
+    sh_amo_result.done          = s3_q.ok || s3_q.sc_fail;
+    sh_amo_result.sc_fail       = s3_q.sc_fail;
+    sh_amo_result.miss_accepted = s3_q.miss && mhu_dc_miss_rsp_st.accepted;
+    sh_amo_result.mshr          = mhu_dc_miss_rsp_st.mshr;
+    sh_amo_result.rdata         = bank_rdata[s3_bank];
+  end
+
+  // ==========================================================================
+  // S3 and S4 coherence data
+  // ==========================================================================
+
+  logic [HALF_W-1:0] coh_half0_q;
+
+  always_ff @(posedge clk_i) begin
+    if (s3_q.op.valid && (s3_q.op.kind == SH_COH) && s3_q.op.read) begin
+      coh_half0_q <= bank_rdata;
+    end
+  end
+
+  always_comb begin
+    dc_mhu_coh_rsp       = '0;
+    dc_mhu_coh_rsp.valid = s4_q.valid;
+    dc_mhu_coh_rsp.hit   = s4_q.hit;
+    dc_mhu_coh_rsp.state = s4_q.hit ? s4_q.state : MESI_I;
+    dc_mhu_coh_rsp.data  = {bank_rdata, coh_half0_q};
+  end
+
+  // ==========================================================================
+  // Fill engine
+  // ==========================================================================
+
+  // Only the way, the victim line and the tag row are used after S2
+  /* verilator lint_off UNUSEDSIGNAL */
+  fill_look_t              fill_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    fill_step_ok;
+  logic                    fill_step;
+  logic                    tagw_pending_q;
+  logic                    tagw_done_q;
+  logic                    tagw_fire;
+  logic                    fill_install;
+  logic                    rd0_fire_q;
+  logic       [HALF_W-1:0] victim_half0_q;
+  wd_victim_t              victim_q;
+  logic                    victim_from_bank_q;
+  set_t                    fill_set;
+
+  assign fill_set = line_set(mhu_dc_fill.line);
+
+  // Fill steps give way to a coherence lookup in S2 and to coherence reads
+  assign fill_step_ok = !(s2_q.valid && (s2_q.kind == SH_COH))
+                     && !(s3_q.op.valid && (s3_q.op.kind == SH_COH) && s3_q.op.read);
+  assign fill_step = fill_step_ok && (fill_state_q inside {FILL_RD0, FILL_RD1, FILL_WR0, FILL_WR1});
+
+  assign tagw_fire    = tagw_pending_q && !coh_go
+                     && (fill_state_q inside {FILL_WR0, FILL_WR1, FILL_DONE});
+  assign fill_install = (fill_state_q == FILL_DONE) && tagw_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_state_q   <= FILL_IDLE;
+      fill_busy_q    <= 1'b0;
+      tagw_pending_q <= 1'b0;
+      tagw_done_q    <= 1'b0;
+      rd0_fire_q     <= 1'b0;
+    end else begin
+      rd0_fire_q <= (fill_state_q == FILL_RD0) && fill_step;
+      if (fill_go) begin
+        fill_busy_q <= 1'b1;
+      end else if (fill_install) begin
+        fill_busy_q <= 1'b0;
+      end
+
+      if (s2_fill.valid) begin
+        tagw_pending_q <= 1'b1;
+        tagw_done_q    <= 1'b0;
+      end else if (tagw_fire) begin
+        tagw_pending_q <= 1'b0;
+        tagw_done_q    <= 1'b1;
+      end
+
+      case (fill_state_q)
+        FILL_IDLE: begin
+          if (s2_fill.valid) begin
+            fill_state_q <= (s2_fill.present || (s2_fill.victim_state != MESI_M)) ? FILL_WR0
+                                                                                  : FILL_RD0;
+          end
+        end
+        FILL_RD0:  if (fill_step) fill_state_q <= FILL_RD1;
+        FILL_RD1:  if (fill_step) fill_state_q <= FILL_WR0;
+        FILL_WR0:  if (fill_step) fill_state_q <= FILL_WR1;
+        FILL_WR1:  if (fill_step) fill_state_q <= FILL_DONE;
+        FILL_DONE: if (fill_install) fill_state_q <= FILL_IDLE;
+        default:   fill_state_q <= FILL_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_fill.valid) begin
+      fill_q <= s2_fill;
+    end
+    if (rd0_fire_q) begin
+      victim_half0_q <= bank_rdata;
+    end
+  end
+
+  // Victim report: clean victims from S2, dirty ones after the second read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_q           <= '0;
+      victim_from_bank_q <= 1'b0;
+    end else begin
+      victim_q.valid     <= 1'b0;
+      victim_from_bank_q <= 1'b0;
+      if (s2_fill.valid && !s2_fill.present && (s2_fill.victim_state != MESI_M)) begin
+        victim_q.valid <= (s2_fill.victim_state != MESI_I);
+        victim_q.line  <= s2_fill.victim_line;
+        victim_q.state <= s2_fill.victim_state;
+      end else if ((fill_state_q == FILL_RD1) && fill_step) begin
+        victim_q.valid     <= (state_i[line_set(fill_q.victim_line)][fill_q.way] != MESI_I);
+        victim_q.line      <= fill_q.victim_line;
+        victim_q.state     <= state_i[line_set(fill_q.victim_line)][fill_q.way];
+        victim_from_bank_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    dc_mhu_victim      = victim_q;
+    dc_mhu_victim.data = victim_from_bank_q ? {bank_rdata, victim_half0_q} : '0;
+  end
+
+  always_comb begin
+    state_wr_b_valid = 1'b0;
+    state_wr_b_set   = fill_set;
+    state_wr_b_way   = fill_q.way;
+    state_wr_b_state = MESI_I;
+    if ((fill_state_q == FILL_RD1) && fill_step) begin
+      state_wr_b_valid = 1'b1;
+    end
+    if (fill_install) begin
+      state_wr_b_valid = 1'b1;
+      state_wr_b_state = mhu_dc_fill.state;
+    end
+  end
+
+  assign plru_touch_b_valid     = fill_install;
+  assign plru_touch_b_set       = fill_set;
+  assign plru_touch_b_way       = fill_q.way;
+
+  assign dc_mhu_fill_ready      = live_i && fill_install;
+  assign dc_mhu_fill_done.valid = fill_install;
+  assign dc_mhu_fill_done.mshr  = mhu_dc_fill.mshr;
+
+  // ==========================================================================
+  // Tag port
+  // ==========================================================================
+
+  assign tag_sh_en              = s1_op.valid || tagw_fire;
+  assign tag_sh_we              = tagw_fire;
+  assign tag_sh_set             = tagw_fire ? fill_set : line_set(s1_op.line);
+  assign tag_write              = tagw_fire;
+  assign tag_write_row          = fill_q.tag_row;
+
+  // ==========================================================================
+  // Bank requests
+  // ==========================================================================
+
+  // Banks that loads may not use this cycle, from registered facts only
+  always_comb begin
+    bank_sh_busy = '0;
+    if (fill_step
+        || (s2_q.valid && (s2_q.kind == SH_COH) && s2_q.read)
+        || (s3_q.op.valid && (s3_q.op.kind == SH_COH) && s3_q.op.read)) begin
+      bank_sh_busy = '1;
+    end
+    if (s2_q.valid && ((s2_q.kind == SH_WR) || (s2_q.kind == SH_RD))) begin
+      bank_sh_busy[s2_q.dw[BANK_W-1:0]] = 1'b1;
+    end
+    if (s3_wr && s3_q.ok && s3_q.partial) begin
+      bank_sh_busy[s3_bank] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    bank_sh_en    = '0;
+    bank_sh_we    = '0;
+    bank_sh_row   = '0;
+    bank_sh_wdata = '0;
+
+    // fill steps own all four banks
+    if (fill_step) begin
+      for (int bank = 0; bank < DC_BANKS; bank++) begin
+        bank_sh_en[bank] = 1'b1;
+        bank_sh_we[bank] = (fill_state_q == FILL_WR0) || (fill_state_q == FILL_WR1);
+        bank_sh_row[bank] = bank_row(fill_set, fill_q.way,
+                                     (fill_state_q == FILL_RD1) || (fill_state_q == FILL_WR1));
+        bank_sh_wdata[bank] = (fill_state_q == FILL_WR1)
+                            ? mhu_dc_fill.data[HALF_W+bank*XLEN+:XLEN]
+                            : mhu_dc_fill.data[bank*XLEN+:XLEN];
+      end
+    end
+
+    // S2 coherence read of the lower half, or the doubleword of a WR or RD
+    if (s2_q.valid && (s2_q.kind == SH_COH) && s2_q.read) begin
+      for (int bank = 0; bank < DC_BANKS; bank++) begin
+        bank_sh_en[bank]  = 1'b1;
+        bank_sh_row[bank] = bank_row(s2_set, s2_hit_way, 1'b0);
+      end
+    end
+    if (s2_q.valid && ((s2_q.kind == SH_WR) || (s2_q.kind == SH_RD))) begin
+      bank_sh_en[s2_q.dw[BANK_W-1:0]]    = (s2_q.kind == SH_RD) || !s2_full || s2_wr_ok;
+      bank_sh_we[s2_q.dw[BANK_W-1:0]]    = s2_wr_ok && s2_full;
+      bank_sh_row[s2_q.dw[BANK_W-1:0]]   = bank_row(s2_set, s2_hit_way, s2_q.dw[DW_W-1]);
+      bank_sh_wdata[s2_q.dw[BANK_W-1:0]] = s2_q.data;
+    end
+
+    // S3 coherence read of the upper half, or the write of a merged doubleword
+    if (s3_q.op.valid && (s3_q.op.kind == SH_COH) && s3_q.op.read) begin
+      for (int bank = 0; bank < DC_BANKS; bank++) begin
+        bank_sh_en[bank]  = 1'b1;
+        bank_sh_row[bank] = bank_row(s3_set, s3_q.way, 1'b1);
+      end
+    end
+    if (s3_wr && s3_q.ok && s3_q.partial) begin
+      bank_sh_en[s3_bank]    = 1'b1;
+      bank_sh_we[s3_bank]    = 1'b1;
+      bank_sh_row[s3_bank]   = bank_row(s3_set, s3_q.way, s3_q.op.dw[DW_W-1]);
+      bank_sh_wdata[s3_bank] = s3_merged;
+    end
+  end
+
+endmodule
