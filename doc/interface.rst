@@ -180,9 +180,14 @@ Result ports 0 and 1 carry early stack-cache hits only, port p in D+6 for the
 load that read stack-cache port p in D+4. Ports 2 and 3 carry every other
 result, in I+4 for a hit of an issued load. Every load gets exactly one result: data, or an exception with cause and tval.
 32-bit FP loads are NaN-boxed.
-Every store-queue uop other than a fence gets exactly one store completion.
+Every store-queue uop gets exactly one store completion. A fence completes when
+it is the oldest entry of the store queue and the commit buffer is empty, and
+the core commits a fence only after its completion, so a younger load that
+performed early is replayed by a snoop until it commits.
 AMOs, LR and SC return their rd value in ``data`` with ``has_data`` set (SC
-returns 0 on success and 1 on failure). Results have no ready. A result is
+returns 0 on success and 1 on failure). A store to non-cacheable memory that is
+not naturally aligned, and an AMO or SC to non-cacheable memory, raise a store
+access fault, and an LR to non-cacheable memory a load access fault. Results have no ready. A result is
 never given for a uop in or after the cycle in which it is squashed.
 
 3.5 Writeback, commit, recovery and flush
@@ -496,6 +501,16 @@ snoop and eviction of one line               answered from the writeback buffer
 new request and pending eviction of one      the request waits until the L2 acknowledges the eviction
 line
 two misses on one line                       the second merges into the first MSHR
+load and store drain on one data-cache bank  the store takes the bank and the load is replayed
+load and line fill or snoop read             the fill or snoop takes all banks and the load is
+                                             replayed
+snoop and store drain or atomic of one line  the snoop goes first
+SC and snoop invalidation of its line        the SC succeeds only if it is performed before the
+                                             invalidation, and fails otherwise
+LR and invalidation of its line in one       the reservation is not set
+cycle
+atomic and snoop or eviction between its     the atomic's write is dropped and the atomic starts
+read and its write                           again
 ===========================================  ===========================================================
 
 7. L2 protocol
@@ -530,7 +545,10 @@ The L1 answers every snoop within 8 cycles of accepting it, not counting cycles
 in which the L2 holds ``l2_lsu_srsp_ready`` low. To keep this bound,
 ``lsu_l2_snp_ready`` is low while two accepted snoops are unanswered, and snoop
 answers take the snoop-response channel ahead of PutM and eviction notices at
-message boundaries. ``lsu_l2_rsp_ready`` is always high outside reset, because
+message boundaries. Snoop ready is also low while a fill is offered to a cache
+or in flight, and for a cycle in which a cache's coherence port is busy. The
+detailed rules of the protocol, and the model runs behind them, are in the
+Coherence Protocol document. ``lsu_l2_rsp_ready`` is always high outside reset, because
 every MSHR owns a fill buffer.
 
 An L2 error on a fill leaves the line uncached and fails every load waiting on

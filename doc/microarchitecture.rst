@@ -56,7 +56,9 @@ the group's loads and stores fit; each may depend on the group's op fields and
 is low during reset.
 
 Loads (``OP_LOAD``) take a load-queue entry. Stores, AMOs, LR, SC and fences
-take a store-queue entry. Every store-queue entry takes a disambiguator entry
+take a store-queue entry. No unit allocates for a group presented in a
+recovery or flush cycle, and the top holds decode ready low then. Every
+store-queue entry takes a disambiguator entry
 while the disambiguator has room. An entry that is not a plain store or SC
 (fence, LR, AMO) is resolved at allocation with an empty byte range, except
 that AMOs are treated as stores of their size.
@@ -115,6 +117,7 @@ a fault leaves a record, so the retried lookup returns the fault.
 ``eau_dtlb_refill_req`` is a lookup only: a miss starts no walk. The response is
 registered and carries the generation of the request. ``dtlb_eau_flush`` and
 ``dtlb_eau_gen`` tell the micro-TLB what to drop and the generation now current.
+Page numbers on the refill port are VA[47:12], sign-extended for Sv39.
 
 3.7 Forwarding and store resolution
 -----------------------------------
@@ -133,7 +136,14 @@ physical address (one part of a split store per pulse, ``bytes`` bytes from
 ``paddr``). The load queue searches it against younger performed loads. The
 disambiguator marks the entry resolved.
 
-``sq_eau_to_cb`` counts store-queue entries freed at the head this cycle.
+Bytes of the window past the end of the load's line are never valid, and
+bytes of non-cacheable stores are never forwarded. ``wait_data`` arises only
+from AMO and SC entries, because a plain store's data arrives with its
+address, and the ``sq_lq_data`` pulse for an index never coincides with the E4
+of a wait on that index.
+
+``sq_eau_to_cb`` counts store-queue entries freed at the head this cycle. The
+store-queue head resets to 0 and advances only by these counts.
 ``sq_eau_inflight`` is the store-queue occupancy. ``sq_eau_empty`` is high when
 the store queue and the commit buffer are both empty. ``eau_cb_probe_d4`` asks,
 in D+4, whether any commit-buffer byte overlaps a claimable load, and
@@ -147,7 +157,9 @@ cache the store was steered to (``cb_sc_wr_req`` for sp and s0 bases when the
 stack cache is built, ``cb_dc_wr_req`` otherwise), with valid and ready. Each
 accepted write gets one response, in order: ``done`` when written, or a miss
 with ``miss_accepted`` and the MSHR index. A write whose miss was not accepted
-is retried after ``mhu_all_mshr_free``.
+is retried after ``mhu_all_mshr_free``. No cache port reports ``miss_accepted``
+with an MSHR whose wake pulsed more than one cycle earlier. Data on the atomic
+and non-cacheable ports is right-aligned.
 
 AMOs, LR and SC are sent by the store queue to the data cache on
 ``sq_dc_amo_req`` only when they are the oldest uncommitted uop, every older

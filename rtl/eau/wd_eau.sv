@@ -317,7 +317,9 @@ module wd_eau
     group_store = 1'b0;
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       d4_d[slot].valid       = valid_d3[slot];
-      d4_d[slot].is_load     = rvt_eau_mem_t2[slot].is_load;
+      // AMO and LR leave T2 as loads but get no claim report
+      d4_d[slot].is_load     = rvt_eau_mem_t2[slot].is_load &&
+                               (rvt_eau_mem_t2[slot].res_cause != RES_INELIGIBLE);
       d4_d[slot].addr_known  = rvt_eau_mem_t2[slot].addr_known;
       d4_d[slot].stack_side  = STACK_CACHE && rvt_eau_mem_t2[slot].stack_base;
       d4_d[slot].lq_idx      = rvt_eau_mem_t2[slot].lq_idx;

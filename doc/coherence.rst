@@ -1,0 +1,346 @@
+=====================================================
+Wodonga-LSU Coherence Protocol
+=====================================================
+
+1. Protocol
+===========
+
+The L1 side of the subsystem holds a line in at most one of its two caches,
+the stack cache (SC) and the data cache (DC), in MESI state. The L2 is the
+ordering point for every line and keeps a directory entry for this L1. It
+serves one transaction per line at a time, and a line is busy from the grant
+to its grant acknowledgement and from a snoop to its answer. A line moves
+between the two caches by migration, which the L2 never sees.
+
+1.1 Channels and messages
+-------------------------
+
+The messages on the five L2 channels are listed below. The snoop-response
+channel carries three kinds of message from the L1, and the L2 always
+accepts it, whatever the state of the line.
+
+============== ========= =====================================================
+Channel        Direction Messages
+============== ========= =====================================================
+request        L1 to L2  GetS, GetM (with the S hint), non-cacheable read and
+                         write, each with the MSHR index
+snoop          L2 to L1  invalidate, downgrade to S
+snoop response L1 to L2  snoop acknowledgement (with data when the line was
+                         M), PutM with data, clean eviction notice
+response       L2 to L1  grant in S, E or M with two data beats, eviction
+                         acknowledgement, non-cacheable data, error flag
+grant ack      L1 to L2  grant acknowledgement
+============== ========= =====================================================
+
+Every grant carries the line data, the upgrade of a line held in S included.
+The S hint is advisory, because an invalidation can remove the S copy while
+the GetM waits in the request channel, and the L2 decides from its directory.
+
+1.2 Rules of the L1
+-------------------
+
+The L1 keeps the rules below. The rules marked *model* were added because a
+model run found a counterexample without them (section 4).
+
+#. A GetS or GetM for a line with a PutM or clean eviction notice pending is
+   held until the eviction acknowledgement for that line arrives.
+#. A writeback buffer entry stays until its eviction acknowledgement, even
+   after a snoop has been answered from it.
+#. A snoop that finds an unsent PutM in the writeback buffer takes its data
+   into the answer, and the entry is then sent as a clean eviction notice. A
+   PutM whose first beat has been offered is sent whole, ahead of the answer
+   (*model*).
+#. The grant acknowledgement is sent in the cycle the line is installed, so
+   the snoop pipeline never looks up a fill buffer. A snoop to a line whose
+   MSHR holds an uninstalled grant is a protocol error. The message model
+   also passes with the acknowledgement sent on receipt of the grant, but
+   only if snoops then look up the fill buffers.
+#. An S line whose MSHR is upgrading it (GetM pending or sent) and that is
+   picked as a victim leaves without a notice. The GetM brings the line
+   back in M; a notice behind it would clear the directory entry of the new
+   owner (*model*). The data cache also avoids picking such a way.
+#. A store that would write a line in the cycle a coherence lookup or a fill
+   changes that line's state yields and retries. The lookup or fill touches
+   its own line and the victim it evicts (*model*).
+#. Every invalidation that finds the line in a cache or a migration buffer,
+   and every eviction of a line, is reported to the load queue.
+#. The first waiter of an MSHR completes before the line can move again:
+   after the install the MSHR holds the line for a fixed window and refuses
+   new misses on it.
+#. A GetS or GetM is not offered while the L2 has not yet taken the answer
+   to a snoop of the same line. An L2 that checks a request against the
+   answers it has taken then never sees a request from an L1 it still
+   lists. This rule came from a top-level simulation, where an invalidation
+   cancelled a migration and the new GetS passed the answer.
+
+1.3 Rules assumed of the L2
+---------------------------
+
+The L1 relies on the L2 behaviour below, which the models implement and the
+L2 testbench model must keep.
+
+* Requests are taken in channel order; a request to a busy line waits at the
+  head of the channel. A request can leave the L1 before the snoop of its
+  line arrives there, so the L2 must hold a request for a line whose snoop
+  it has not yet seen answered; rule 9 does not remove this case.
+* No snoop is sent for a line between its grant and its grant
+  acknowledgement.
+* A PutM arrives only while the directory names this L1 as owner. It is
+  acknowledged, its data written and the directory entry cleared.
+* A clean eviction notice is acknowledged always and clears the directory
+  entry.
+* After a downgrade the directory moves an owner entry to S and leaves a
+  cleared entry cleared, since a PutM started before the snoop reaches the
+  L2 ahead of the answer.
+
+1.4 Snoop answers
+-----------------
+
+A snoop looks up both caches, the MSHR line buffers and the writeback
+buffer. At most one of them holds the line. The table below gives the action
+and the answer for each place the line is found.
+
+================== ======================== ============================ =============
+Line found in      Invalidate               Downgrade                    Data in answer
+================== ======================== ============================ =============
+SC or DC, S or E   state to I, load queue   E to S                       no
+                   notified
+SC or DC, M        state to I, load queue   state to S                   yes
+                   notified
+migration buffer   migration cancelled, the buffer state to S, the       when M
+                   waiter misses again to   migration finishes in S
+                   the L2, load queue
+                   notified
+writeback, PutM    entry kept; sent as a    as for invalidate            yes
+unsent             clean notice
+writeback, PutM    entry kept, PutM sent    entry kept                   yes
+started            whole first
+writeback, clean   entry kept, notice       entry kept                   no
+                   still sent
+nowhere            none                     none                         no
+================== ======================== ============================ =============
+
+1.5 Races and their outcome
+---------------------------
+
+The outcome where two events meet on one line is given below.
+
+============================================= ================================
+Race                                          Outcome
+============================================= ================================
+snoop and migration read-out                  serialized on the coherence
+                                              port; the later one sees the
+                                              state the earlier one wrote
+snoop and migration install                   serialized on the coherence
+                                              port; an invalidation before
+                                              the install cancels it
+snoop and PutM or clean notice in flight      answered from the writeback
+                                              buffer; an unsent PutM becomes
+                                              a clean notice
+new miss and pending eviction of the line     request held until the
+                                              eviction acknowledgement
+eviction of a line with an upgrade pending    the line leaves without a
+                                              notice; the GetM brings it back
+store and port write on the same line         store retries in a later cycle
+access from the other side during migration   waits on the MSHR, then misses
+                                              and migrates the line back
+============================================= ================================
+
+2. MHU pipeline
+===============
+
+2.1 Model
+---------
+
+The pipeline model reaches the tags and states of both caches through one
+coherence port. A user holds the port for a read cycle and a write cycle, a
+new user starts only after the previous write cycle, and snoops win the port
+over the MSHRs. In the write cycle the user compares the tags it read with
+the states, which are held in flops, and writes the new states, so every
+user sees the states written by the one before. Data moves after the write
+cycle: a full line takes two cycles of the data-cache banks or one cycle of
+a stack-cache data copy.
+
+==================== ================================================ =========
+Port user            Write cycle                                      Data
+==================== ================================================ =========
+snoop                states of both caches, migration buffer state,   read for
+                     load-queue notification                          an M line
+MSHR lookup          on a hit in the other cache, source to I, state  read into
+                     into the migration buffer                        the buffer
+MSHR install         victim to the writeback buffer, line state from  written
+                     the migration or fill buffer, grant ack sent
+==================== ================================================ =========
+
+A snoop is accepted while fewer than two accepted snoops are unanswered. The
+snoop-response channel starts a message only at a message boundary, and a
+ready snoop answer is started before a PutM or clean notice.
+
+2.2 Mapping to the RTL
+----------------------
+
+Each cache has its own coherence port, which serializes lookups, state
+changes and fills of that cache in its pipeline and answers in order. The
+MHU keeps the ordering of the model with the rules below.
+
+* A snoop is accepted only in a cycle in which both caches take its lookup,
+  so its place in each cache's order is fixed at acceptance.
+* The MHU probes its line buffers and the writeback buffer for a snoop only
+  once both cache answers are in. Every MSHR lookup issued before the snoop
+  has then answered and moved its line into the buffer; one issued after the
+  snoop finds the state the snoop left.
+* Fills and snoops never overlap. No snoop is accepted while a fill is
+  offered or in flight at either cache, and no fill starts while a snoop is
+  between acceptance and its probe. The stack cache latches a fill's state
+  when it takes the fill, so a snoop could not change the state of a line
+  in flight.
+
+A snoop answer leaves the MHU five or six cycles after acceptance when the
+channel is free: the data-cache lookup answers three cycles after
+acceptance, the answer is formed in the next cycle and its beats follow. In
+top-level simulation with snoops in most cycles and the channel ready 70 %
+of the time, the longest answer took 6 counted cycles.
+
+3. Model runs
+=============
+
+Both models are written for Rumur and run by run.sh in this folder, which
+compiles the generated C with -O2 -mcx16 and fails on any error, on a run
+past 300 seconds, and on output without the final result. Idle fields are
+undefined. Every run checks the properties below.
+
+=============================== ==============================================
+Property                        Check
+=============================== ==============================================
+exclusivity                     no line valid in both caches
+single writer                   an L1 copy in E or M (cache, migration or fill
+                                buffer) excludes any copy of the second agent,
+                                and the reverse
+data                            every readable copy holds the last written
+                                value; every load returns it
+order                           a performed load either still holds the last
+                                written value at commit or was notified
+unexpected message              every message a state does not expect stops
+                                the run
+deadlock                        no state without an enabled rule; from every
+                                state a quiescent state is reachable (message
+                                model and the one-line pipeline run)
+snoop bound                     every snoop is answered within 8 cycles of
+                                acceptance, not counting cycles with the
+                                channel held not ready
+=============================== ==============================================
+
+The runs are listed below with their sizes, as run by run.sh with two
+threads on a shared machine. Each run leaves out what the last column names,
+so that it finishes within five minutes.
+
+============== ============ ======== ===================================================
+Run            States       Time (s) Left out
+============== ============ ======== ===================================================
+msg_one_line   50,058       1        victims at install, request-channel blocking by
+                                     another line
+msg_two_lines  1,681,235    116      data values, load order, reads of the second agent
+                                     (downgrades), replacement evictions other than
+                                     victims; one core access in flight at a time
+pipe_one_line  1,886        0        victims, two snoops in flight
+pipe_data      995,424      86       snoop ages; the second agent touches line 0 only;
+                                     reachability of quiescence
+pipe_bound     283,519      19       data values, channel backpressure, evictions by the
+                                     second agent, reachability of quiescence
+pipe_stall     437,834      27       data values, core loads, evictions by the second
+                                     agent, reachability of quiescence
+============== ============ ======== ===================================================
+
+The longest counted snoop latency was found by rerunning with a tighter
+bound. Without backpressure (pipe_bound) it is 6 cycles: the run passes with
+the bound set to 6 and fails with 5. With backpressure (pipe_stall) it is 8
+cycles, exactly the bound: the run fails with 7. Both full runs and the six
+fault runs take about six minutes together.
+
+The models leave out non-cacheable accesses, L2 error responses, more than
+one access per line from one side, MSHR and writeback-buffer capacity
+limits, and tag aliasing in the DC tag RAM. The load queue is modelled as
+one pending load per line, and the commit buffer as a store that waits while
+an older load of the line is uncommitted. A load never reads around a
+committed store that waits in an MSHR, because the commit buffer forwards
+it; the first counterexample of the message model came from leaving this
+out and is not a design fault.
+
+4. Findings and test cases
+==========================
+
+Each counterexample below becomes a directed test of the MHU. P3 was found by
+the first run of the pipeline model, whose store interlock covered the
+port's own line only. The others are reproduced by ``run.sh BUILD_DIR
+faults``, which reverts each rule in turn and checks that the model reports
+the counterexample again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 30 30
+
+   * - Id
+     - Counterexample
+     - Fix
+     - Test case
+   * - P1
+     - A line is evicted clean and its notice is sent. A new load misses on
+       the line and its GetS reaches the L2 before the notice, so the L2
+       gets a GetS from an L1 its directory still lists. With a PutM the
+       late PutM overwrites memory after the line was granted again.
+     - Rule 1.
+     - Evict a line (M and E cases) with the L2 model holding the
+       snoop-response channel not ready, then load the line. The request
+       must not appear before the eviction acknowledgement.
+   * - P2
+     - A store upgrades a line held in S, and its GetM is sent. A fill of
+       another line picks the S line as victim and sends a clean notice.
+       The grant installs the line in M while its notice is still in the
+       writeback buffer, so the line is in a cache and in the buffer at
+       once, and the notice then clears the directory entry of the owner.
+     - Rule 5.
+     - Store to an S line of a set whose other ways are all upgrading or
+       busy, then fill the set from another line before the grant. No
+       eviction notice of the upgrading line may be sent.
+   * - P3
+     - A store hits a line in E in the cycle an install evicts that line as
+       its victim. The notice is sent clean with the old data and the store
+       is lost.
+     - Rule 6, covering the victim as well as the installed line.
+     - Drain a commit-buffer store to a line in E in the cycle a fill of
+       the same set evicts it; repeat with a snoop and with a migration
+       read-out of that line. The stored value must reach the L2 or stay in
+       the cache.
+   * - P4
+     - A load performs on a line, the line starts migrating, and an
+       invalidation finds it in the migration buffer. Without a load-queue
+       notification the load commits a value the second agent has already
+       overwritten.
+     - Rule 7, for the migration buffer as well as both caches.
+     - Load from a line, migrate it to the other side, and invalidate it
+       while in the migration buffer before the load commits. The load
+       queue must see the notification and replay the load.
+   * - P5
+     - With the snoop-response channel held not ready, PutMs and a snoop
+       answer become ready together. Starting the PutMs first delays the
+       answer past 8 counted cycles.
+     - Snoop answers first at message boundaries.
+     - Two M-line snoops in flight with two PutMs pending and the channel
+       held not ready for a few cycles; report the snoop latency against 8.
+   * - P6
+     - A downgrade finds a dirty victim whose PutM is not yet sent and
+       answers with its data. The L2 then lists the line in S and receives
+       a PutM from an L1 that is no longer its owner.
+     - Rule 3.
+     - Downgrade a line whose PutM waits behind a busy snoop-response
+       channel; check the answer carries the data and the entry leaves as
+       a clean notice.
+   * - P7
+     - Found in top-level simulation, not by the models, whose L2 holds a
+       request while a snoop of its line is open. An invalidation cancels
+       a migration, and the new GetS reaches an L2 that has not yet taken
+       the answer and still lists the line in S.
+     - Rule 9.
+     - Invalidate a line held in a migration buffer with the
+       snoop-response channel held not ready; the GetS must follow the
+       accepted answer.

@@ -1,0 +1,287 @@
+// ============================================================================
+// wd_mhu_checker.sv  Handshake, snoop and exclusivity assertions of the MHU
+// ============================================================================
+
+// bind wd_mhu wd_mhu_checker #(.STACK_CACHE(STACK_CACHE)) u_checker (.*);
+
+// Reset is used asynchronously by the counters and synchronously by the
+// assertions' disable conditions
+/* verilator lint_off SYNCASYNCNET */
+
+module wd_mhu_checker
+  import wd_pkg::*;
+  import wd_mhu_pkg::*;
+#(
+    parameter bit STACK_CACHE = 1'b1
+) (
+    // The checker looks at some fields of each port only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk_i,
+    input logic rst_ni,
+    input logic live_q,
+
+    input wd_miss_req_t   [NUM_MISS_PORTS-1:0] cache_mhu_miss,
+    input wd_miss_rsp_t   [NUM_MISS_PORTS-1:0] mhu_cache_miss_rsp,
+    input wd_mshr_wake_t                       mhu_all_wake,
+    input wd_line_inval_t [     NUM_INVAL-1:0] mhu_all_inval,
+    input wd_nc_req_t                          lq_mhu_nc_req,
+    input logic                                mhu_lq_nc_ready,
+    input wd_nc_req_t                          sq_mhu_nc_req,
+    input logic                                mhu_sq_nc_ready,
+
+    input wd_coh_req_t   mhu_dc_coh_req,
+    input logic          dc_mhu_coh_ready,
+    input wd_coh_rsp_t   dc_mhu_coh_rsp,
+    input wd_fill_req_t  mhu_dc_fill,
+    input logic          dc_mhu_fill_ready,
+    input wd_fill_done_t dc_mhu_fill_done,
+    input wd_victim_t    dc_mhu_victim,
+    input wd_coh_req_t   mhu_sc_coh_req,
+    input logic          sc_mhu_coh_ready,
+    input wd_coh_rsp_t   sc_mhu_coh_rsp,
+    input wd_fill_req_t  mhu_sc_fill,
+    input logic          sc_mhu_fill_ready,
+    input wd_fill_done_t sc_mhu_fill_done,
+    input wd_victim_t    sc_mhu_victim,
+
+    input wd_l2_req_t  mhu_l2_req,
+    input logic        l2_mhu_req_ready,
+    input wd_l2_snp_t  l2_mhu_snp,
+    input logic        mhu_l2_snp_ready,
+    input wd_l2_srsp_t mhu_l2_srsp,
+    input logic        l2_mhu_srsp_ready,
+    input wd_l2_rsp_t  l2_mhu_rsp,
+    input logic        mhu_l2_rsp_ready,
+    input wd_l2_ack_t  mhu_l2_ack,
+    input logic        l2_mhu_ack_ready,
+
+    // Internal
+    input logic           snoop_all_busy,
+    input logic           mshr_all_fill_dc_busy,
+    input logic           mshr_all_fill_sc_busy,
+    input snoop_probe_t   snoop_all_probe,
+    input probe_rsp_t     mshr_snoop_probe_rsp,
+    input probe_rsp_t     wb_snoop_probe_rsp,
+    input wd_line_inval_t snoop_all_inval
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned SnoopBound = 8;
+
+  logic srsp_fire;
+  logic snp_fire;
+  logic answer_done;
+
+  assign srsp_fire = mhu_l2_srsp.valid && l2_mhu_srsp_ready;
+  assign snp_fire = l2_mhu_snp.valid && mhu_l2_snp_ready;
+  assign answer_done = srsp_fire && mhu_l2_srsp.last
+                    && (mhu_l2_srsp.op inside {SRSP_ACK, SRSP_ACK_DATA});
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i)
+    !live_q |-> !mhu_l2_snp_ready && !mhu_l2_rsp_ready && !mhu_lq_nc_ready && !mhu_sq_nc_ready
+             && !mhu_l2_req.valid && !mhu_l2_srsp.valid && !mhu_l2_ack.valid
+             && !mhu_dc_coh_req.valid && !mhu_sc_coh_req.valid
+             && !mhu_dc_fill.valid && !mhu_sc_fill.valid && !mhu_all_wake.valid);
+
+  logic [NUM_MISS_PORTS-1:0] miss_taken;
+
+  always_comb begin
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      miss_taken[port] = mhu_cache_miss_rsp[port].accepted;
+    end
+  end
+
+  a_no_miss_taken_in_reset :
+  assert property (@(posedge clk_i) !live_q |-> miss_taken == '0);
+
+  a_rsp_always_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q |-> mhu_l2_rsp_ready);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mhu_l2_req.valid && !l2_mhu_req_ready |=> mhu_l2_req.valid && $stable(
+      mhu_l2_req
+  ));
+
+  a_srsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mhu_l2_srsp.valid && !l2_mhu_srsp_ready |=> mhu_l2_srsp.valid && $stable(
+      mhu_l2_srsp
+  ));
+
+  a_ack_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mhu_l2_ack.valid && !l2_mhu_ack_ready |=> mhu_l2_ack.valid && $stable(
+      mhu_l2_ack
+  ));
+
+  a_dc_fill_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mhu_dc_fill.valid && !dc_mhu_fill_ready |=> mhu_dc_fill.valid && $stable(
+      mhu_dc_fill
+  ));
+
+  a_sc_fill_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mhu_sc_fill.valid && !sc_mhu_fill_ready |=> mhu_sc_fill.valid && $stable(
+      mhu_sc_fill
+  ));
+
+  // A two-beat message sends its second beat next, for the same line
+  a_srsp_second_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    srsp_fire && !mhu_l2_srsp.last |=> mhu_l2_srsp.valid && mhu_l2_srsp.beat
+                                      && $stable(
+      mhu_l2_srsp.op
+  ) && $stable(
+      mhu_l2_srsp.line
+  ));
+
+  a_srsp_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mhu_l2_srsp.valid && !mhu_l2_srsp.beat
+      |-> mhu_l2_srsp.last == (mhu_l2_srsp.op inside {SRSP_ACK, SRSP_EVICT}));
+
+  // ==========================================================================
+  // Snoops
+  // ==========================================================================
+
+  // Unanswered snoops and the age of each, oldest first; answers come in order
+  logic [1:0] open_q;
+  int         age_q   [2];
+  logic       stalled;
+
+  assign stalled = mhu_l2_srsp.valid && !l2_mhu_srsp_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q   <= '0;
+      age_q[0] <= 0;
+      age_q[1] <= 0;
+    end else begin
+      int ages [2];
+      int open;
+      open = int'(open_q);
+      for (int slot = 0; slot < 2; slot++) begin
+        ages[slot] = (slot < open && !stalled) ? age_q[slot] + 1 : age_q[slot];
+      end
+      if (answer_done) begin
+        ages[0] = ages[1];
+        ages[1] = 0;
+        open    = open - 1;
+      end
+      if (snp_fire) begin
+        ages[open] = 0;
+        open       = open + 1;
+      end
+      open_q   <= 2'(open);
+      age_q[0] <= ages[0];
+      age_q[1] <= ages[1];
+    end
+  end
+
+  a_snoop_throttle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q == 2'd2 |-> !mhu_l2_snp_ready);
+
+  a_answer_for_open_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_done |-> open_q != 2'd0);
+
+  a_snoop_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (open_q != 2'd0 |-> age_q[0] <= SnoopBound - 1)
+    and (answer_done |-> age_q[0] + 1 <= SnoopBound));
+
+  // Snoops and fills never overlap, and the line is in one place at most
+  a_snoop_fill_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_all_busy |-> !mshr_all_fill_dc_busy && !mshr_all_fill_sc_busy);
+
+  a_probe_one_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_all_probe.valid |-> !(mshr_snoop_probe_rsp.hit && wb_snoop_probe_rsp.hit));
+
+  a_inval_slots_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_all_inval.valid |-> !sc_mhu_victim.valid);
+
+  // ==========================================================================
+  // Exclusivity at the cache ports
+  // ==========================================================================
+
+  // Lines each cache holds, as seen from the fill, victim and coherence ports
+  bit         held_dc       [line_addr_t];
+  bit         held_sc       [line_addr_t];
+  line_addr_t coh_dc_line   [          $];
+  bit         coh_dc_inv    [          $];
+  line_addr_t coh_sc_line   [          $];
+  bit         coh_sc_inv    [          $];
+  line_addr_t sc_fill_line;
+  wd_mesi_e   sc_fill_state;
+  logic       both_held;
+
+  // The shadow sets are updated in place, in program order
+  /* verilator lint_off BLKSEQ */
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_dc.delete();
+      held_sc.delete();
+      coh_dc_line.delete();
+      coh_dc_inv.delete();
+      coh_sc_line.delete();
+      coh_sc_inv.delete();
+    end else begin
+      if (mhu_dc_coh_req.valid && dc_mhu_coh_ready) begin
+        coh_dc_line.push_back(mhu_dc_coh_req.line);
+        coh_dc_inv.push_back(mhu_dc_coh_req.inv);
+      end
+      if (STACK_CACHE && mhu_sc_coh_req.valid && sc_mhu_coh_ready) begin
+        coh_sc_line.push_back(mhu_sc_coh_req.line);
+        coh_sc_inv.push_back(mhu_sc_coh_req.inv);
+      end
+      if (dc_mhu_coh_rsp.valid && coh_dc_line.size() > 0) begin
+        if (dc_mhu_coh_rsp.hit && coh_dc_inv[0]) held_dc.delete(coh_dc_line[0]);
+        void'(coh_dc_line.pop_front());
+        void'(coh_dc_inv.pop_front());
+      end
+      if (STACK_CACHE && sc_mhu_coh_rsp.valid && coh_sc_line.size() > 0) begin
+        if (sc_mhu_coh_rsp.hit && coh_sc_inv[0]) held_sc.delete(coh_sc_line[0]);
+        void'(coh_sc_line.pop_front());
+        void'(coh_sc_inv.pop_front());
+      end
+      if (dc_mhu_victim.valid) held_dc.delete(dc_mhu_victim.line);
+      if (STACK_CACHE && sc_mhu_victim.valid) held_sc.delete(sc_mhu_victim.line);
+      if (dc_mhu_fill_done.valid && mhu_dc_fill.state != MESI_I) held_dc[mhu_dc_fill.line] = 1'b1;
+      if (STACK_CACHE && mhu_sc_fill.valid && sc_mhu_fill_ready) begin
+        sc_fill_line  <= mhu_sc_fill.line;
+        sc_fill_state <= mhu_sc_fill.state;
+      end
+      if (STACK_CACHE && sc_mhu_fill_done.valid && sc_fill_state != MESI_I) begin
+        held_sc[sc_fill_line] = 1'b1;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  always_comb begin
+    both_held = 1'b0;
+    if (mhu_dc_fill.valid && held_sc.exists(mhu_dc_fill.line)) both_held = 1'b1;
+    if (mhu_sc_fill.valid && held_dc.exists(mhu_sc_fill.line)) both_held = 1'b1;
+  end
+
+  a_exclusive_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !both_held);
+
+  a_fills_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mhu_dc_fill.valid && mhu_sc_fill.valid |-> mhu_dc_fill.line != mhu_sc_fill.line);
+
+endmodule

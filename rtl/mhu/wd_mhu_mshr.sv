@@ -1,0 +1,557 @@
+// ============================================================================
+// wd_mhu_mshr.sv  MSHR table, fill buffers and fill ports
+// ============================================================================
+
+module wd_mhu_mshr
+  import wd_pkg::*;
+  import wd_mhu_pkg::*;
+#(
+    parameter bit STACK_CACHE = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic live_i,
+
+    // Miss ports
+    input  wd_miss_req_t  [NUM_MISS_PORTS-1:0] cache_mshr_miss,
+    output wd_miss_rsp_t  [NUM_MISS_PORTS-1:0] mshr_cache_miss_rsp,
+    output wd_mshr_wake_t                      mshr_all_wake,
+    output logic                               mshr_all_free,
+
+    // Lookups of the other cache
+    output mshr_lookup_t mshr_coh_lookup_dc,
+    input  logic         coh_mshr_lookup_dc_taken,
+    output mshr_lookup_t mshr_coh_lookup_sc,
+    input  logic         coh_mshr_lookup_sc_taken,
+    input  lookup_rsp_t  coh_mshr_lookup_dc_rsp,
+    input  lookup_rsp_t  coh_mshr_lookup_sc_rsp,
+
+    // Snoop probe of the line buffers
+    input  snoop_probe_t snoop_mshr_probe,
+    output probe_rsp_t   mshr_snoop_probe_rsp,
+
+    // GetS and GetM
+    output l2_get_t                      mshr_l2_get,
+    input  logic                         l2_mshr_get_taken,
+    input  logic       [ WB_ENTRIES-1:0] wb_mshr_busy,
+    input  line_addr_t [ WB_ENTRIES-1:0] wb_mshr_line,
+    input  logic       [SNOOP_SLOTS-1:0] snoop_mshr_open,
+    input  line_addr_t [SNOOP_SLOTS-1:0] snoop_mshr_line,
+
+    // Grants and grant acknowledgements
+    input  wd_l2_rsp_t l2_mshr_grant,
+    output mshr_ack_t  mshr_l2_ack,
+    input  logic       l2_mshr_ack_taken,
+
+    // Fills
+    input  logic          wb_mshr_fill_dc_ok,
+    input  logic          wb_mshr_fill_sc_ok,
+    output logic          mshr_wb_fill_dc_start,
+    output logic          mshr_wb_fill_sc_start,
+    output logic          mshr_all_fill_dc_busy,
+    output logic          mshr_all_fill_sc_busy,
+    output wd_fill_req_t  mhu_dc_fill,
+    input  logic          dc_mhu_fill_ready,
+    input  wd_fill_done_t dc_mhu_fill_done,
+    output wd_fill_req_t  mhu_sc_fill,
+    input  logic          sc_mhu_fill_ready,
+    input  wd_fill_done_t sc_mhu_fill_done,
+
+    // Victims dropped without a notice; their data is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wd_victim_t dc_mshr_victim,
+    input  wd_victim_t sc_mshr_victim,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       mshr_wb_dc_victim_silent,
+    output logic       mshr_wb_sc_victim_silent
+);
+
+  localparam int unsigned Ports = NUM_MISS_PORTS;
+
+  mshr_entry_t [ MSHR_ENTRIES-1:0]                   entry_q;
+  mshr_entry_t [ MSHR_ENTRIES-1:0]                   entry_d;
+  line_data_t                                        buffer_q        [MSHR_ENTRIES];
+
+  // ==========================================================================
+  // Miss ports: merge into a live MSHR or allocate one a cycle
+  // ==========================================================================
+
+  logic        [        Ports-1:0][MSHR_ENTRIES-1:0] port_match;
+  logic        [        Ports-1:0]                   port_merge;
+  logic        [        Ports-1:0]                   port_held;
+  mshr_idx_t   [        Ports-1:0]                   port_match_idx;
+  logic        [ MSHR_ENTRIES-1:0]                   entry_free;
+  logic                                              free_found;
+  mshr_idx_t                                         free_idx;
+  logic                                              alloc_valid;
+  logic        [$clog2(Ports)-1:0]                   alloc_port;
+  logic        [        Ports-1:0]                   port_with_alloc;
+  logic                                              refuse_retry;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      port_match_idx[port] = '0;
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        port_match[port][idx] = (entry_q[idx].phase != MS_FREE)
+                             && (entry_q[idx].line == cache_mshr_miss[port].line);
+        if (port_match[port][idx]) begin
+          port_match_idx[port] = mshr_idx_t'(idx);
+        end
+      end
+      port_held[port]  = cache_mshr_miss[port].valid && |port_match[port]
+                      && (entry_q[port_match_idx[port]].phase == MS_HOLD);
+      port_merge[port] = cache_mshr_miss[port].valid && |port_match[port] && !port_held[port];
+    end
+  end
+
+  always_comb begin
+    free_found = 1'b0;
+    free_idx   = '0;
+    for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
+      entry_free[idx] = (entry_q[idx].phase == MS_FREE);
+      if (entry_free[idx]) begin
+        free_found = 1'b1;
+        free_idx   = mshr_idx_t'(idx);
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_valid = 1'b0;
+    alloc_port  = '0;
+    for (int port = Ports - 1; port >= 0; port--) begin
+      if (cache_mshr_miss[port].valid && !(|port_match[port])) begin
+        alloc_valid = live_i && free_found;
+        alloc_port  = ($clog2(Ports))'(port);
+      end
+    end
+  end
+
+  // A second port that misses on the line being allocated merges into it
+  always_comb begin
+    refuse_retry = 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      port_with_alloc[port] = alloc_valid && cache_mshr_miss[port].valid
+                           && !(|port_match[port])
+                           && (cache_mshr_miss[port].line == cache_mshr_miss[alloc_port].line);
+      mshr_cache_miss_rsp[port].accepted = live_i && (port_merge[port] || port_with_alloc[port]);
+      mshr_cache_miss_rsp[port].mshr = port_merge[port] ? port_match_idx[port] : free_idx;
+      if (cache_mshr_miss[port].valid && !(|port_match[port]) && !port_with_alloc[port]
+          && free_found) begin
+        refuse_retry = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Arbitration of lookups, requests, fills, wakes and acks
+  // ==========================================================================
+
+  function automatic logic wb_holds(line_addr_t line);
+    logic found;
+    found = 1'b0;
+    for (int wb = 0; wb < WB_ENTRIES; wb++) begin
+      if (wb_mshr_busy[wb] && (wb_mshr_line[wb] == line)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // The L2 must see the answer to a snoop of the line before the request
+  function automatic logic snoop_holds(line_addr_t line);
+    logic found;
+    found = 1'b0;
+    for (int slot = 0; slot < SNOOP_SLOTS; slot++) begin
+      if (snoop_mshr_open[slot] && (snoop_mshr_line[slot] == line)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  logic      [MSHR_ENTRIES-1:0] want_lookup_dc;
+  logic      [MSHR_ENTRIES-1:0] want_lookup_sc;
+  logic      [MSHR_ENTRIES-1:0] want_request;
+  logic      [MSHR_ENTRIES-1:0] want_fill_dc;
+  logic      [MSHR_ENTRIES-1:0] want_fill_sc;
+  logic      [MSHR_ENTRIES-1:0] want_wake;
+  logic      [MSHR_ENTRIES-1:0] want_ack;
+  mshr_idx_t                    request_rr_q;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      want_lookup_dc[idx] = (entry_q[idx].phase == MS_LOOKUP) && entry_q[idx].to_stack;
+      want_lookup_sc[idx] = (entry_q[idx].phase == MS_LOOKUP) && !entry_q[idx].to_stack;
+      want_request[idx] = (entry_q[idx].phase == MS_REQUEST) && !wb_holds(entry_q[idx].line) &&
+          !snoop_holds(entry_q[idx].line);
+      want_fill_dc[idx] = (entry_q[idx].phase == MS_FILL) && !entry_q[idx].to_stack;
+      want_fill_sc[idx] = (entry_q[idx].phase == MS_FILL) && entry_q[idx].to_stack;
+      want_wake[idx] = entry_q[idx].wake_due;
+      want_ack[idx] = entry_q[idx].ack_due;
+    end
+  end
+
+  function automatic mshr_idx_t first_set(logic [MSHR_ENTRIES-1:0] mask);
+    mshr_idx_t found;
+    found = '0;
+    for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
+      if (mask[idx]) begin
+        found = mshr_idx_t'(idx);
+      end
+    end
+    return found;
+  endfunction
+
+  // Requests rotate from the entry after the last one sent
+  function automatic mshr_idx_t rotate_pick(logic [MSHR_ENTRIES-1:0] mask, mshr_idx_t start);
+    logic      [2*MSHR_ENTRIES-1:0] doubled;
+    logic      [  MSHR_ENTRIES-1:0] shifted;
+    mshr_idx_t                      found;
+    doubled = {mask, mask};
+    shifted = MSHR_ENTRIES'(doubled >> start);
+    found   = start + first_set(shifted);
+    return found;
+  endfunction
+
+  mshr_idx_t lookup_dc_idx;
+  mshr_idx_t lookup_sc_idx;
+  mshr_idx_t request_idx;
+  mshr_idx_t wake_idx;
+  mshr_idx_t ack_idx;
+
+  assign lookup_dc_idx = first_set(want_lookup_dc);
+  assign lookup_sc_idx = first_set(want_lookup_sc);
+  // A request or acknowledgement offered and not taken is offered again
+  logic      get_held_q;
+  mshr_idx_t get_held_idx_q;
+  logic      ack_held_q;
+  mshr_idx_t ack_held_idx_q;
+
+  assign request_idx = get_held_q ? get_held_idx_q : rotate_pick(want_request, request_rr_q);
+  assign wake_idx    = first_set(want_wake);
+  assign ack_idx     = ack_held_q ? ack_held_idx_q : first_set(want_ack);
+
+  always_comb begin
+    mshr_coh_lookup_dc       = '0;
+    mshr_coh_lookup_dc.valid = live_i && |want_lookup_dc;
+    mshr_coh_lookup_dc.mshr  = lookup_dc_idx;
+    mshr_coh_lookup_dc.line  = entry_q[lookup_dc_idx].line;
+    mshr_coh_lookup_sc       = '0;
+    mshr_coh_lookup_sc.valid = live_i && STACK_CACHE && |want_lookup_sc;
+    mshr_coh_lookup_sc.mshr  = lookup_sc_idx;
+    mshr_coh_lookup_sc.line  = entry_q[lookup_sc_idx].line;
+  end
+
+  always_comb begin
+    mshr_l2_get        = '0;
+    mshr_l2_get.valid  = live_i && |want_request;
+    mshr_l2_get.mshr   = request_idx;
+    mshr_l2_get.line   = entry_q[request_idx].line;
+    mshr_l2_get.want_m = entry_q[request_idx].want_m;
+  end
+
+  always_comb begin
+    mshr_all_wake       = '0;
+    mshr_all_wake.valid = live_i && |want_wake;
+    mshr_all_wake.mshr  = wake_idx;
+    mshr_all_wake.error = entry_q[wake_idx].wake_error;
+    mshr_l2_ack         = '0;
+    mshr_l2_ack.valid   = live_i && |want_ack;
+    mshr_l2_ack.mshr    = ack_idx;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_rr_q   <= '0;
+      get_held_q     <= 1'b0;
+      get_held_idx_q <= '0;
+      ack_held_q     <= 1'b0;
+      ack_held_idx_q <= '0;
+    end else begin
+      if (mshr_l2_get.valid && l2_mshr_get_taken) begin
+        request_rr_q <= request_idx + 1'b1;
+      end
+      get_held_q     <= mshr_l2_get.valid && !l2_mshr_get_taken;
+      get_held_idx_q <= request_idx;
+      ack_held_q     <= mshr_l2_ack.valid && !l2_mshr_ack_taken;
+      ack_held_idx_q <= ack_idx;
+    end
+  end
+
+  // ==========================================================================
+  // Fill ports
+  // ==========================================================================
+
+  // A data-cache fill is held until its install; a stack-cache fill is taken
+  // at once and installs a few cycles later.
+  logic      dc_fill_active_q;
+  mshr_idx_t dc_fill_idx_q;
+  logic      sc_fill_active_q;
+  logic      sc_fill_taken_q;
+  mshr_idx_t sc_fill_idx_q;
+  logic      dc_fill_start;
+  logic      sc_fill_start;
+
+  assign dc_fill_start = live_i && !dc_fill_active_q && |want_fill_dc && wb_mshr_fill_dc_ok;
+  assign sc_fill_start = live_i && STACK_CACHE && !sc_fill_active_q && |want_fill_sc
+                      && wb_mshr_fill_sc_ok;
+
+  assign mshr_wb_fill_dc_start = dc_fill_start;
+  assign mshr_wb_fill_sc_start = sc_fill_start;
+  assign mshr_all_fill_dc_busy = dc_fill_active_q;
+  assign mshr_all_fill_sc_busy = sc_fill_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_fill_active_q <= 1'b0;
+      dc_fill_idx_q    <= '0;
+      sc_fill_active_q <= 1'b0;
+      sc_fill_taken_q  <= 1'b0;
+      sc_fill_idx_q    <= '0;
+    end else begin
+      if (dc_fill_start) begin
+        dc_fill_active_q <= 1'b1;
+        dc_fill_idx_q    <= first_set(want_fill_dc);
+      end else if (dc_mhu_fill_ready) begin
+        dc_fill_active_q <= 1'b0;
+      end
+      if (sc_fill_start) begin
+        sc_fill_active_q <= 1'b1;
+        sc_fill_taken_q  <= 1'b0;
+        sc_fill_idx_q    <= first_set(want_fill_sc);
+      end else if (sc_mhu_fill_done.valid) begin
+        sc_fill_active_q <= 1'b0;
+        sc_fill_taken_q  <= 1'b0;
+      end else if (mhu_sc_fill.valid && sc_mhu_fill_ready) begin
+        sc_fill_taken_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    mhu_dc_fill       = '0;
+    mhu_dc_fill.valid = dc_fill_active_q;
+    mhu_dc_fill.line  = entry_q[dc_fill_idx_q].line;
+    mhu_dc_fill.state = entry_q[dc_fill_idx_q].state;
+    mhu_dc_fill.data  = buffer_q[dc_fill_idx_q];
+    mhu_dc_fill.mshr  = dc_fill_idx_q;
+    mhu_sc_fill       = '0;
+    mhu_sc_fill.valid = sc_fill_active_q && !sc_fill_taken_q;
+    mhu_sc_fill.line  = entry_q[sc_fill_idx_q].line;
+    mhu_sc_fill.state = entry_q[sc_fill_idx_q].state;
+    mhu_sc_fill.data  = buffer_q[sc_fill_idx_q];
+    mhu_sc_fill.mshr  = sc_fill_idx_q;
+  end
+
+  // ==========================================================================
+  // Snoop probe and silent victims
+  // ==========================================================================
+
+  logic      [MSHR_ENTRIES-1:0] probe_hit;
+  mshr_idx_t                    probe_idx;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      probe_hit[idx] = snoop_mshr_probe.valid && (entry_q[idx].phase == MS_FILL)
+                    && (entry_q[idx].line == snoop_mshr_probe.line);
+    end
+  end
+
+  assign probe_idx                  = first_set(probe_hit);
+  assign mshr_snoop_probe_rsp.hit   = |probe_hit;
+  assign mshr_snoop_probe_rsp.dirty = |probe_hit && (entry_q[probe_idx].state == MESI_M);
+  assign mshr_snoop_probe_rsp.data  = buffer_q[probe_idx];
+
+  // An S victim whose MSHR is upgrading it leaves without a notice
+  function automatic logic upgrading(logic valid, line_addr_t line, wd_mesi_e state, logic stack);
+    logic found;
+    found = 1'b0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if ((entry_q[idx].line == line) && entry_q[idx].want_m
+          && (entry_q[idx].to_stack == stack)
+          && (entry_q[idx].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST, MS_WAIT, MS_BEAT})) begin
+        found = 1'b1;
+      end
+    end
+    return valid && (state == MESI_S) && found;
+  endfunction
+
+  assign mshr_wb_dc_victim_silent = upgrading(
+      dc_mshr_victim.valid, dc_mshr_victim.line, dc_mshr_victim.state, 1'b0
+  );
+  assign mshr_wb_sc_victim_silent = upgrading(
+      sc_mshr_victim.valid, sc_mshr_victim.line, sc_mshr_victim.state, 1'b1
+  );
+
+  // ==========================================================================
+  // Entry update
+  // ==========================================================================
+
+  logic freed_any;
+
+  function automatic wd_mesi_e grant_state(wd_l2_rsp_op_e op);
+    case (op)
+      RSP_GRANT_S: return MESI_S;
+      RSP_GRANT_E: return MESI_E;
+      default:     return MESI_M;
+    endcase
+  endfunction
+
+  logic      grant_valid;
+  mshr_idx_t grant_idx;
+
+  assign grant_valid = l2_mshr_grant.valid
+                    && (l2_mshr_grant.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M});
+  assign grant_idx = mshr_idx_t'(l2_mshr_grant.id);
+
+  always_comb begin
+    entry_d   = entry_q;
+    freed_any = 1'b0;
+
+    // merges raise the write intent while the request is still unsent
+    for (int port = 0; port < Ports; port++) begin
+      if (port_merge[port] && cache_mshr_miss[port].want_m
+          && (entry_q[port_match_idx[port]].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST})) begin
+        entry_d[port_match_idx[port]].want_m = 1'b1;
+      end
+    end
+
+    // allocation
+    if (alloc_valid) begin
+      entry_d[free_idx]          = '0;
+      entry_d[free_idx].phase    = STACK_CACHE ? MS_LOOKUP : MS_REQUEST;
+      entry_d[free_idx].line     = cache_mshr_miss[alloc_port].line;
+      entry_d[free_idx].to_stack = STACK_CACHE && cache_mshr_miss[alloc_port].to_stack;
+      for (int port = 0; port < Ports; port++) begin
+        if (port_with_alloc[port] && cache_mshr_miss[port].want_m) begin
+          entry_d[free_idx].want_m = 1'b1;
+        end
+      end
+    end
+
+    // lookups issued and answered
+    if (mshr_coh_lookup_dc.valid && coh_mshr_lookup_dc_taken) begin
+      entry_d[lookup_dc_idx].phase = MS_PROBE;
+    end
+    if (mshr_coh_lookup_sc.valid && coh_mshr_lookup_sc_taken) begin
+      entry_d[lookup_sc_idx].phase = MS_PROBE;
+    end
+    if (coh_mshr_lookup_dc_rsp.valid) begin
+      entry_d[coh_mshr_lookup_dc_rsp.mshr].phase = coh_mshr_lookup_dc_rsp.hit ? MS_FILL
+                                                                            : MS_REQUEST;
+      entry_d[coh_mshr_lookup_dc_rsp.mshr].state = coh_mshr_lookup_dc_rsp.state;
+    end
+    if (coh_mshr_lookup_sc_rsp.valid) begin
+      entry_d[coh_mshr_lookup_sc_rsp.mshr].phase = coh_mshr_lookup_sc_rsp.hit ? MS_FILL
+                                                                            : MS_REQUEST;
+      entry_d[coh_mshr_lookup_sc_rsp.mshr].state = coh_mshr_lookup_sc_rsp.state;
+    end
+
+    // request sent
+    if (mshr_l2_get.valid && l2_mshr_get_taken) begin
+      entry_d[request_idx].phase = MS_WAIT;
+    end
+
+    // grant beats; an error grant installs nothing
+    if (grant_valid && !l2_mshr_grant.last) begin
+      entry_d[grant_idx].phase = MS_BEAT;
+    end
+    if (grant_valid && l2_mshr_grant.last) begin
+      if (l2_mshr_grant.error) begin
+        entry_d[grant_idx].phase      = MS_HOLD;
+        entry_d[grant_idx].hold       = '0;
+        entry_d[grant_idx].wake_due   = 1'b1;
+        entry_d[grant_idx].wake_error = 1'b1;
+      end else begin
+        entry_d[grant_idx].phase   = MS_FILL;
+        entry_d[grant_idx].from_l2 = 1'b1;
+        entry_d[grant_idx].state   = grant_state(l2_mshr_grant.op);
+      end
+    end
+
+    // snoop on a held line: an invalidation cancels the migration, a
+    // downgrade lets it finish in S
+    if (mshr_snoop_probe_rsp.hit) begin
+      if (snoop_mshr_probe.op == SNP_INV) begin
+        entry_d[probe_idx].phase = MS_REQUEST;
+        entry_d[probe_idx].state = MESI_I;
+      end else if (entry_q[probe_idx].state != MESI_I) begin
+        entry_d[probe_idx].state = MESI_S;
+      end
+    end
+
+    // fills
+    if (dc_fill_start) begin
+      entry_d[first_set(want_fill_dc)].phase = MS_FILLING;
+    end
+    if (sc_fill_start) begin
+      entry_d[first_set(want_fill_sc)].phase = MS_FILLING;
+    end
+    if (dc_mhu_fill_done.valid) begin
+      entry_d[dc_mhu_fill_done.mshr].phase    = MS_HOLD;
+      entry_d[dc_mhu_fill_done.mshr].hold     = hold_t'(HOLD_CYCLES - 1);
+      entry_d[dc_mhu_fill_done.mshr].wake_due = 1'b1;
+      entry_d[dc_mhu_fill_done.mshr].ack_due  = entry_q[dc_mhu_fill_done.mshr].from_l2;
+    end
+    if (sc_mhu_fill_done.valid) begin
+      entry_d[sc_mhu_fill_done.mshr].phase    = MS_HOLD;
+      entry_d[sc_mhu_fill_done.mshr].hold     = hold_t'(HOLD_CYCLES - 1);
+      entry_d[sc_mhu_fill_done.mshr].wake_due = 1'b1;
+      entry_d[sc_mhu_fill_done.mshr].ack_due  = entry_q[sc_mhu_fill_done.mshr].from_l2;
+    end
+
+    // wake and acknowledgement sent
+    if (mshr_all_wake.valid) begin
+      entry_d[wake_idx].wake_due = 1'b0;
+    end
+    if (mshr_l2_ack.valid && l2_mshr_ack_taken) begin
+      entry_d[ack_idx].ack_due = 1'b0;
+    end
+
+    // hold countdown and release
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (entry_q[idx].phase == MS_HOLD) begin
+        if (entry_q[idx].hold != '0) begin
+          entry_d[idx].hold = entry_q[idx].hold - 1'b1;
+        end else if (!entry_q[idx].wake_due && !entry_q[idx].ack_due) begin
+          entry_d[idx].phase = MS_FREE;
+          freed_any          = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q       <= '0;
+      mshr_all_free <= 1'b0;
+    end else begin
+      entry_q       <= entry_d;
+      mshr_all_free <= freed_any || refuse_retry;
+    end
+  end
+
+  // ==========================================================================
+  // Line buffers
+  // ==========================================================================
+
+  always_ff @(posedge clk_i) begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (coh_mshr_lookup_dc_rsp.valid && coh_mshr_lookup_dc_rsp.hit
+          && (coh_mshr_lookup_dc_rsp.mshr == mshr_idx_t'(idx))) begin
+        buffer_q[idx] <= coh_mshr_lookup_dc_rsp.data;
+      end else if (coh_mshr_lookup_sc_rsp.valid && coh_mshr_lookup_sc_rsp.hit
+                   && (coh_mshr_lookup_sc_rsp.mshr == mshr_idx_t'(idx))) begin
+        buffer_q[idx] <= coh_mshr_lookup_sc_rsp.data;
+      end else if (grant_valid && (grant_idx == mshr_idx_t'(idx))) begin
+        if (l2_mshr_grant.beat) begin
+          buffer_q[idx][HALF_LINE_W+:HALF_LINE_W] <= l2_mshr_grant.data;
+        end else begin
+          buffer_q[idx][0+:HALF_LINE_W] <= l2_mshr_grant.data;
+        end
+      end
+    end
+  end
+
+endmodule

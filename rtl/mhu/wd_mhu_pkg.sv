@@ -1,0 +1,158 @@
+// ============================================================================
+// wd_mhu_pkg.sv  Miss-handling unit local types and sizes
+// ============================================================================
+
+package wd_mhu_pkg;
+
+  import wd_pkg::*;
+
+  // Each MHU module uses part of the package
+  /* verilator lint_off UNUSEDPARAM */
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned WB_ENTRIES = 8;
+  localparam int unsigned WB_W = 3;
+  localparam int unsigned SNOOP_SLOTS = 2;
+  localparam int unsigned COH_DEPTH = 4;
+  localparam int unsigned COH_PTR_W = 2;
+
+  // An installed line stays with its MSHR this long, so that the first waiter
+  // replays before the line can migrate back.
+  localparam int unsigned HOLD_CYCLES = 16;
+  localparam int unsigned HOLD_W = 5;
+
+  localparam int unsigned HALF_LINE_W = LINE_W / 2;
+
+  // L2 ids: MSHR index, then one id for each non-cacheable source
+  localparam logic [L2_ID_W-1:0] ID_NC_LQ = L2_ID_W'(MSHR_ENTRIES);
+  localparam logic [L2_ID_W-1:0] ID_NC_SQ = L2_ID_W'(MSHR_ENTRIES + 1);
+
+  typedef logic [WB_W-1:0] wb_idx_t;
+  typedef logic [HOLD_W-1:0] hold_t;
+
+  // ==========================================================================
+  // MSHR
+  // ==========================================================================
+
+  // MS_FILL holds a line in the buffer, from a migration or from a grant
+  typedef enum logic [3:0] {
+    MS_FREE    = 4'd0,
+    MS_LOOKUP  = 4'd1,
+    MS_PROBE   = 4'd2,
+    MS_REQUEST = 4'd3,
+    MS_WAIT    = 4'd4,
+    MS_BEAT    = 4'd5,
+    MS_FILL    = 4'd6,
+    MS_FILLING = 4'd7,
+    MS_HOLD    = 4'd8
+  } mshr_phase_e;
+
+  typedef struct packed {
+    mshr_phase_e phase;
+    line_addr_t  line;
+    logic        to_stack;
+    logic        want_m;
+    logic        from_l2;
+    wd_mesi_e    state;
+    logic        ack_due;
+    logic        wake_due;
+    logic        wake_error;
+    hold_t       hold;
+  } mshr_entry_t;
+
+  // Lookup of the other cache for a new miss
+  typedef struct packed {
+    logic       valid;
+    mshr_idx_t  mshr;
+    line_addr_t line;
+  } mshr_lookup_t;
+
+  typedef struct packed {
+    logic       valid;
+    mshr_idx_t  mshr;
+    logic       hit;
+    wd_mesi_e   state;
+    line_data_t data;
+  } lookup_rsp_t;
+
+  typedef struct packed {
+    logic       valid;
+    mshr_idx_t  mshr;
+    line_addr_t line;
+    logic       want_m;
+  } l2_get_t;
+
+  // Snoop probe of the MSHR buffers and the writeback buffer
+  typedef struct packed {
+    logic          valid;
+    line_addr_t    line;
+    wd_l2_snp_op_e op;
+  } snoop_probe_t;
+
+  typedef struct packed {
+    logic       hit;
+    logic       dirty;
+    line_data_t data;
+  } probe_rsp_t;
+
+  typedef struct packed {
+    logic      valid;
+    mshr_idx_t mshr;
+  } mshr_ack_t;
+
+  // ==========================================================================
+  // Writeback buffer
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    WB_FREE     = 3'd0,
+    WB_RESERVED = 3'd1,
+    WB_PENDING  = 3'd2,
+    WB_SENDING  = 3'd3,
+    WB_WAIT_ACK = 3'd4
+  } wb_phase_e;
+
+  typedef struct packed {
+    wb_phase_e  phase;
+    line_addr_t line;
+    logic       dirty;
+  } wb_entry_t;
+
+  // ==========================================================================
+  // Snoop pipeline
+  // ==========================================================================
+
+  // Owner of a coherence request in flight at one cache
+  typedef struct packed {
+    logic      snoop;
+    mshr_idx_t mshr;
+  } coh_owner_t;
+
+  typedef enum logic [1:0] {
+    SN_FREE   = 2'd0,
+    SN_LOOKUP = 2'd1,
+    SN_ANSWER = 2'd2
+  } snoop_stage_e;
+
+  typedef struct packed {
+    snoop_stage_e  stage;
+    line_addr_t    line;
+    wd_l2_snp_op_e op;
+    logic          dc_done;
+    logic          sc_done;
+    logic          hit;
+    logic          dirty;
+  } snoop_slot_t;
+
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+    logic       has_data;
+  } answer_t;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage

@@ -1,0 +1,299 @@
+// ============================================================================
+// wd_mhu_wb.sv  Writeback buffer and snoop-response channel
+// ============================================================================
+
+module wd_mhu_wb
+  import wd_pkg::*;
+  import wd_mhu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic live_i,
+
+    // Space reserved for the victim of each fill
+    output logic wb_mshr_fill_dc_ok,
+    output logic wb_mshr_fill_sc_ok,
+    input  logic mshr_wb_fill_dc_start,
+    input  logic mshr_wb_fill_sc_start,
+    input  logic dc_wb_fill_done,
+    input  logic sc_wb_fill_done,
+
+    // Victims
+    input wd_victim_t dc_wb_victim,
+    input wd_victim_t sc_wb_victim,
+    input logic       mshr_wb_dc_victim_silent,
+    input logic       mshr_wb_sc_victim_silent,
+
+    // Lines with an eviction open, for the request hold
+    output logic       [WB_ENTRIES-1:0] wb_mshr_busy,
+    output line_addr_t [WB_ENTRIES-1:0] wb_mshr_line,
+
+    // Snoop probe; both snoop kinds treat the buffer alike
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  snoop_probe_t snoop_wb_probe,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output probe_rsp_t   wb_snoop_probe_rsp,
+
+    // Snoop answers
+    input  answer_t    snoop_wb_answer,
+    input  line_data_t snoop_wb_answer_data,
+    output logic       wb_snoop_answer_taken,
+
+    // Snoop-response channel and eviction acknowledgements
+    output wd_l2_srsp_t mhu_l2_srsp,
+    input  logic        l2_mhu_srsp_ready,
+    input  logic        l2_wb_evict_ack,
+    input  wb_idx_t     l2_wb_evict_id
+);
+
+  wb_entry_t  [WB_ENTRIES-1:0] entry_q;
+  wb_entry_t  [WB_ENTRIES-1:0] entry_d;
+  line_data_t                  data_q        [WB_ENTRIES];
+
+  // ==========================================================================
+  // Free entries and reservations
+  // ==========================================================================
+
+  logic                        free_any;
+  logic                        free_two;
+  wb_idx_t                     free_low;
+  wb_idx_t                     free_high;
+  logic                        dc_reserved_q;
+  wb_idx_t                     dc_slot_q;
+  logic                        sc_reserved_q;
+  wb_idx_t                     sc_slot_q;
+
+  always_comb begin
+    free_any  = 1'b0;
+    free_low  = '0;
+    free_high = '0;
+    for (int idx = WB_ENTRIES - 1; idx >= 0; idx--) begin
+      if (entry_q[idx].phase == WB_FREE) begin
+        free_any = 1'b1;
+        free_low = wb_idx_t'(idx);
+      end
+    end
+    for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+      if (entry_q[idx].phase == WB_FREE) begin
+        free_high = wb_idx_t'(idx);
+      end
+    end
+    free_two = free_any && (free_low != free_high);
+  end
+
+  // The data-cache fill takes the lowest free entry and the stack-cache fill
+  // the highest, so both can start in one cycle when two are free.
+  assign wb_mshr_fill_dc_ok = live_i && !dc_reserved_q && free_any;
+  assign wb_mshr_fill_sc_ok = live_i && !sc_reserved_q && (free_two || (free_any && dc_reserved_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_reserved_q <= 1'b0;
+      dc_slot_q     <= '0;
+      sc_reserved_q <= 1'b0;
+      sc_slot_q     <= '0;
+    end else begin
+      if (mshr_wb_fill_dc_start) begin
+        dc_reserved_q <= 1'b1;
+        dc_slot_q     <= free_low;
+      end else if (dc_wb_fill_done) begin
+        dc_reserved_q <= 1'b0;
+      end
+      if (mshr_wb_fill_sc_start) begin
+        sc_reserved_q <= 1'b1;
+        sc_slot_q     <= free_high;
+      end else if (sc_wb_fill_done) begin
+        sc_reserved_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Snoop probe
+  // ==========================================================================
+
+  logic    [WB_ENTRIES-1:0] probe_hit;
+  wb_idx_t                  probe_idx;
+
+  always_comb begin
+    probe_idx = '0;
+    for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+      wb_mshr_busy[idx] = entry_q[idx].phase inside {WB_PENDING, WB_SENDING, WB_WAIT_ACK};
+      wb_mshr_line[idx] = entry_q[idx].line;
+      probe_hit[idx]    = snoop_wb_probe.valid && wb_mshr_busy[idx]
+                       && (entry_q[idx].line == snoop_wb_probe.line);
+      if (probe_hit[idx]) begin
+        probe_idx = wb_idx_t'(idx);
+      end
+    end
+  end
+
+  assign wb_snoop_probe_rsp.hit   = |probe_hit;
+  assign wb_snoop_probe_rsp.dirty = |probe_hit && entry_q[probe_idx].dirty;
+  assign wb_snoop_probe_rsp.data  = data_q[probe_idx];
+
+  // ==========================================================================
+  // Snoop-response channel
+  // ==========================================================================
+
+  // Snoop answers go first at every message boundary. The second beat of a
+  // two-beat message always follows its first, and a first beat offered and
+  // not taken is offered again.
+  logic    held_q;
+  logic    held_is_wb_q;
+  wb_idx_t held_idx_q;
+  logic    second_q;
+  logic    second_is_wb_q;
+  wb_idx_t second_idx_q;
+  logic    pending_any;
+  wb_idx_t pending_idx;
+  logic    start_answer;
+  logic    start_wb;
+  logic    fire;
+  logic    use_wb;
+  wb_idx_t send_idx;
+  logic    two_beats;
+
+  always_comb begin
+    pending_any = 1'b0;
+    pending_idx = '0;
+    for (int idx = WB_ENTRIES - 1; idx >= 0; idx--) begin
+      if (entry_q[idx].phase == WB_PENDING) begin
+        pending_any = 1'b1;
+        pending_idx = wb_idx_t'(idx);
+      end
+    end
+  end
+
+  assign start_answer = live_i && !second_q && (held_q ? !held_is_wb_q : snoop_wb_answer.valid);
+  assign start_wb     = live_i && !second_q && (held_q ? held_is_wb_q
+                                                       : !snoop_wb_answer.valid && pending_any);
+  assign use_wb = second_q ? second_is_wb_q : start_wb;
+  assign send_idx = second_q ? second_idx_q : held_q ? held_idx_q : pending_idx;
+  assign two_beats = use_wb ? entry_q[send_idx].dirty : snoop_wb_answer.has_data;
+  assign fire = mhu_l2_srsp.valid && l2_mhu_srsp_ready;
+
+  always_comb begin
+    mhu_l2_srsp       = '0;
+    mhu_l2_srsp.valid = second_q || start_answer || start_wb;
+    mhu_l2_srsp.beat  = second_q;
+    mhu_l2_srsp.last  = second_q || !two_beats;
+    if (use_wb) begin
+      mhu_l2_srsp.op = entry_q[send_idx].dirty ? SRSP_PUTM : SRSP_EVICT;
+      mhu_l2_srsp.line = entry_q[send_idx].line;
+      mhu_l2_srsp.id = L2_ID_W'(send_idx);
+      mhu_l2_srsp.data = second_q ? data_q[send_idx][HALF_LINE_W+:HALF_LINE_W]
+                                  : data_q[send_idx][0+:HALF_LINE_W];
+    end else begin
+      mhu_l2_srsp.op = snoop_wb_answer.has_data ? SRSP_ACK_DATA : SRSP_ACK;
+      mhu_l2_srsp.line = snoop_wb_answer.line;
+      mhu_l2_srsp.data = second_q ? snoop_wb_answer_data[HALF_LINE_W+:HALF_LINE_W]
+                                  : snoop_wb_answer_data[0+:HALF_LINE_W];
+    end
+    if (!two_beats && !second_q) begin
+      mhu_l2_srsp.data = '0;
+    end
+  end
+
+  assign wb_snoop_answer_taken = fire && !use_wb && mhu_l2_srsp.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q       <= 1'b0;
+      second_is_wb_q <= 1'b0;
+      second_idx_q   <= '0;
+      held_q         <= 1'b0;
+      held_is_wb_q   <= 1'b0;
+      held_idx_q     <= '0;
+    end else begin
+      if (fire) begin
+        second_q       <= !mhu_l2_srsp.last;
+        second_is_wb_q <= use_wb;
+        second_idx_q   <= send_idx;
+      end
+      held_q       <= mhu_l2_srsp.valid && !l2_mhu_srsp_ready && !second_q;
+      held_is_wb_q <= use_wb;
+      held_idx_q   <= send_idx;
+    end
+  end
+
+  // ==========================================================================
+  // Entry update
+  // ==========================================================================
+
+  always_comb begin
+    entry_d = entry_q;
+
+    if (mshr_wb_fill_dc_start) begin
+      entry_d[free_low].phase = WB_RESERVED;
+    end
+    if (mshr_wb_fill_sc_start) begin
+      entry_d[free_high].phase = WB_RESERVED;
+    end
+
+    // fills that ended without a victim give their space back
+    if (dc_wb_fill_done && dc_reserved_q && !dc_wb_victim.valid
+        && (entry_q[dc_slot_q].phase == WB_RESERVED)) begin
+      entry_d[dc_slot_q].phase = WB_FREE;
+    end
+    if (sc_wb_fill_done && sc_reserved_q && !sc_wb_victim.valid
+        && (entry_q[sc_slot_q].phase == WB_RESERVED)) begin
+      entry_d[sc_slot_q].phase = WB_FREE;
+    end
+    if (dc_wb_victim.valid && dc_reserved_q) begin
+      if (mshr_wb_dc_victim_silent) begin
+        entry_d[dc_slot_q].phase = dc_wb_fill_done ? WB_FREE : WB_RESERVED;
+      end else begin
+        entry_d[dc_slot_q].phase = WB_PENDING;
+        entry_d[dc_slot_q].line  = dc_wb_victim.line;
+        entry_d[dc_slot_q].dirty = (dc_wb_victim.state == MESI_M);
+      end
+    end
+    if (sc_wb_victim.valid && sc_reserved_q) begin
+      if (mshr_wb_sc_victim_silent) begin
+        entry_d[sc_slot_q].phase = sc_wb_fill_done ? WB_FREE : WB_RESERVED;
+      end else begin
+        entry_d[sc_slot_q].phase = WB_PENDING;
+        entry_d[sc_slot_q].line  = sc_wb_victim.line;
+        entry_d[sc_slot_q].dirty = (sc_wb_victim.state == MESI_M);
+      end
+    end
+
+    // A snoop on an unsent PutM takes its data, and the entry is sent as a
+    // clean notice. A PutM already started is sent whole, ahead of the answer.
+    if (wb_snoop_probe_rsp.hit && (entry_q[probe_idx].phase == WB_PENDING)
+        && !(mhu_l2_srsp.valid && use_wb && (send_idx == probe_idx))) begin
+      entry_d[probe_idx].dirty = 1'b0;
+    end
+
+    // channel
+    if (fire && use_wb) begin
+      entry_d[send_idx].phase = mhu_l2_srsp.last ? WB_WAIT_ACK : WB_SENDING;
+    end
+
+    if (l2_wb_evict_ack) begin
+      entry_d[l2_wb_evict_id].phase = WB_FREE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+    end else begin
+      entry_q <= entry_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+      if (dc_wb_victim.valid && dc_reserved_q && !mshr_wb_dc_victim_silent
+          && (dc_slot_q == wb_idx_t'(idx))) begin
+        data_q[idx] <= dc_wb_victim.data;
+      end else if (sc_wb_victim.valid && sc_reserved_q && !mshr_wb_sc_victim_silent
+                   && (sc_slot_q == wb_idx_t'(idx))) begin
+        data_q[idx] <= sc_wb_victim.data;
+      end
+    end
+  end
+
+endmodule
