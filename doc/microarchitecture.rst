@@ -212,9 +212,13 @@ stack-cache read port p in D+6 when the read was in D+4. Ports 2 and 3 carry
 everything that leaves back-end pipe 0 and 1 in I+4: issued and reissued
 loads (claimed loads after a miss included), early data-cache loads from the
 EIQ, faults and non-cacheable data. The replay output is registered and shows
-one replay a cycle, oldest first. A replay is withdrawn when its load commits
-or is squashed in the cycle it would be shown. A search event in cycle c gives
-its replay in c+2 at the earliest. The load queue treats wake events of the
+one replay a cycle, oldest first, and the two oldest pending replays are held.
+A replay is withdrawn when its load commits or is squashed in the cycle it
+would be shown. A search event in cycle c that hits a performed load, or a
+load in E4, shows its replay in c+1. A hit on a load in E3 shows it in c+2.
+The store queue therefore completes a store no earlier than two cycles after
+its last ``sq_all_resolve`` pulse, and the MHU reports an invalidation at least
+one cycle before the snoop answer leaves. The load queue treats wake events of the
 cycle of a load's E4, and of the cycle before, as already seen, so the MHU
 never reports ``miss_accepted`` with an MSHR whose wake pulsed more than one
 cycle earlier. Non-cacheable read data is right-aligned. 32-bit FP loads are

@@ -18,6 +18,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 root = Path(__file__).resolve().parent.parent
@@ -126,33 +127,50 @@ def run(units):
                 mid, reason = l.split("\t", 1)
                 waived[mid] = reason
     rows = [r for r in read_table() if r[1] in units]
-    killed = survived = broken = 0
-    failures = []
-    for mid, unit, rel, num, cls, op, old, new, test in rows:
+    results = {}
+
+    def one(row):
+        mid, unit, rel, num, cls, op, old, new, test = row
         dest = work / mid
         if dest.exists():
             shutil.rmtree(dest)
         shutil.copytree(root / "rtl", dest / "rtl")
         path = dest / rel
         lines = path.read_text().splitlines()
-        if lines[int(num) - 1] != old:
-            print(f"{mid} {unit} line gone: {rel}:{num}")
-            failures.append(mid)
-            continue
+        if len(lines) < int(num) or lines[int(num) - 1] != old:
+            return "gone"
         lines[int(num) - 1] = new
         path.write_text("\n".join(lines) + "\n")
         env = dict(os.environ, RTL_DIR=str(dest / "rtl"), BUILD_DIR=str(dest / "build"))
-        res = subprocess.run(test, shell=True, cwd=root, env=env,
+        test_cmd = test.replace("{build}", str(dest / "build"))
+        res = subprocess.run(test_cmd, shell=True, cwd=root, env=env,
                              capture_output=True, text=True)
         log = res.stdout + res.stderr
         (dest / "log.txt").write_text(log)
         if "BUILD ERROR" in log:
+            return "broken"
+        if res.returncode != 0 and ("FAIL" in log or "WATCHDOG" in log):
+            return "killed"
+        return "survived"
+
+    with ThreadPoolExecutor(max_workers=int(os.environ.get("MUTANT_JOBS", "3"))) as pool:
+        for row, verdict in zip(rows, pool.map(one, rows)):
+            results[row[0]] = (row, verdict)
+
+    killed = survived = broken = 0
+    failures = []
+    for mid, (row, verdict) in results.items():
+        unit, rel, num, op = row[1], row[2], row[3], row[5]
+        if verdict == "killed":
+            killed += 1
+            print(f"{mid} {unit} killed")
+        elif verdict == "gone":
+            print(f"{mid} {unit} line gone: {rel}:{num}")
+            failures.append(mid)
+        elif verdict == "broken":
             broken += 1
             print(f"{mid} {unit} build error (not killed)")
             failures.append(mid)
-        elif res.returncode != 0 and ("FAIL" in log or "WATCHDOG" in log):
-            killed += 1
-            print(f"{mid} {unit} killed")
         elif mid in waived:
             print(f"{mid} {unit} survived, waived: {waived[mid]}")
         else:

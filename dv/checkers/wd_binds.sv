@@ -4,7 +4,9 @@
 
 module wd_binds;
 
-  bind wd_lsu wd_lsu_checker u_checker (.*);
+  bind wd_lsu wd_lsu_checker #(
+    .STACK_CACHE (STACK_CACHE)
+  ) u_checker (.*);
   bind wd_rvt wd_rvt_checker #(
     .TRACK_ALL_GPRS (TRACK_ALL_GPRS),
     .NUM_CKPT       (NUM_CKPT)

@@ -41,7 +41,9 @@ module wd_lq_checker
     input wd_nc_rsp_t                          mhu_lq_nc_rsp,
     input logic                                nc_waiting,
     input wd_cache_rd_req_t [NUM_SC_PORTS-1:0] lq_sc_rd_req,
-    input logic             [NUM_SC_PORTS-1:0] lq_eau_sc_busy
+    input logic             [NUM_SC_PORTS-1:0] lq_eau_sc_busy,
+    input logic             [NUM_LD_PIPES-1:0] pipe_e3_hit,
+    input lq_idx_t          [NUM_LD_PIPES-1:0] pipe_e3_idx
 );
 
 
@@ -97,6 +99,17 @@ module wd_lq_checker
       returned_q <= '0;
     end else begin
       returned_q <= returned_d;
+    end
+  end
+
+  // virtual address of each claimed load
+  xlen_t [LQ_ENTRIES-1:0] claim_vaddr_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+      if (eau_lq_claim_d4[slot].valid) begin
+        claim_vaddr_q[eau_lq_claim_d4[slot].lq_idx] <= eau_lq_claim_d4[slot].vaddr;
+      end
     end
   end
 
@@ -204,6 +217,22 @@ module wd_lq_checker
 
   replay_performed_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lq_core_replay.valid |-> |replay_match);
+
+  for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_e3_hit
+    e3_hit_live_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pipe_e3_hit[pipe] |-> entry_valid[pipe_e3_idx[pipe]]);
+  end
+
+  // A claimed load that faults late (L2 error on its fill) reports its
+  // virtual address, never the physical one.
+  for (genvar port = NUM_SC_PORTS; port < NUM_RESULTS; port++) begin : g_claim_tval
+    claimed_fault_tval :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_core_result[port].valid && lq_core_result[port].exc
+          && entry_ctrl_q[lq_core_result[port].lq_idx].claimed
+      |-> lq_core_result[port].tval == claim_vaddr_q[lq_core_result[port].lq_idx]);
+  end
 
   // ==========================================================================
   // Start and non-cacheable handshakes

@@ -4,7 +4,9 @@
 
 module wd_lsu_checker
   import wd_pkg::*;
-(
+#(
+    parameter bit STACK_CACHE = 1'b1
+) (
   input logic                            clk_i,
   input logic                            rst_ni,
   input logic                            core_lsu_dec_valid_d,
@@ -90,6 +92,49 @@ module wd_lsu_checker
         lsu_core_alloc_d[slot].lq_idx ==
           ((lsu_core_alloc_d[slot-1].lq_idx == lq_idx_t'(LQ_ENTRIES - 1)) ?
              '0 : lsu_core_alloc_d[slot-1].lq_idx + 1'b1));
+  end
+
+  // ==========================================================================
+  // Cache exclusivity on the tag arrays
+  // ==========================================================================
+
+  // The two caches' arrays are read by hierarchical reference: the stack-cache
+  // tags and states, the data-cache states and its shared tag copy (all three
+  // data-cache copies are written together).
+  if (STACK_CACHE) begin : g_exclusive
+    localparam int unsigned DC_SET_W = $clog2(DC_SETS);
+    localparam int unsigned DC_TAG_W = LINE_ADDR_W - DC_SET_W;
+    localparam int unsigned SC_SET_W = $clog2(SC_SETS);
+
+    logic       both_valid;
+    line_addr_t both_line;
+
+    always_comb begin
+      both_valid = 1'b0;
+      both_line  = '0;
+      for (int set = 0; set < SC_SETS; set++) begin
+        for (int way = 0; way < SC_WAYS; way++) begin
+          line_addr_t line;
+          logic [DC_SET_W-1:0] dc_set;
+          line   = {g_sc.u_sc.u_tags.tag_q[set][way], SC_SET_W'(set)};
+          dc_set = line[DC_SET_W-1:0];
+          if (g_sc.u_sc.u_tags.state_q[set][way] != MESI_I) begin
+            for (int dc_way = 0; dc_way < DC_WAYS; dc_way++) begin
+              if ((u_dc.state_q[dc_set][dc_way] != MESI_I) &&
+                  (u_dc.u_tag_sh.mem_q[dc_set][dc_way*DC_TAG_W+:DC_TAG_W] ==
+                   line[LINE_ADDR_W-1:DC_SET_W])) begin
+                both_valid = 1'b1;
+                both_line  = line;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    a_line_in_both_caches: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !both_valid)
+    else $error("line %h valid in both the stack cache and the data cache", both_line);
   end
 
 endmodule

@@ -44,7 +44,10 @@ module wd_sq_checker
     input logic                          merge_accept,
     input logic                          cb_empty,
     input logic                          fence_done_q,
-    input logic                          kill_any
+    input logic                          kill_any,
+    input logic                          alloc_fire,
+    input logic         [ DEC_WIDTH-1:0] slot_is_sq,
+    input sq_ptr_t      [ DEC_WIDTH-1:0] slot_ptr
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -107,10 +110,44 @@ module wd_sq_checker
   // Commit and completion
   // ==========================================================================
 
+  // Completions given since each entry was allocated
+  logic [SQ_ENTRIES-1:0] reported_q;
+  logic                  commit_unreported;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reported_q <= '0;
+    end else begin
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (sq_core_st_done.valid && (sq_core_st_done.sq_idx == SQ_IDX_W'(entry))) begin
+          reported_q[entry] <= 1'b1;
+        end
+        for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+          if (alloc_fire && slot_is_sq[slot] && (slot_ptr[slot][SQ_IDX_W-1:0] == SQ_IDX_W'(entry))) begin
+            reported_q[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    commit_unreported = 1'b0;
+    for (int count = 0; count < DEC_WIDTH; count++) begin
+      // Only the index of the pointer names the entry
+      /* verilator lint_off UNUSEDSIGNAL */
+      sq_ptr_t ptr;
+      /* verilator lint_on UNUSEDSIGNAL */
+      ptr = sq_ptr_add(cmt_q, (SQ_IDX_W + 1)'(count));
+      if ((count < int'(core_sq_commit.st_count)) && !reported_q[ptr[SQ_IDX_W-1:0]]) begin
+        commit_unreported = 1'b1;
+      end
+    end
+  end
+
+  // The core commits a store-queue uop only after its completion
   a_commit_done_entries :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (core_sq_commit.st_count != '0)
-      |-> entry_q[cmt_idx].done || ((entry_q[cmt_idx].kind == SQ_FENCE) && fence_done_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_unreported);
 
   // A fence completes only at the head, with no older store left outside a cache
   a_fence_done_at_head :
@@ -124,7 +161,28 @@ module wd_sq_checker
 
   a_done_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sq_core_st_done.valid |-> live[sq_core_st_done.sq_idx] && !entry_q[sq_core_st_done.sq_idx].done);
+    sq_core_st_done.valid |-> live[sq_core_st_done.sq_idx] && !reported_q[sq_core_st_done.sq_idx]);
+
+  // The load queue shows a replay two cycles after a resolve pulse, so a
+  // completion never follows the pulse of its own entry more closely
+  logic    resolve_last_valid_q;
+  sq_idx_t resolve_last_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolve_last_valid_q <= 1'b0;
+      resolve_last_idx_q   <= '0;
+    end else begin
+      resolve_last_valid_q <= sq_all_resolve.valid;
+      resolve_last_idx_q   <= sq_all_resolve.sq_idx;
+    end
+  end
+
+  a_done_after_resolve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_core_st_done.valid
+      |-> !(sq_all_resolve.valid && (sq_all_resolve.sq_idx == sq_core_st_done.sq_idx))
+          && !(resolve_last_valid_q && (resolve_last_idx_q == sq_core_st_done.sq_idx)));
 
   a_learn_with_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

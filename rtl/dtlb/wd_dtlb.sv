@@ -356,9 +356,13 @@ module wd_dtlb
   assign pte_ppn      = ptw_dtlb_rsp.pte[PTE_PPN_LO+:PTE_PPN_W];
   assign low_ppn_mask = ~PPN_W'(vpn_mask(ptw_dtlb_rsp.level));
 
+  // A walk that ended in an access fault returns no PTE, so its contents are
+  // not checked and the access fault wins over any page fault.
   always_comb begin
     pte_page_fault = ptw_dtlb_rsp.page_fault;
-    if (!ptw_dtlb_rsp.pte[PTE_V]
+    if (ptw_dtlb_rsp.access_fault) begin
+      pte_page_fault = 1'b0;
+    end else if (!ptw_dtlb_rsp.pte[PTE_V]
         || (!ptw_dtlb_rsp.pte[PTE_R] && ptw_dtlb_rsp.pte[PTE_W])
         || (!ptw_dtlb_rsp.pte[PTE_R] && !ptw_dtlb_rsp.pte[PTE_X])
         || (|ptw_dtlb_rsp.pte[XLEN-1:PTE_RSVD])

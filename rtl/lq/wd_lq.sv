@@ -278,6 +278,8 @@ module wd_lq
   logic             [NUM_LD_PIPES-1:0] e2_free;
   logic             [NUM_LD_PIPES-1:0] early_fire;
   wd_lq_update_t    [NUM_LD_PIPES-1:0] pipe_update;
+  logic             [NUM_LD_PIPES-1:0] pipe_e3_hit;
+  lq_idx_t          [NUM_LD_PIPES-1:0] pipe_e3_idx;
   wd_result_t       [NUM_LD_PIPES-1:0] pipe_result;
   wd_cache_rd_req_t [NUM_LD_PIPES-1:0] pipe_sc_req;
   logic             [NUM_LD_PIPES-1:0] pipe_sc_busy;
@@ -339,6 +341,8 @@ module wd_lq
         .mhu_pipe_inval       (mhu_lq_inval),
         .sq_pipe_resolve      (sq_lq_resolve),
         .pipe_lq_update       (pipe_update[pipe]),
+        .pipe_lq_e3_hit       (pipe_e3_hit[pipe]),
+        .pipe_lq_e3_idx       (pipe_e3_idx[pipe]),
         .pipe_lq_result       (pipe_result[pipe])
     );
   end
@@ -649,6 +653,8 @@ module wd_lq
       .sq_order_resolve (sq_lq_resolve),
       .eau_order_claim  (eau_lq_claim_d4),
       .pipe_order_update(pipe_update),
+      .pipe_order_e3_hit(pipe_e3_hit),
+      .pipe_order_e3_idx(pipe_e3_idx),
       .order_core_replay(lq_core_replay)
   );
 

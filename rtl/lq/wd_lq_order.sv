@@ -23,6 +23,8 @@ module wd_lq_order
     input wd_st_resolve_t                    sq_order_resolve,
     input wd_claim_ld_t   [   DEC_WIDTH-1:0] eau_order_claim,
     input wd_lq_update_t  [NUM_LD_PIPES-1:0] pipe_order_update,
+    input logic           [NUM_LD_PIPES-1:0] pipe_order_e3_hit,
+    input lq_idx_t        [NUM_LD_PIPES-1:0] pipe_order_e3_idx,
 
     output wd_replay_t order_core_replay
 );
@@ -30,6 +32,8 @@ module wd_lq_order
   logic [LQ_ENTRIES-1:0] inval_hit;
   logic [LQ_ENTRIES-1:0] resolve_hit;
   logic [LQ_ENTRIES-1:0] inflight_hit;
+  logic [LQ_ENTRIES-1:0] e3_hit;
+  logic [LQ_ENTRIES-1:0] candidate;
   logic [LQ_ENTRIES-1:0] pending_d;
   logic [LQ_ENTRIES-1:0] pending_q;
   logic [LQ_ENTRIES-1:0] pending_clear;
@@ -88,8 +92,11 @@ module wd_lq_order
 
   // A claim reads the stack cache in the cycle it is made, so it is checked
   // against this cycle's invalidations before its performed bit is visible.
+  // A load in E4 is marked whatever its outcome, and the replay is dropped at
+  // the port if the load did not perform.
   always_comb begin
     inflight_hit = '0;
+    e3_hit       = '0;
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       for (int port = 0; port < NUM_INVAL; port++) begin
         if (eau_order_claim[slot].valid && mhu_order_inval[port].valid
@@ -100,10 +107,11 @@ module wd_lq_order
       end
     end
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
-      if (pipe_order_update[pipe].valid && pipe_order_update[pipe].replay
-          && (pipe_order_update[pipe].kind == OUT_DONE
-              || pipe_order_update[pipe].kind == OUT_PART)) begin
+      if (pipe_order_update[pipe].valid && pipe_order_update[pipe].replay) begin
         inflight_hit[pipe_order_update[pipe].lq_idx] = 1'b1;
+      end
+      if (pipe_order_e3_hit[pipe]) begin
+        e3_hit[pipe_order_e3_idx[pipe]] = 1'b1;
       end
     end
   end
@@ -112,8 +120,33 @@ module wd_lq_order
   // Pending replays, oldest first
   // ==========================================================================
 
-  logic    pick_found;
-  lq_idx_t pick_idx;
+  localparam int unsigned PICKS = 2;
+
+  // Oldest member of a set, with the head entry first
+  function automatic logic [LQ_ENTRIES-1:0] oldest_of(logic [LQ_ENTRIES-1:0] set,
+                                                      logic [LQ_ENTRIES-1:0] from_head);
+    logic [LQ_ENTRIES-1:0] upper;
+    logic [LQ_ENTRIES-1:0] search;
+    upper  = set & from_head;
+    search = (|upper) ? upper : set;
+    return search & (~search + LQ_ENTRIES'(1));
+  endfunction
+
+  function automatic lq_idx_t encode(logic [LQ_ENTRIES-1:0] onehot);
+    lq_idx_t idx;
+    idx = '0;
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      if (onehot[entry]) begin
+        idx = idx | LQ_IDX_W'(entry);
+      end
+    end
+    return idx;
+  endfunction
+
+  logic    [     PICKS-1:0] pick_found;
+  lq_idx_t [     PICKS-1:0] pick_idx;
+  logic    [LQ_ENTRIES-1:0] pick_first;
+  logic    [LQ_ENTRIES-1:0] pick_second;
 
   always_comb begin
     for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
@@ -121,33 +154,29 @@ module wd_lq_order
     end
   end
 
-  always_comb begin
-    logic [LQ_ENTRIES-1:0] upper;
-    logic [LQ_ENTRIES-1:0] candidates;
-    upper      = pending_q & at_or_after_head;
-    candidates = (|upper) ? upper : pending_q;
-    pick_found = 1'b0;
-    pick_idx   = '0;
-    for (int entry = LQ_ENTRIES - 1; entry >= 0; entry--) begin
-      if (candidates[entry]) begin
-        pick_found = 1'b1;
-        pick_idx   = LQ_IDX_W'(entry);
-      end
-    end
-  end
+  // Hits of this cycle on performed loads and on loads in E4 take part in the
+  // pick at once, so their replay is shown in the next cycle, before the core
+  // can commit a load whose result it has already seen. A load that commits
+  // or is squashed now gives way to the next one.
+  assign candidate = (pending_q | inval_hit | resolve_hit | inflight_hit)
+                   & ~lq_order_kill & ~lq_order_commit;
 
+  // The two oldest are held, so that the second is shown when the core
+  // commits the first in the cycle its replay would be shown.
+  assign pick_first = oldest_of(candidate, at_or_after_head);
+  assign pick_second = oldest_of(candidate & ~pick_first, at_or_after_head);
+
+  assign pick_found[0] = |pick_first;
+  assign pick_found[1] = |pick_second;
+  assign pick_idx[0] = encode(pick_first);
+  assign pick_idx[1] = encode(pick_second);
+
+  // A load in E3 waits for its performed bit and joins the next pick. The
+  // second pick leaves the pending set too, since a replay of the first
+  // flushes it as well.
   always_comb begin
-    pending_clear = '0;
-    if (pick_found) begin
-      pending_clear[pick_idx] = 1'b1;
-    end
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      pending_d[entry] = (pending_q[entry] && !pending_clear[entry])
-                      || inval_hit[entry] || resolve_hit[entry] || inflight_hit[entry];
-      if (lq_order_kill[entry] || lq_order_commit[entry]) begin
-        pending_d[entry] = 1'b0;
-      end
-    end
+    pending_clear = pick_first | pick_second;
+    pending_d = (candidate | e3_hit) & ~pending_clear & ~lq_order_kill & ~lq_order_commit;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -162,29 +191,40 @@ module wd_lq_order
   // Replay port
   // ==========================================================================
 
-  logic    replay_valid_q;
-  lq_idx_t replay_idx_q;
+  logic    [PICKS-1:0] replay_valid_q;
+  lq_idx_t [PICKS-1:0] replay_idx_q;
+  logic    [PICKS-1:0] replay_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      replay_valid_q <= 1'b0;
+      replay_valid_q <= '0;
     end else begin
-      replay_valid_q <= pick_found && !lq_order_kill[pick_idx] && !lq_order_commit[pick_idx];
+      replay_valid_q <= pick_found;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pick_found) begin
-      replay_idx_q <= pick_idx;
+    for (int pick = 0; pick < PICKS; pick++) begin
+      if (pick_found[pick]) begin
+        replay_idx_q[pick] <= pick_idx[pick];
+      end
     end
   end
 
-  // A replay is withdrawn when its load commits or is squashed in this cycle
+  // A replay is withdrawn when its load commits or is squashed in this cycle,
+  // and when a load marked in E3 or E4 did not perform, since its reissue
+  // will see the event.
   always_comb begin
+    for (int pick = 0; pick < PICKS; pick++) begin
+      replay_live[pick] = replay_valid_q[pick] && lq_order_ctrl[replay_idx_q[pick]].valid
+                       && lq_order_ctrl[replay_idx_q[pick]].perf
+                       && !lq_order_kill[replay_idx_q[pick]]
+                       && !lq_order_commit[replay_idx_q[pick]];
+    end
     order_core_replay = '0;
-    order_core_replay.valid   = replay_valid_q && lq_order_ctrl[replay_idx_q].valid
-                             && !lq_order_kill[replay_idx_q] && !lq_order_commit[replay_idx_q];
-    order_core_replay.rob_tag = lq_order_static[replay_idx_q].rob_tag;
+    order_core_replay.valid = |replay_live;
+    order_core_replay.rob_tag = replay_live[0] ? lq_order_static[replay_idx_q[0]].rob_tag
+                                               : lq_order_static[replay_idx_q[1]].rob_tag;
   end
 
 endmodule

@@ -56,6 +56,8 @@ module wd_lq_pipe
 
     // Entry update and result
     output wd_lq_update_t pipe_lq_update,
+    output logic          pipe_lq_e3_hit,
+    output lq_idx_t       pipe_lq_e3_idx,
     output wd_result_t    pipe_lq_result
 );
 
@@ -130,8 +132,7 @@ module wd_lq_pipe
       e1.xlated = e1_ctrl.xlated;
       e1.finish = e1_ctrl.finish;
       e1.part   = e1_ctrl.part;
-      // a claimed load has no virtual address here, its page offset is enough
-      e1.vaddr  = e1_ctrl.claimed ? {{(XLEN - PALEN) {1'b0}}, e1_data.paddr} : e1_data.vaddr;
+      e1.vaddr  = e1_data.vaddr;
       e1.paddr  = e1_ctrl.part ? {e1_data.line_b, {LINE_OFF_W{1'b0}}} : e1_data.paddr;
     end else if (core_pipe_issue_fire) begin
       e1.valid = 1'b1;
@@ -167,10 +168,13 @@ module wd_lq_pipe
   // E2 translation request and data-cache index
   // ==========================================================================
 
-  wd_lq_static_t early_static;
-  logic [6:0]    e2_end;
+  wd_lq_static_t       early_static;
+  xlen_t               early_vaddr;
+  logic          [6:0] e2_end;
 
+  // The claim wrote the virtual address at D+4, before any EIQ offer
   assign early_static     = lq_pipe_static[eau_pipe_early_req.lq_idx];
+  assign early_vaddr      = lq_pipe_data[eau_pipe_early_req.lq_idx].vaddr;
   assign pipe_eau_e2_free = !e2_valid_q;
 
   always_comb begin
@@ -185,7 +189,7 @@ module wd_lq_pipe
       e2.early  = 1'b1;
       e2.xlated = 1'b1;
       e2.size   = early_static.size;
-      e2.vaddr  = {{(XLEN - PALEN) {1'b0}}, eau_pipe_early_req.paddr};
+      e2.vaddr  = early_vaddr;
       e2.paddr  = eau_pipe_early_req.paddr;
     end
 
@@ -261,9 +265,15 @@ module wd_lq_pipe
 
     e3.dtlb_woken = e3_q.dtlb_woken || dtlb_pipe_wake;
     e3.free_seen = e3_q.free_seen || mhu_pipe_mshr_free;
-    e3.event_hit = e3.access && event_match(e3.paddr, e3.size, e3.early, e3_static.sq_tail,
-                                            mhu_pipe_inval, sq_pipe_resolve);
   end
+
+  // An event that meets this access in E3 is marked for replay now, because
+  // the load's result can leave two cycles later and the replay must be
+  // shown by then.
+  assign pipe_lq_e3_hit = e3.access && event_match(
+      e3.paddr, e3.size, e3.early, e3_static.sq_tail, mhu_pipe_inval, sq_pipe_resolve
+  );
+  assign pipe_lq_e3_idx = e3.lq_idx;
 
   always_comb begin
     pipe_dc_req_e3             = '0;
@@ -396,9 +406,8 @@ module wd_lq_pipe
     update.vaddr = e4.vaddr;
     update.paddr = e4.paddr;
     update.data = e4_raw;
-    update.replay = e4.event_hit ||
-        (e4.access && event_match(e4.paddr, e4.size, e4.early, e4_static.sq_tail, mhu_pipe_inval,
-                                  sq_pipe_resolve));
+    update.replay = e4.access && event_match(e4.paddr, e4.size, e4.early, e4_static.sq_tail,
+                                             mhu_pipe_inval, sq_pipe_resolve);
 
     result_d = '0;
     result_d.rob_tag = e4_static.rob_tag;

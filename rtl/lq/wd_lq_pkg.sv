@@ -86,7 +86,6 @@ package wd_lq_pkg;
     wd_exc_e      cause;
     logic         dtlb_woken;
     logic         free_seen;
-    logic         event_hit;
   } wd_lq_stage_t;
 
   // Outcome of E4

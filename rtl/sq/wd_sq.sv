@@ -313,8 +313,50 @@ module wd_sq
   wd_sq_entry_t head_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A store-pipe completion leaves two cycles after the resolve pulse of the
+  // store's last part. The load queue shows the replay of an overlapping
+  // younger load by then, so the core cannot commit that load first.
+  wd_sq_cmpl_t cmpl_e3;
+  wd_sq_cmpl_t cmpl_stage1_q;
+  wd_sq_cmpl_t cmpl_stage2_q;
+  wd_sq_cmpl_t cmpl_stage2_d;
+  logic        cmpl_out;
+
+  always_comb begin
+    cmpl_e3         = '0;
+    cmpl_e3.valid   = pipe_done;
+    cmpl_e3.idx     = res_e3.idx;
+    cmpl_e3.rob_tag = res_entry.rob_tag;
+    cmpl_e3.fault   = res_e3.fault;
+    cmpl_e3.cause   = res_e3.cause;
+    cmpl_e3.tval    = res_e3.fault ? res_e3.vaddr : '0;
+  end
+
+  always_comb begin
+    cmpl_stage2_d       = cmpl_stage1_q;
+    cmpl_stage2_d.valid = cmpl_stage1_q.valid & keep[cmpl_stage1_q.idx];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmpl_stage1_q <= '0;
+      cmpl_stage2_q <= '0;
+    end else begin
+      cmpl_stage1_q.valid <= cmpl_e3.valid;
+      cmpl_stage2_q.valid <= cmpl_stage2_d.valid;
+      if (cmpl_e3.valid) begin
+        cmpl_stage1_q <= cmpl_e3;
+      end
+      if (cmpl_stage1_q.valid) begin
+        cmpl_stage2_q <= cmpl_stage2_d;
+      end
+    end
+  end
+
+  assign cmpl_out = cmpl_stage2_q.valid & keep[cmpl_stage2_q.idx];
+
   // The store pipe owns the completion port; the sequencer waits for a gap
-  assign atom_done_accept      = atom_done.valid & ~pipe_done;
+  assign atom_done_accept      = atom_done.valid & ~cmpl_out;
   assign atom_data_wake_accept = atom_data_wake.valid & ~res_first_data;
 
   // A fence completes at the head once every older store is in a cache, and
@@ -324,7 +366,7 @@ module wd_sq
 
   assign fence_done = (occupancy != '0) & (committed_count == '0)
                     & (head_entry.kind == SQ_FENCE) & cb_empty & ~move_q.valid
-                    & ~fence_done_q & ~kill_any & ~pipe_done & ~atom_done.valid;
+                    & ~fence_done_q & ~kill_any & ~cmpl_out & ~atom_done.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,13 +381,13 @@ module wd_sq
   always_comb begin
     sq_core_st_done = '0;
     sq_rvt_learn    = '0;
-    if (pipe_done) begin
+    if (cmpl_out) begin
       sq_core_st_done.valid   = 1'b1;
-      sq_core_st_done.rob_tag = res_entry.rob_tag;
-      sq_core_st_done.sq_idx  = res_e3.idx;
-      sq_core_st_done.exc     = res_e3.fault;
-      sq_core_st_done.cause   = res_e3.cause;
-      sq_core_st_done.tval    = res_e3.fault ? res_e3.vaddr : '0;
+      sq_core_st_done.rob_tag = cmpl_stage2_q.rob_tag;
+      sq_core_st_done.sq_idx  = cmpl_stage2_q.idx;
+      sq_core_st_done.exc     = cmpl_stage2_q.fault;
+      sq_core_st_done.cause   = cmpl_stage2_q.cause;
+      sq_core_st_done.tval    = cmpl_stage2_q.tval;
     end else if (fence_done) begin
       sq_core_st_done.valid   = 1'b1;
       sq_core_st_done.rob_tag = head_entry.rob_tag;

@@ -104,6 +104,16 @@ package wd_sq_pkg;
     logic [3:0] bytes;
   } wd_sq_pipe_res_t;
 
+  // Store-pipe completion held back behind its resolve pulse
+  typedef struct packed {
+    logic     valid;
+    sq_idx_t  idx;
+    rob_tag_t rob_tag;
+    logic     fault;
+    wd_exc_e  cause;
+    xlen_t    tval;
+  } wd_sq_cmpl_t;
+
   // Completion from the oldest-uop sequencer
   typedef struct packed {
     logic     valid;

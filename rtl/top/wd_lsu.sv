@@ -401,6 +401,13 @@ module wd_lsu
       .sc_mhu_victim     (sc_mhu_victim)
     );
   end else begin : g_no_sc
+    // Requests toward the absent stack cache are left unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic sc_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign sc_unused = ^{eau_sc_rd_req, eau_sc_rd_kill, lq_sc_rd_req, cb_sc_wr_req,
+                         mhu_cache_miss_rsp[NUM_MISS_PORTS-1:3], mhu_sc_coh_req, mhu_sc_fill};
     assign sc_lq_rd_rsp                        = '0;
     assign sc_cb_wr_ready                      = 1'b0;
     assign sc_cb_wr_rsp                        = '0;

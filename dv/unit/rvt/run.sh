@@ -25,7 +25,7 @@ TB="$ROOT/dv/checkers/wd_rvt_checker.sv
     $ROOT/dv/unit/rvt/wd_rvt_tb.sv"
 
 status=0
-for build in full reduced; do
+for build in ${BUILDS:-full reduced}; do
   if [ "$build" = full ]; then track=1; else track=0; fi
   dir="$OUT/$build"
   mkdir -p "$dir"

@@ -1,0 +1,455 @@
+// ============================================================================
+// wd_tb_l2.svh  L2 model with directory and a second agent
+// ============================================================================
+
+typedef struct {
+  wd_l2_rsp_op_e op;
+  logic [4:0]    id;
+  logic [43:0]   line;
+  logic [511:0]  data;
+  logic [63:0]   nc_data;
+  bit            error;
+  longint        ready_at;
+  int            beats;
+} wd_tb_l2_rsp_t;
+
+typedef struct {
+  logic [37:0]    line;
+  wd_l2_snp_op_e  op;
+  longint         accepted;
+  int             stalls;
+} wd_tb_l2_snoop_t;
+
+class wd_tb_l2;
+
+  virtual wd_tb_if vif;
+  wd_tb_log        log;
+  wd_model_mem     memory;
+  wd_tb_core       core;
+
+  // Knobs
+  int              min_latency    = 4;
+  int              max_latency    = 24;
+  int              req_ready_pct  = 85;
+  int              srsp_ready_pct = 85;
+  int              ack_ready_pct  = 85;
+  int              snoop_pct      = 2;
+  int              snoop_free_pct = 20;
+  int              grant_e_pct    = 70;
+  int              burst_pct      = 0;
+  int              evict_ack_min  = 0;
+
+  // Fills of these lines answer with an error this many times
+  int              error_count[logic [37:0]];
+
+  // Directory: what this L1 holds, as the L2 sees it
+  wd_mesi_e        holds[logic [37:0]];
+  bit              grant_open[logic [37:0]];
+  bit              evict_open[logic [37:0]];
+  logic [37:0]     grant_line[int];
+
+  wd_tb_l2_rsp_t   responses[$];
+  int              beat;
+  wd_tb_l2_snoop_t snoop_wait[$];
+  wd_tb_l2_snoop_t snoop_open[$];
+  bit              snoop_presented;
+
+  // Snoop-response message being received
+  bit              srsp_busy;
+  wd_l2_srsp_t     srsp_first;
+
+  // Channel state of the previous cycle, for the protocol checker
+  wd_l2_req_t      last_req;
+  wd_l2_srsp_t     last_srsp;
+  wd_l2_ack_t      last_ack;
+  bit              last_req_ready;
+  bit              last_srsp_ready;
+  bit              last_ack_ready;
+  bit              id_busy[int];
+
+  // Statistics
+  int              errors_sent;
+  int              nc_requests;
+  int              bursts;
+  int              worst_snoop;
+  int              snoops_answered;
+  int              grants;
+  int              evictions;
+  int              requests;
+
+  function new(virtual wd_tb_if vif, wd_tb_log log);
+    this.vif = vif;
+    this.log = log;
+    memory = new();
+  endfunction
+
+  function void reset();
+    holds.delete();
+    grant_open.delete();
+    evict_open.delete();
+    grant_line.delete();
+    responses.delete();
+    snoop_wait.delete();
+    snoop_open.delete();
+    beat = 0;
+    snoop_presented = 0;
+    srsp_busy = 0;
+    id_busy.delete();
+    nc_requests = 0;
+    last_req = '0;
+    last_srsp = '0;
+    last_ack = '0;
+  endfunction
+
+  function wd_mesi_e state_of(logic [37:0] line);
+    return holds.exists(line) ? holds[line] : MESI_I;
+  endfunction
+
+  function bit idle();
+    return responses.size() == 0 && snoop_wait.size() == 0 && snoop_open.size() == 0 &&
+           !srsp_busy && grant_open.size() == 0 && evict_open.size() == 0;
+  endfunction
+
+  function void push_response(wd_tb_l2_rsp_t rsp);
+    int position = responses.size();
+    while (position > 0 && responses[position-1].ready_at > rsp.ready_at) position--;
+    responses.insert(position, rsp);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Drive
+  // --------------------------------------------------------------------------
+
+  function void drive(longint cycle);
+    wd_l2_rsp_t rsp = '0;
+    wd_l2_snp_t snp = '0;
+
+    vif.l2_lsu_req_ready  = $urandom_range(99) < req_ready_pct;
+    vif.l2_lsu_srsp_ready = $urandom_range(99) < srsp_ready_pct;
+    vif.l2_lsu_ack_ready  = $urandom_range(99) < ack_ready_pct;
+
+    // A grant waits while a snoop of its line is in flight
+    if (beat == 0 && responses.size() > 0 && responses[0].ready_at <= cycle &&
+        responses[0].op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} &&
+        snoop_busy(responses[0].line[43:6])) begin
+      wd_tb_l2_rsp_t held = responses.pop_front();
+      held.ready_at = cycle + 2;
+      push_response(held);
+    end
+    if (responses.size() > 0 && responses[0].ready_at <= cycle) begin
+      wd_tb_l2_rsp_t head = responses[0];
+      rsp.valid = 1;
+      rsp.op    = head.op;
+      rsp.id    = head.id;
+      rsp.error = head.error;
+      rsp.beat  = beat[0];
+      rsp.last  = beat == head.beats - 1;
+      if (head.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M})
+        rsp.data = head.data[256*beat+:256];
+      else if (head.op == RSP_NC_DATA) rsp.data = 256'(head.nc_data);
+    end
+    vif.l2_lsu_rsp = rsp;
+
+    if (snoop_wait.size() == 0) new_snoop(cycle);
+    if (snoop_wait.size() > 0 && !snoop_presented &&
+        (grant_open.exists(snoop_wait[0].line) || pending_grant(snoop_wait[0].line))) begin
+    end else if (snoop_wait.size() > 0) begin
+      snoop_presented = 1;
+      snp.valid = 1;
+      snp.op    = snoop_wait[0].op;
+      snp.line  = snoop_wait[0].line;
+    end
+    vif.l2_lsu_snp = snp;
+  endfunction
+
+  function bit snoop_busy(logic [37:0] line);
+    foreach (snoop_open[i]) if (snoop_open[i].line == line) return 1;
+    return snoop_wait.size() > 0 && snoop_wait[0].line == line && snoop_presented;
+  endfunction
+
+  // Directed snoop from a test
+  function void inject_snoop(logic [37:0] line, wd_l2_snp_op_e op);
+    wd_tb_l2_snoop_t snoop;
+    snoop.line = line;
+    snoop.op = op;
+    snoop.stalls = 0;
+    snoop.accepted = -1;
+    snoop_wait.push_back(snoop);
+  endfunction
+
+  function bit snoopable(logic [37:0] line);
+    if (grant_open.exists(line) || pending_grant(line)) return 0;
+    foreach (snoop_open[i]) if (snoop_open[i].line == line) return 0;
+    foreach (snoop_wait[i]) if (snoop_wait[i].line == line) return 0;
+    return 1;
+  endfunction
+
+  // Back-to-back invalidations of up to five lines held in M
+  function void snoop_burst();
+    logic [37:0] candidates[$];
+    foreach (holds[line]) if (holds[line] == MESI_M && snoopable(line)) candidates.push_back(line);
+    candidates.shuffle();
+    if (candidates.size() == 0) return;
+    bursts++;
+    for (int i = 0; i < 5 && i < candidates.size(); i++) inject_snoop(candidates[i], SNP_INV);
+  endfunction
+
+  // Second agent: reads downgrade, writes invalidate
+  function void new_snoop(longint cycle);
+    wd_tb_l2_snoop_t snoop;
+    logic [37:0]     candidates[$];
+    if (burst_pct > 0 && $urandom_range(999) < burst_pct) begin
+      snoop_burst();
+      return;
+    end
+    if ($urandom_range(99) >= snoop_pct) return;
+    foreach (holds[line])
+      if (holds[line] != MESI_I && !grant_open.exists(line) && !pending_grant(line))
+        candidates.push_back(line);
+    if (candidates.size() > 0 && $urandom_range(99) >= snoop_free_pct) begin
+      snoop.line = candidates[$urandom_range(candidates.size() - 1)];
+    end else begin
+      snoop.line = {6'h3f, 32'($urandom())};
+      if (holds.exists(snoop.line) || grant_open.exists(snoop.line) || pending_grant(snoop.line))
+        return;
+    end
+    foreach (snoop_open[i]) if (snoop_open[i].line == snoop.line) return;
+    snoop.op = $urandom_range(1) ? SNP_INV : SNP_DOWN;
+    snoop.stalls = 0;
+    snoop_wait.push_back(snoop);
+  endfunction
+
+  function bit pending_grant(logic [37:0] line);
+    foreach (responses[i])
+      if (responses[i].op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} &&
+          responses[i].line[43:6] == line) return 1;
+    return 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Sample
+  // --------------------------------------------------------------------------
+
+  // A valid, once raised, is held with stable content until it is taken
+  function void check_channels();
+    if (last_req.valid && !last_req_ready && vif.lsu_l2_req !== last_req)
+      log.error("l2", $sformatf("request %s %h id %0d withdrawn or changed before it was accepted (now valid %0d %s %h id %0d)",
+                                last_req.op.name(), last_req.addr, last_req.id, vif.lsu_l2_req.valid,
+                                vif.lsu_l2_req.op.name(), vif.lsu_l2_req.addr, vif.lsu_l2_req.id));
+    if (last_srsp.valid && !last_srsp_ready && vif.lsu_l2_srsp !== last_srsp)
+      log.error("l2", "snoop response withdrawn or changed before it was accepted");
+    if (last_ack.valid && !last_ack_ready && vif.lsu_l2_ack !== last_ack)
+      log.error("l2", "grant acknowledgement withdrawn or changed before it was accepted");
+    if (!vif.lsu_l2_rsp_ready) log.error("l2", "lsu_l2_rsp_ready low outside reset");
+    last_req = vif.lsu_l2_req;
+    last_srsp = vif.lsu_l2_srsp;
+    last_ack = vif.lsu_l2_ack;
+    last_req_ready = vif.l2_lsu_req_ready;
+    last_srsp_ready = vif.l2_lsu_srsp_ready;
+    last_ack_ready = vif.l2_lsu_ack_ready;
+  endfunction
+
+  function void sample(longint cycle);
+    wd_l2_req_t  req  = vif.lsu_l2_req;
+    wd_l2_srsp_t srsp = vif.lsu_l2_srsp;
+    wd_l2_ack_t  ack  = vif.lsu_l2_ack;
+
+    check_channels();
+
+    // Response beats
+    if (vif.l2_lsu_rsp.valid) begin
+      if (!vif.lsu_l2_rsp_ready) ;
+      else if (beat == responses[0].beats - 1) begin
+        wd_tb_l2_rsp_t head = responses.pop_front();
+        beat = 0;
+        if (head.op != RSP_EVICT_ACK) id_busy.delete(int'(head.id));
+        if (head.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} && !head.error) begin
+          grant_open[head.line[43:6]] = 1;
+          grant_line[int'(head.id)] = head.line[43:6];
+        end
+        if (head.op == RSP_EVICT_ACK) evict_open.delete(head.line[43:6]);
+      end else beat++;
+    end
+
+    // Requests
+    if (req.valid && vif.l2_lsu_req_ready) accept_request(req, cycle);
+
+    // Snoops
+    foreach (snoop_open[i]) if (!vif.l2_lsu_srsp_ready) snoop_open[i].stalls++;
+    if (snoop_open.size() >= 2 && vif.lsu_l2_snp_ready)
+      log.error("l2", "snoop ready high with two snoops unanswered");
+    if (vif.l2_lsu_snp.valid && vif.lsu_l2_snp_ready) begin
+      wd_tb_l2_snoop_t snoop = snoop_wait.pop_front();
+      snoop_presented = 0;
+      if (grant_open.exists(snoop.line)) log.error("l2", "testbench snooped a line between grant and ack");
+      snoop.accepted = cycle;
+      snoop_open.push_back(snoop);
+    end
+
+    if (srsp.valid && vif.l2_lsu_srsp_ready) accept_srsp(srsp, cycle);
+
+    // Grant acknowledgements
+    if (ack.valid && vif.l2_lsu_ack_ready) begin
+      if (!grant_line.exists(int'(ack.id))) log.error("l2", $sformatf("grant ack for id %0d with no grant", ack.id));
+      else begin
+        grant_open.delete(grant_line[int'(ack.id)]);
+        grant_line.delete(int'(ack.id));
+      end
+    end
+  endfunction
+
+  function void accept_request(wd_l2_req_t req, longint cycle);
+    wd_tb_l2_rsp_t rsp;
+    logic [37:0]   line = req.addr[43:6];
+    wd_mesi_e      state = state_of(line);
+    requests++;
+    if (core != null && core.verbose)
+      log.info("l2", $sformatf("%s %h id %0d (L1 holds %s)", req.op.name(), req.addr, req.id,
+                               state.name()));
+    if (req.op inside {L2_GETS, L2_GETM, L2_NC_RD, L2_NC_WR}) begin
+      if (id_busy.exists(int'(req.id)))
+        log.error("l2", $sformatf("request id %0d reused before its response", req.id));
+      id_busy[int'(req.id)] = 1;
+    end
+    if (req.op inside {L2_GETS, L2_GETM} && req.addr[PA_IO_BIT])
+      log.error("l2", $sformatf("cacheable request for device address %h", req.addr));
+    if (req.op inside {L2_NC_RD, L2_NC_WR}) begin
+      if (!req.addr[PA_IO_BIT])
+        log.error("l2", $sformatf("non-cacheable request for memory address %h", req.addr));
+      if ((req.addr & 44'((1 << req.size) - 1)) != 0)
+        log.error("l2", $sformatf("non-cacheable access at %h of size %0d not aligned", req.addr,
+                                  1 << req.size));
+      nc_requests++;
+      if (core != null && nc_requests > core.nc_grants)
+        log.error("l2", "non-cacheable request before the core granted its start");
+    end
+    rsp.id       = req.id;
+    rsp.line     = {line, 6'h00};
+    rsp.error    = 0;
+    rsp.ready_at = cycle + longint'($urandom_range(max_latency, min_latency));
+    rsp.beats    = 1;
+    rsp.nc_data  = '0;
+    rsp.data     = '0;
+    case (req.op)
+      L2_GETS, L2_GETM: begin
+        if (evict_open.exists(line))
+          log.error("l2", $sformatf("request for line %h with its eviction unacknowledged", line));
+        if (grant_open.exists(line) || pending_grant(line))
+          log.error("l2", $sformatf("request for line %h with a grant outstanding", line));
+        if (req.op == L2_GETS && state != MESI_I)
+          log.error("l2", $sformatf("GetS for line %h already held in %s (no eviction or snoop answer seen)",
+                                    line, state.name()));
+        if (req.op == L2_GETM && state inside {MESI_E, MESI_M})
+          log.error("l2", $sformatf("GetM for line %h already held in %s", line, state.name()));
+        if (req.op == L2_GETS) begin
+          rsp.op = $urandom_range(99) < grant_e_pct ? RSP_GRANT_E : RSP_GRANT_S;
+        end else begin
+          rsp.op = RSP_GRANT_M;
+        end
+        // An error grant installs nothing and is not acknowledged
+        if (error_count.exists(line) && error_count[line] > 0) begin
+          error_count[line]--;
+          rsp.error = 1;
+          errors_sent++;
+          if (req.op == L2_GETS) holds.delete(line);
+        end else if (req.op == L2_GETS) holds[line] = rsp.op == RSP_GRANT_E ? MESI_E : MESI_S;
+        else holds[line] = MESI_M;
+        rsp.data  = memory.read_line({20'h0, line, 6'h00});
+        rsp.beats = 2;
+        grants++;
+      end
+      L2_NC_RD: begin
+        rsp.op = RSP_NC_DATA;
+        if (error_count.exists(line) && error_count[line] > 0) begin
+          error_count[line]--;
+          rsp.error = 1;
+          errors_sent++;
+        end
+        // Right-aligned in bits 63:0
+        rsp.nc_data = memory.read(64'(req.addr), int'(req.size));
+      end
+      default: begin
+        rsp.op = RSP_NC_ACK;
+        memory.write(64'(req.addr), int'(req.size), req.wdata);
+      end
+    endcase
+    push_response(rsp);
+  endfunction
+
+  function void accept_srsp(wd_l2_srsp_t srsp, longint cycle);
+    int two_beats = srsp.op inside {SRSP_ACK_DATA, SRSP_PUTM};
+    if (two_beats && !srsp_busy) begin
+      if (srsp.beat != 0 || srsp.last) log.error("l2", "first beat of a two-beat message malformed");
+      srsp_busy  = 1;
+      srsp_first = srsp;
+      return;
+    end
+    if (srsp_busy) begin
+      if (srsp.op != srsp_first.op || srsp.line != srsp_first.line || srsp.beat != 1 || !srsp.last)
+        log.error("l2", "second beat does not continue the message");
+      srsp_busy = 0;
+    end else if (!srsp.last) log.error("l2", "one-beat message without last");
+    finish_srsp(srsp, {srsp.data, srsp_first.data}, cycle);
+  endfunction
+
+  function void finish_srsp(wd_l2_srsp_t srsp, logic [511:0] data, longint cycle);
+    logic [37:0]   line  = srsp.line;
+    wd_mesi_e      state = state_of(line);
+    wd_tb_l2_rsp_t rsp;
+    int            found = -1;
+    case (srsp.op)
+      SRSP_ACK, SRSP_ACK_DATA: begin
+        foreach (snoop_open[i]) if (found < 0 && snoop_open[i].line == line) found = i;
+        if (found < 0) begin
+          log.error("l2", $sformatf("snoop answer for line %h with no snoop", line));
+          return;
+        end
+        begin
+          wd_tb_l2_snoop_t snoop = snoop_open[found];
+          int latency = int'(cycle - snoop.accepted) - snoop.stalls;
+          snoop_open.delete(found);
+          snoops_answered++;
+          if (latency > worst_snoop) worst_snoop = latency;
+          if (latency > 8)
+            log.error("l2", $sformatf("snoop of line %h answered after %0d cycles", line, latency));
+          // A request that reached the L2 after the snoop is ordered after it
+          if (grant_open.exists(line) || pending_grant(line)) begin
+            if (srsp.op == SRSP_ACK_DATA) memory.write_line({20'h0, line, 6'h00}, data);
+            return;
+          end
+          if (srsp.op == SRSP_ACK_DATA) begin
+            if (state inside {MESI_E, MESI_M}) memory.write_line({20'h0, line, 6'h00}, data);
+            else if (state == MESI_S) log.error("l2", $sformatf("snoop data for line %h held in S", line));
+          end else if (state == MESI_M)
+            log.error("l2", $sformatf("snoop of line %h held in M answered without data", line));
+          if (snoop.op == SNP_INV && state != MESI_I && core != null)
+            core.line_lost(line, snoop.accepted);
+          if (snoop.op == SNP_INV) holds.delete(line);
+          else if (state != MESI_I) holds[line] = MESI_S;
+        end
+      end
+      SRSP_PUTM, SRSP_EVICT: begin
+        if (srsp.op == SRSP_PUTM) begin
+          if (state inside {MESI_E, MESI_M}) memory.write_line({20'h0, line, 6'h00}, data);
+          else log.error("l2", $sformatf("PutM of line %h held in %s", line, state.name()));
+        end else if (state == MESI_M)
+          log.error("l2", $sformatf("clean eviction notice for line %h held in M", line));
+        if (state != MESI_I && core != null) core.line_lost(line, cycle - 1);
+        holds.delete(line);
+        evict_open[line] = 1;
+        evictions++;
+        rsp.op       = RSP_EVICT_ACK;
+        rsp.id       = srsp.id;
+        rsp.line     = {line, 6'h00};
+        rsp.error    = 0;
+        rsp.beats    = 1;
+        rsp.data     = '0;
+        rsp.nc_data  = '0;
+        rsp.ready_at = cycle + longint'($urandom_range(max_latency, min_latency)) + evict_ack_min;
+        push_response(rsp);
+      end
+      default: ;
+    endcase
+  endfunction
+
+endclass

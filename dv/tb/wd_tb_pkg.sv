@@ -1,0 +1,24 @@
+// ============================================================================
+// wd_tb_pkg.sv  Testbench classes
+// ============================================================================
+
+package wd_tb_pkg;
+
+  import wd_pkg::*;
+  import wd_model_pkg::*;
+
+  typedef class wd_tb_core;
+  typedef class wd_tb_l2;
+
+`include "wd_tb_log.svh"
+`include "wd_tb_trace.svh"
+`include "wd_tb_uop.svh"
+`include "wd_tb_ptw.svh"
+`include "wd_tb_l2.svh"
+`include "wd_tb_core.svh"
+`include "wd_tb_gen.svh"
+`include "wd_tb_env.svh"
+`include "wd_tb_tests.svh"
+`include "wd_tb_directed.svh"
+
+endpackage

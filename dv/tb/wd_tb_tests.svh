@@ -1,0 +1,328 @@
+// ============================================================================
+// wd_tb_tests.svh  Top-level tests
+// ============================================================================
+
+class wd_tb_tests extends wd_tb_env;
+
+  string trace_dir = "dv/tests/cases/traces";
+  string programs[7] = '{"wd_recurse_O2", "wd_structs_O2", "wd_spills_O2", "wd_frames_O2",
+                         "wd_globals_O2", "wd_arrays_O2", "wd_frames_O0"};
+
+  function new(virtual wd_tb_if vif, bit track_all, bit stack_cache, bit fed);
+    super.new(vif, track_all, stack_cache, fed);
+    void'($value$plusargs("TRACE_DIR=%s", trace_dir));
+  endfunction
+
+  task run(string name);
+    fork
+      begin
+        case (name)
+          "programs":           test_programs(1);
+          "programs_measure":   test_programs(0);
+          "random_stream":      test_random(name, 1);
+          "random_quiet":       test_random(name, 0);
+          "csrrw_sp_trap":      test_csrrw_sp_trap();
+          "recover_sp_unknown": test_recover_sp_unknown();
+          "four_sp_updates":    test_four_sp_updates();
+          "reset_traffic":      test_reset_traffic();
+          "early_stack_d6":     test_early_stack_d6();
+          "snoop_stress":       test_snoop_stress();
+          default: log.error("test", $sformatf("no test named %s", name));
+        endcase
+      end
+      begin
+        do @(posedge vif.clk_i); while (cycle < watchdog);
+        log.error("watchdog", $sformatf("test still running after %0d cycles", watchdog));
+      end
+    join_any
+    disable fork;
+    verdict(name);
+  endtask
+
+  function void busy_system(bit busy);
+    core.mispredict_pct = busy ? 10 : 0;
+    core.flush_per_10k  = busy ? 6 : 0;
+    l2.snoop_pct        = busy ? 3 : 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Program traces
+  // --------------------------------------------------------------------------
+
+  task test_programs(bit busy);
+    longint totals[string];
+    string  keys[6] = '{"LD_ALL", "LD_ALL_EARLY", "LD_SP", "LD_SP_EARLY", "CLAIM", "LD_ALL_UNKNOWN"};
+    watchdog = 2000000;
+    foreach (keys[k]) totals[keys[k]] = 0;
+    start_block();
+    foreach (programs[p]) begin
+      wd_tb_trace trace = new(programs[p]);
+      int errors = log.errors;
+      if (!trace.load($sformatf("%s/%s.trace", trace_dir, programs[p]))) begin
+        log.error("test", $sformatf("trace %s missing or malformed", programs[p]));
+        return;
+      end
+      if (p > 0) reset_block(3);
+      core = new(vif, log, track_all, fed);
+      busy_system(busy);
+      load_program(trace);
+      run_program(400000);
+      read_counters();
+      $display("measure: --- %s (%0d instructions) ---", programs[p], trace.insns.size());
+      report_counters();
+      foreach (keys[k]) totals[keys[k]] += longint'(counters[keys[k]]);
+      if (log.errors != errors) $display("trace %s: %0d errors", programs[p], log.errors - errors);
+    end
+    $display("measure: all programs: sp-based loads %0d, resolved early %0d (%0.1f%%, target 90%%)",
+             totals["LD_SP"], totals["LD_SP_EARLY"], percent(totals["LD_SP_EARLY"], totals["LD_SP"]));
+    $display("measure: all programs: loads %0d, resolved early %0d (%0.1f%%, target 55%%), claimed %0d",
+             totals["LD_ALL"], totals["LD_ALL_EARLY"], percent(totals["LD_ALL_EARLY"], totals["LD_ALL"]),
+             totals["CLAIM"]);
+    if (!busy) begin
+      $display("MEASURE sp_loads_resolved_pct %0.1f", percent(totals["LD_SP_EARLY"], totals["LD_SP"]));
+      $display("MEASURE all_loads_resolved_pct %0.1f", percent(totals["LD_ALL_EARLY"], totals["LD_ALL"]));
+      $display("MEASURE loads_claimed_pct %0.1f", percent(totals["CLAIM"], totals["LD_ALL_EARLY"]));
+    end
+    if (!busy && track_all && stack_cache && fed) begin
+      if (percent(totals["LD_SP_EARLY"], totals["LD_SP"]) < 90.0)
+        log.error("target", "sp-based loads resolved early below 90%");
+      if (percent(totals["LD_ALL_EARLY"], totals["LD_ALL"]) < 55.0)
+        log.error("target", "loads resolved early below 55%");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random programs
+  // --------------------------------------------------------------------------
+
+  task test_random(string name, bit busy);
+    wd_tb_gen gen = new(name);
+    watchdog = 1000000;
+    gen.amo_pct = busy ? 2 : 0;
+    gen.sfence_pct = busy ? 1 : 0;
+    gen.random_program(busy ? 120 : 80);
+    start_block();
+    busy_system(busy);
+    load_program(gen.trace);
+    run_program(600000);
+    read_counters();
+    report_counters();
+  endtask
+
+  // Snoops in most cycles while sp and s0 traffic migrates lines
+  task test_snoop_stress();
+    wd_tb_gen gen = new("snoop_stress");
+    watchdog = 1000000;
+    gen.random_program(80);
+    start_block();
+    busy_system(1);
+    l2.snoop_pct = 40;
+    l2.snoop_free_pct = 10;
+    l2.srsp_ready_pct = 70;
+    load_program(gen.trace);
+    run_program(600000);
+    $display("MEASURE snoop_stress_latency_max %0d", l2.worst_snoop);
+    if (l2.snoops_answered < 500)
+      log.error("test", $sformatf("only %0d snoops answered", l2.snoops_answered));
+    read_counters();
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed cases
+  // --------------------------------------------------------------------------
+
+  // csrrw sp, addi sp and an sp-based load in one group; the csrrw writes back
+  // in the cycle it commits and a full flush follows in that same cycle.
+  task test_csrrw_sp_trap();
+    wd_tb_gen gen = new("csrrw_sp_trap");
+    watchdog = 200000;
+    gen.setup();
+    for (int i = 0; i < 8; i++) void'(gen.store(10 + i % 6, 2, -8 * (i + 1)));
+    for (int delay = 7; delay <= 12; delay++) begin
+      int entry;
+      void'(gen.addi(2, 2, -128));
+      for (int i = 0; i < 4; i++) void'(gen.store(11, 2, 8 * i));
+      entry = gen.csrrw_scratch(2, 2);
+      gen.trace.insns[entry].wb_delay = delay;
+      gen.trace.group_length[entry] = 4;
+      gen.trace.pause_before[entry] = 1;
+      gen.trace.flush_at_commit[entry] = 1;
+      void'(gen.addi(2, 2, -64));
+      void'(gen.load(12, 2, 8));
+      void'(gen.alu("or", 13, 2, 0));
+      void'(gen.store(12, 2, 16));
+      void'(gen.load(14, 2, 16));
+      void'(gen.load(15, 2, 8, 2, 0));
+      void'(gen.addi(2, 2, 64));
+      void'(gen.csrrw_scratch(2, 2));
+      void'(gen.load(10, 2, 0));
+      void'(gen.addi(2, 2, 128));
+    end
+    start_block();
+    busy_system(0);
+    load_program(gen.trace);
+    run_program(100000);
+    if (core.flush_with_wb < 6)
+      log.error("test", $sformatf("only %0d of 6 flushes met the csrrw writeback", core.flush_with_wb));
+    read_counters();
+    report_counters();
+  endtask
+
+  // A checkpoint holds sp PENDING on a producer that is later squashed, and
+  // recovery meets that producer's writeback before, between and after.
+  task test_recover_sp_unknown();
+    wd_tb_gen gen = new("recover_sp_unknown");
+    watchdog = 400000;
+    gen.setup();
+    void'(gen.store(2, 3, 16));
+    for (int round = 0; round < 12; round++) begin
+      int          outer;
+      wd_tb_insn_t path[$];
+      wd_tb_gen    wrong = new("wrong");
+
+      // Case a: sp loaded, then a mispredicted branch while sp is PENDING
+      void'(gen.load(2, 3, 16));
+      outer = gen.branch();
+      gen.trace.mispredict[outer] = 6;
+      void'(gen.load(10, 2, -8));
+      void'(gen.addi(2, 2, -32));
+      void'(gen.load(11, 2, 24));
+      void'(gen.addi(2, 2, 32));
+
+      // Case b: the producer and the inner checkpoint sit on the wrong path
+      outer = gen.branch();
+      // Round 0 runs on cold caches and TLBs, so its branch waits longer
+      gen.trace.insns[outer].wb_delay = (round == 0 ? 80 : 40) + 4 * round;
+      wrong.regs = gen.regs;
+      wrong.pc = gen.pc;
+      void'(wrong.alu("mul", 2, 10, 11));
+      wrong.trace.insns[0].wb_delay = 6 + 6 * round;
+      void'(wrong.addi(2, 2, -32));
+      void'(wrong.branch());
+      void'(wrong.addi(2, 2, 16));
+      void'(wrong.alu("or", 12, 2, 0));
+      gen.trace.wrong_path[outer] = wrong.trace.insns;
+      gen.trace.inner_mispredict[outer] = 2;
+      gen.trace.mispredict[outer] = 4;
+      void'(gen.load(12, 2, -16));
+      void'(gen.alu("or", 13, 2, 0));
+      void'(gen.addi(2, 2, -48));
+      void'(gen.store(13, 2, 8));
+      void'(gen.load(14, 2, 8));
+      void'(gen.addi(2, 2, 48));
+      for (int i = 0; i < 6; i++) void'(gen.alu("mul", 10 + i % 4, 11, 12));
+    end
+    start_block();
+    busy_system(0);
+    load_program(gen.trace);
+    run_program(200000);
+    if (core.recoveries < 36)
+      log.error("test", $sformatf("only %0d of 36 recoveries happened", core.recoveries));
+    read_counters();
+    report_counters();
+  endtask
+
+  // Four dependent sp updates in one group, with sp KNOWN and with sp PENDING
+  task test_four_sp_updates();
+    wd_tb_gen gen = new("four_sp_updates");
+    watchdog = 200000;
+    gen.setup();
+    void'(gen.store(2, 3, 16));
+    for (int round = 0; round < 40; round++) begin
+      int entry;
+      if (round % 2 == 1) void'(gen.load(2, 3, 16));
+      entry = gen.addi(2, 2, -16);
+      gen.trace.group_length[entry] = 4;
+      void'(gen.addi(2, 2, -32 - 16 * (round % 4)));
+      void'(gen.addi(2, 2, 8));
+      void'(gen.addi(2, 2, -8 * (round % 3)));
+      entry = gen.load(10, 2, 0);
+      gen.trace.group_length[entry] = 4;
+      void'(gen.addi(2, 2, -16));
+      void'(gen.load(11, 2, 24));
+      void'(gen.alu("or", 12, 2, 0));
+      entry = gen.addi(2, 2, 16);
+      gen.trace.group_length[entry] = 4;
+      void'(gen.addi(2, 2, 40 + 16 * (round % 4)));
+      void'(gen.addi(2, 2, -8));
+      void'(gen.addi(2, 2, 16 + 8 * (round % 3)));
+      void'(gen.load(13, 2, -8));
+    end
+    start_block();
+    busy_system(0);
+    load_program(gen.trace);
+    run_program(100000);
+    read_counters();
+    report_counters();
+  endtask
+
+  // Reset under traffic, then a decode group, a snoop and a register read in
+  // the first cycle after reset
+  task test_reset_traffic();
+    wd_tb_gen gen = new("reset_traffic");
+    logic [63:0] value;
+    watchdog = 1000000;
+    gen.random_program(60);
+    start_block();
+    busy_system(1);
+    load_program(gen.trace);
+    for (int round = 0; round < 3; round++) begin
+      repeat (800 + 400 * round) step();
+      reset_block(2 + round);
+      core = new(vif, log, track_all, fed);
+      busy_system(1);
+      core.bubble_pct = 0;
+      load_program(gen.trace);
+      l2.snoop_pct = 100;
+      core.reg_request = '{valid: 1, write: 0, addr: 8'h08, wdata: '0};
+      core.reg_read_pending = 1;
+      core.reg_read_done = 0;
+      step();
+      l2.snoop_pct = 3;
+      core.bubble_pct = 5;
+      step();
+      if (!core.reg_read_done || core.reg_read_data[2:0] != {fed, stack_cache, track_all})
+        log.error("regs", "CONFIG read in the first cycle after reset not answered correctly");
+    end
+    run_program(600000);
+    read_register(8'h08, value);
+    if (value[2:0] != {fed, stack_cache, track_all})
+      log.error("regs", $sformatf("CONFIG reads %h", value));
+    read_counters();
+    report_counters();
+  endtask
+
+  // Lines warmed by stores; afterwards every claimed sp-based load returns by D+6
+  task test_early_stack_d6();
+    wd_tb_gen gen = new("early_stack_d6");
+    int       entry;
+    watchdog = 200000;
+    gen.setup();
+    void'(gen.addi(2, 2, -256));
+    for (int i = 0; i < 32; i++) void'(gen.store(10 + i % 6, 2, 8 * i));
+    for (int i = 0; i < 32; i++) void'(gen.load(10 + i % 6, 2, 8 * i));
+    gen.trace.d6_from = gen.trace.insns.size();
+    gen.trace.pause_before[gen.trace.d6_from] = 1;
+    for (int i = 0; i < 300; i++) begin
+      entry = gen.load(10 + i % 4, 2, 8 * ((7 * i) % 32));
+      gen.trace.group_length[entry] = 4;
+      void'(gen.load(11 + i % 4, 2, 8 * ((11 * i + 3) % 32), i % 4));
+      void'(gen.addi(14, 14, 1));
+      void'(gen.alu("mul", 15, 15, 13));
+    end
+    start_block();
+    busy_system(0);
+    core.check_d6_hits = stack_cache;
+    core.issue_delay_pct = 0;
+    load_program(gen.trace);
+    run_program(100000);
+    if (!stack_cache) $display("measure: no stack cache in this build, claimed loads checked for data only");
+    $display("measure: early stack loads checked for D+6: %0d", core.d6_checked);
+    if (stack_cache && core.d6_checked < 300)
+      log.error("test", $sformatf("only %0d of 600 stack loads were claimed", core.d6_checked));
+    read_counters();
+    report_counters();
+  endtask
+
+endclass

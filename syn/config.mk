@@ -1,0 +1,69 @@
+# ============================================================================
+# config.mk  OpenROAD flow configuration for ASAP7
+# ============================================================================
+
+# syn/run.sh sets WD_RTL_DIR to its snapshot of rtl/ and WD_TOP to the block
+# (wd_lsu, or one unit for the unit-by-unit layout). WD_FILES is a file list
+# with paths relative to WD_RTL_DIR.
+WD_SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+WD_RTL_DIR ?= $(WD_SYN_DIR)../rtl
+WD_TOP     ?= wd_lsu
+WD_FILES   ?= $(WD_RTL_DIR)/wd_lsu.f
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(WD_TOP)
+export DESIGN_NICKNAME    = $(WD_TOP)
+
+export VERILOG_FILES     := $(addprefix $(WD_RTL_DIR)/,$(shell grep -v '^\s*\(//\|$$\)' $(WD_FILES)))
+export SDC_FILE           = $(WD_SYN_DIR)constraint.sdc
+export VERILOG_DEFINES    = -D SYNTHESIS
+
+ifeq ($(WD_TOP),wd_lsu)
+export VERILOG_TOP_PARAMS = TRACK_ALL_GPRS 1 STACK_CACHE 1 FED 1
+endif
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# The whole block is mapped module by module, so that repeated units (slots,
+# entries, ports) are mapped once and ABC runs on pieces of a tractable size.
+ifeq ($(WD_TOP),wd_lsu)
+export SYNTH_HIERARCHICAL = 1
+endif
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+
+export CORNER             = WC
+export CORNERS            = WC BC
+
+# ----------------------------------------------------------------------------
+# RAM macros
+# ----------------------------------------------------------------------------
+
+WD_MACROS                 = fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
+export ADDITIONAL_LEFS    = $(foreach m,$(WD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS    = $(foreach m,$(WD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY    = fake.*
+export MACRO_PLACE_HALO   = 2 2
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN       ?= 2
+export PLACE_DENSITY     ?= 0.55
