@@ -204,6 +204,14 @@ the slot, so a store's own entry is ``fed_ptr - 1``. AMO, LR and SC appear on
 not appear. ``rvt_regs_evt`` is registered and counts the loads of the T2
 group in D+3.
 
+Each checkpoint holds a version for every register and the full state of sp,
+s0, gp and tp. Known bits of the other registers are not stored, because the
+recovery rule reads only versions: a register whose version differs from the
+checkpointed one becomes UNKNOWN whatever its known bit was, and one whose
+version matches keeps its current state. A register holds a raw value and a
+delta, so neither a learn nor a recovery needs an adder, and the add happens
+in T2 of the next group that reads the register.
+
 4.2 Load queue
 --------------
 

@@ -46,7 +46,8 @@ OPERATORS = [
     ("xor_or",    r"\^", "|"),
 ]
 
-CONTROL = re.compile(r"\b(if|case|valid|ready|state|kill|flush|stall|hit|grant|en)\b|_valid|_ready|_en\b")
+CONTROL = re.compile(r"\b(if|for|case|valid|ready|state|kill|flush|stall|hit|grant|en)\b|_valid|_ready|_en\b")
+DECL = re.compile(r"^\s*[A-Za-z_][\w:]*(\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(\s*\[[^\]]*\])*\s*(,\s*[A-Za-z_]\w*\s*)*;")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|typedef|input|output|logic\s|`)")
 
 
@@ -55,6 +56,9 @@ def eligible(path):
     for num, text in enumerate(path.read_text().splitlines(), 1):
         code = text.split("//")[0]
         if not code.strip() or SKIP.match(code) or "assert" in code or "$" in code:
+            continue
+        # Declarations carry no behaviour to mutate
+        if DECL.match(code):
             continue
         for name, pat, rep in OPERATORS:
             m = re.search(pat, code)

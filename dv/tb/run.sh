@@ -77,6 +77,25 @@ build_combo() {
 # ----------------------------------------------------------------------------
 failed=0
 declare -A built
+
+# Build every combination the tests need, BUILD_PARALLEL at a time
+mkdir -p "$build_dir"
+combos=$(for spec in "$@"; do [[ $spec == *@* ]] && echo "${spec#*@}" || echo 111; done | sort -u)
+running=0
+for combo in $combos; do
+  ( build_combo "$combo" >"$build_dir/build_$combo.out" 2>&1; echo $? >"$build_dir/build_$combo.rc" ) &
+  running=$((running + 1))
+  if [[ $running -ge ${BUILD_PARALLEL:-4} ]]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+for combo in $combos; do
+  cat "$build_dir/build_$combo.out"
+  if [[ "$(cat "$build_dir/build_$combo.rc")" == 0 ]]; then built[$combo]=ok; else built[$combo]=bad; fi
+done
+
 for spec in "$@"; do
   name=${spec%@*}
   combo=111
