@@ -71,7 +71,13 @@ model run found a counterexample without them (section 4).
    to a snoop of the same line. An L2 that checks a request against the
    answers it has taken then never sees a request from an L1 it still
    lists. This rule came from a top-level simulation, where an invalidation
-   cancelled a migration and the new GetS passed the answer.
+   cancelled a migration and the new GetS passed the answer. A request that
+   is already offered when the snoop is accepted stays offered and unchanged
+   until the L2 takes it, as on every valid/ready channel, and the L2 orders
+   it after the answer (section 1.3).
+#. A miss with write intent that merges into an MSHR raises the MSHR to
+   GetM only while its request is not yet offered. Once a GetS is offered,
+   the store waits for the grant and then misses again as an upgrade.
 
 1.3 Rules assumed of the L2
 ---------------------------
@@ -265,6 +271,27 @@ an older load of the line is uncommitted. A load never reads around a
 committed store that waits in an MSHR, because the commit buffer forwards
 it; the first counterexample of the message model came from leaving this
 out and is not a design fault.
+
+3.1 Exclusivity proof
+---------------------
+
+Exclusivity is also checked on the MHU RTL with SymbiYosys, in the harness
+in dv/formal/exclusivity. The MHU keeps its full numbers of MSHRs and
+writeback-buffer entries and is surrounded by two one-line caches and an L2
+that keeps the rules of section 1.3. Two lines are in play, so every fill of
+the other line evicts. Each cache answers its coherence port a cycle after
+taking a request and takes a fill only in a cycle without one, and the stack
+cache installs a fill a cycle after taking it. The install hold window is cut
+to two cycles, so that a line can migrate within the depth. Line data,
+non-cacheable accesses and L2 errors are left out.
+
+The assertion is that no line is valid in both caches. The check is bounded
+at 22 cycles after reset (task prove, abc bmc3) and took about 11 minutes on
+a shared machine. A migration from the data cache to the stack cache is
+first reached at cycle 18, found in a separate run with the migration cover
+turned into an assertion, so the bound leaves only a few cycles after it. An
+unbounded run with abc pdr did not decide within 20 minutes and is not part
+of the run.
 
 4. Findings and test cases
 ==========================

@@ -6,7 +6,9 @@ module wd_mhu
   import wd_pkg::*;
   import wd_mhu_pkg::*;
 #(
-    parameter bit STACK_CACHE = 1'b1
+    parameter bit          STACK_CACHE = 1'b1,
+    // Install hold window; the formal harness shortens it
+    parameter int unsigned HOLD        = HOLD_CYCLES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -119,7 +121,8 @@ module wd_mhu
   // ==========================================================================
 
   wd_mhu_mshr #(
-      .STACK_CACHE(STACK_CACHE)
+      .STACK_CACHE(STACK_CACHE),
+      .HOLD       (HOLD)
   ) u_mshr (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),

@@ -6,7 +6,8 @@ module wd_mhu_mshr
   import wd_pkg::*;
   import wd_mhu_pkg::*;
 #(
-    parameter bit STACK_CACHE = 1'b1
+    parameter bit          STACK_CACHE = 1'b1,
+    parameter int unsigned HOLD        = HOLD_CYCLES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -245,7 +246,7 @@ module wd_mhu_mshr
 
   always_comb begin
     mshr_l2_get        = '0;
-    mshr_l2_get.valid  = live_i && |want_request;
+    mshr_l2_get.valid  = live_i && (get_held_q || |want_request);
     mshr_l2_get.mshr   = request_idx;
     mshr_l2_get.line   = entry_q[request_idx].line;
     mshr_l2_get.want_m = entry_q[request_idx].want_m;
@@ -409,10 +410,12 @@ module wd_mhu_mshr
     entry_d   = entry_q;
     freed_any = 1'b0;
 
-    // merges raise the write intent while the request is still unsent
+    // Merges raise the write intent while the request is unsent. A request
+    // already on the channel keeps its opcode until the L2 takes it.
     for (int port = 0; port < Ports; port++) begin
       if (port_merge[port] && cache_mshr_miss[port].want_m
-          && (entry_q[port_match_idx[port]].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST})) begin
+          && (entry_q[port_match_idx[port]].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST})
+          && !(mshr_l2_get.valid && (request_idx == port_match_idx[port]))) begin
         entry_d[port_match_idx[port]].want_m = 1'b1;
       end
     end
@@ -490,13 +493,13 @@ module wd_mhu_mshr
     end
     if (dc_mhu_fill_done.valid) begin
       entry_d[dc_mhu_fill_done.mshr].phase    = MS_HOLD;
-      entry_d[dc_mhu_fill_done.mshr].hold     = hold_t'(HOLD_CYCLES - 1);
+      entry_d[dc_mhu_fill_done.mshr].hold     = hold_t'(HOLD - 1);
       entry_d[dc_mhu_fill_done.mshr].wake_due = 1'b1;
       entry_d[dc_mhu_fill_done.mshr].ack_due  = entry_q[dc_mhu_fill_done.mshr].from_l2;
     end
     if (sc_mhu_fill_done.valid) begin
       entry_d[sc_mhu_fill_done.mshr].phase    = MS_HOLD;
-      entry_d[sc_mhu_fill_done.mshr].hold     = hold_t'(HOLD_CYCLES - 1);
+      entry_d[sc_mhu_fill_done.mshr].hold     = hold_t'(HOLD - 1);
       entry_d[sc_mhu_fill_done.mshr].wake_due = 1'b1;
       entry_d[sc_mhu_fill_done.mshr].ack_due  = entry_q[sc_mhu_fill_done.mshr].from_l2;
     end

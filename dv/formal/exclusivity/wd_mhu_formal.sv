@@ -1,0 +1,434 @@
+// ============================================================================
+// wd_mhu_formal.sv  Cache exclusivity harness around the MHU
+// ============================================================================
+
+module wd_mhu_formal
+  import wd_pkg::*;
+(
+    input logic clk_i,
+
+    // Free choices, legalized below
+    input logic                any_dc_miss,
+    input logic                any_dc_miss_line,
+    input logic                any_dc_miss_m,
+    input logic                any_sc_miss,
+    input logic                any_sc_miss_line,
+    input logic                any_sc_miss_m,
+    input logic                any_dc_coh_ready,
+    input logic                any_sc_coh_ready,
+    input logic                any_dc_fill_ready,
+    input logic                any_sc_fill_ready,
+    input logic                any_req_ready,
+    input logic                any_srsp_ready,
+    input logic                any_ack_ready,
+    input logic                any_grant,
+    input logic                any_grant_e,
+    input mshr_idx_t           any_grant_id,
+    input logic                any_evict_ack,
+    input logic          [2:0] any_evict_id,
+    input logic                any_snoop,
+    input logic                any_snoop_line,
+    input wd_l2_snp_op_e       any_snoop_op
+);
+
+  // ==========================================================================
+  // Reduced sizes
+  // ==========================================================================
+
+  // Two lines and one-line caches, so every fill of the other line evicts.
+  // The MHU keeps its full MSHR and writeback-buffer counts, and its install
+  // hold window is cut to two cycles so that a line can migrate within the
+  // depth. Line data is left out, since exclusivity does not depend on it.
+  localparam int unsigned Entries = MSHR_ENTRIES;
+  localparam int unsigned WbSlots = 8;
+  localparam int unsigned Hold = 2;
+
+  function automatic line_addr_t line_of(logic which);
+    return line_addr_t'(which);
+  endfunction
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  logic [1:0] reset_count = 2'd0;
+  logic       rst_n;
+
+  always_ff @(posedge clk_i) begin
+    if (reset_count != 2'd3) reset_count <= reset_count + 2'd1;
+  end
+
+  assign rst_n = reset_count != 2'd0;
+
+  // ==========================================================================
+  // Design under proof
+  // ==========================================================================
+
+  wd_miss_req_t   [NUM_MISS_PORTS-1:0] miss;
+  wd_miss_rsp_t   [NUM_MISS_PORTS-1:0] miss_rsp;
+  wd_mshr_wake_t                       wake;
+  logic                                mshr_free;
+  wd_line_inval_t [     NUM_INVAL-1:0] inval;
+  logic                                lq_nc_ready;
+  logic                                sq_nc_ready;
+  wd_nc_rsp_t                          nc_rsp;
+  wd_coh_req_t                         dc_coh_req;
+  wd_coh_rsp_t                         dc_coh_rsp;
+  wd_fill_req_t                        dc_fill;
+  logic                                dc_fill_ready;
+  wd_fill_done_t                       dc_fill_done;
+  wd_victim_t                          dc_victim;
+  wd_coh_req_t                         sc_coh_req;
+  wd_coh_rsp_t                         sc_coh_rsp;
+  wd_fill_req_t                        sc_fill;
+  logic                                sc_fill_ready;
+  wd_fill_done_t                       sc_fill_done;
+  wd_victim_t                          sc_victim;
+  wd_l2_req_t                          l2_req;
+  wd_l2_snp_t                          l2_snp;
+  logic                                snp_ready;
+  wd_l2_srsp_t                         l2_srsp;
+  wd_l2_rsp_t                          l2_rsp;
+  logic                                rsp_ready;
+  wd_l2_ack_t                          l2_ack;
+
+  wd_mhu #(
+      .STACK_CACHE(1'b1),
+      .HOLD       (Hold)
+  ) u_mhu (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cache_mhu_miss    (miss),
+      .mhu_cache_miss_rsp(miss_rsp),
+      .mhu_all_wake      (wake),
+      .mhu_all_mshr_free (mshr_free),
+      .mhu_all_inval     (inval),
+      .lq_mhu_nc_req     ('0),
+      .mhu_lq_nc_ready   (lq_nc_ready),
+      .sq_mhu_nc_req     ('0),
+      .mhu_sq_nc_ready   (sq_nc_ready),
+      .mhu_all_nc_rsp    (nc_rsp),
+      .mhu_dc_coh_req    (dc_coh_req),
+      .dc_mhu_coh_ready  (any_dc_coh_ready),
+      .dc_mhu_coh_rsp    (dc_coh_rsp),
+      .mhu_dc_fill       (dc_fill),
+      .dc_mhu_fill_ready (dc_fill_ready),
+      .dc_mhu_fill_done  (dc_fill_done),
+      .dc_mhu_victim     (dc_victim),
+      .mhu_sc_coh_req    (sc_coh_req),
+      .sc_mhu_coh_ready  (any_sc_coh_ready),
+      .sc_mhu_coh_rsp    (sc_coh_rsp),
+      .mhu_sc_fill       (sc_fill),
+      .sc_mhu_fill_ready (sc_fill_ready),
+      .sc_mhu_fill_done  (sc_fill_done),
+      .sc_mhu_victim     (sc_victim),
+      .mhu_l2_req        (l2_req),
+      .l2_mhu_req_ready  (any_req_ready),
+      .l2_mhu_snp        (l2_snp),
+      .mhu_l2_snp_ready  (snp_ready),
+      .mhu_l2_srsp       (l2_srsp),
+      .l2_mhu_srsp_ready (any_srsp_ready),
+      .l2_mhu_rsp        (l2_rsp),
+      .mhu_l2_rsp_ready  (rsp_ready),
+      .mhu_l2_ack        (l2_ack),
+      .l2_mhu_ack_ready  (any_ack_ready)
+  );
+
+  // ==========================================================================
+  // One-line caches
+  // ==========================================================================
+
+  // Each cache changes state only through its coherence port and its fill
+  // port, one of them a cycle. Coherence answers come a cycle after the
+  // request is taken, in order.
+  logic     dc_valid_q;
+  logic     dc_line_q;
+  wd_mesi_e dc_state_q;
+  logic     sc_valid_q;
+  logic     sc_line_q;
+  wd_mesi_e sc_state_q;
+
+  logic     dc_take;
+  logic     sc_take;
+  logic     dc_hit;
+  logic     sc_hit;
+  logic     dc_rsp_q;
+  logic     dc_rsp_hit_q;
+  wd_mesi_e dc_rsp_state_q;
+  logic     sc_rsp_q;
+  logic     sc_rsp_hit_q;
+  wd_mesi_e sc_rsp_state_q;
+
+  assign dc_take = rst_n && dc_coh_req.valid && any_dc_coh_ready;
+  assign sc_take = rst_n && sc_coh_req.valid && any_sc_coh_ready;
+  assign dc_hit  = dc_valid_q && (line_of(dc_line_q) == dc_coh_req.line);
+  assign sc_hit  = sc_valid_q && (line_of(sc_line_q) == sc_coh_req.line);
+
+  // Data-cache fill installs when taken; stack-cache fill a cycle later
+  logic      sc_fill_pending_q;
+  mshr_idx_t sc_fill_mshr_q;
+  logic      sc_fill_line_q;
+  wd_mesi_e  sc_fill_state_q;
+  logic      dc_install;
+  logic      sc_install;
+
+  assign dc_fill_ready = rst_n && any_dc_fill_ready && !dc_take;
+  assign sc_fill_ready = rst_n && any_sc_fill_ready && !sc_take && !sc_fill_pending_q;
+  assign dc_install    = dc_fill.valid && dc_fill_ready;
+  assign sc_install    = sc_fill_pending_q;
+
+  always_comb begin
+    dc_fill_done       = '0;
+    dc_fill_done.valid = dc_install;
+    dc_fill_done.mshr  = dc_fill.mshr;
+    sc_fill_done       = '0;
+    sc_fill_done.valid = sc_install;
+    sc_fill_done.mshr  = sc_fill_mshr_q;
+    dc_victim          = '0;
+    dc_victim.valid    = dc_install && dc_valid_q && (line_of(dc_line_q) != dc_fill.line);
+    dc_victim.line     = line_of(dc_line_q);
+    dc_victim.state    = dc_state_q;
+    sc_victim          = '0;
+    sc_victim.valid    = sc_install && sc_valid_q && (sc_line_q != sc_fill_line_q);
+    sc_victim.line     = line_of(sc_line_q);
+    sc_victim.state    = sc_state_q;
+    dc_coh_rsp         = '0;
+    dc_coh_rsp.valid   = dc_rsp_q;
+    dc_coh_rsp.hit     = dc_rsp_hit_q;
+    dc_coh_rsp.state   = dc_rsp_state_q;
+    sc_coh_rsp         = '0;
+    sc_coh_rsp.valid   = sc_rsp_q;
+    sc_coh_rsp.hit     = sc_rsp_hit_q;
+    sc_coh_rsp.state   = sc_rsp_state_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      dc_valid_q        <= 1'b0;
+      sc_valid_q        <= 1'b0;
+      dc_rsp_q          <= 1'b0;
+      sc_rsp_q          <= 1'b0;
+      sc_fill_pending_q <= 1'b0;
+    end else begin
+      dc_rsp_q       <= dc_take;
+      dc_rsp_hit_q   <= dc_hit;
+      dc_rsp_state_q <= dc_hit ? dc_state_q : MESI_I;
+      sc_rsp_q       <= sc_take;
+      sc_rsp_hit_q   <= sc_hit;
+      sc_rsp_state_q <= sc_hit ? sc_state_q : MESI_I;
+
+      if (dc_take && dc_hit && dc_coh_req.inv) begin
+        dc_valid_q <= 1'b0;
+      end else if (dc_take && dc_hit && dc_coh_req.down) begin
+        dc_state_q <= MESI_S;
+      end else if (dc_install) begin
+        dc_valid_q <= dc_fill.state != MESI_I;
+        dc_line_q  <= dc_fill.line[0];
+        dc_state_q <= dc_fill.state;
+      end
+
+      if (sc_fill.valid && sc_fill_ready) begin
+        sc_fill_pending_q <= 1'b1;
+        sc_fill_line_q    <= sc_fill.line[0];
+        sc_fill_state_q   <= sc_fill.state;
+        sc_fill_mshr_q    <= sc_fill.mshr;
+      end else if (sc_install) begin
+        sc_fill_pending_q <= 1'b0;
+      end
+
+      if (sc_take && sc_hit && sc_coh_req.inv) begin
+        sc_valid_q <= 1'b0;
+      end else if (sc_take && sc_hit && sc_coh_req.down) begin
+        sc_state_q <= MESI_S;
+      end else if (sc_install) begin
+        sc_valid_q <= sc_fill_state_q != MESI_I;
+        sc_line_q  <= sc_fill_line_q;
+        sc_state_q <= sc_fill_state_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Misses from both sides
+  // ==========================================================================
+
+  // A side misses on a line it does not hold, or upgrades a line it holds in S
+  logic dc_miss_ok;
+  logic sc_miss_ok;
+
+  assign dc_miss_ok = !(dc_valid_q && (dc_line_q == any_dc_miss_line))
+                   || (dc_state_q == MESI_S && any_dc_miss_m);
+  assign sc_miss_ok = !(sc_valid_q && (sc_line_q == any_sc_miss_line))
+                   || (sc_state_q == MESI_S && any_sc_miss_m);
+
+  always_comb begin
+    miss             = '0;
+    miss[0].valid    = rst_n && any_dc_miss && dc_miss_ok;
+    miss[0].line     = line_of(any_dc_miss_line);
+    miss[0].want_m   = any_dc_miss_m;
+    miss[0].to_stack = 1'b0;
+    miss[1].valid    = rst_n && any_sc_miss && sc_miss_ok;
+    miss[1].line     = line_of(any_sc_miss_line);
+    miss[1].want_m   = any_sc_miss_m;
+    miss[1].to_stack = 1'b1;
+  end
+
+  // ==========================================================================
+  // L2
+  // ==========================================================================
+
+  // Requests in flight by MSHR, grants awaiting acknowledgement, evictions
+  // awaiting their acknowledgement, snoops not yet answered
+  logic          [Entries-1:0] out_q;
+  logic          [Entries-1:0] out_line_q;
+  logic          [Entries-1:0] out_m_q;
+  logic          [Entries-1:0] open_q;
+  logic          [WbSlots-1:0] evict_q;
+  logic                        beat_q;
+  mshr_idx_t                   beat_id_q;
+  logic                        beat_e_q;
+  logic                        snp_valid_q;
+  logic                        snp_line_q;
+  wd_l2_snp_op_e               snp_op_q;
+  logic          [        1:0] snp_open_q  [2];
+
+  function automatic logic line_granting(logic which);
+    logic found;
+    found = beat_q && (out_line_q[beat_id_q] == which);
+    for (int id = 0; id < Entries; id++) begin
+      if (open_q[id] && (out_line_q[id] == which)) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  logic grant_start;
+  logic evict_start;
+  logic snoop_raise;
+  logic req_take;
+  logic answer_done;
+  logic answer_line;
+
+  assign grant_start = rst_n && !beat_q && any_grant && out_q[any_grant_id]
+                    && !(snp_valid_q && (snp_line_q == out_line_q[any_grant_id]))
+                    && (snp_open_q[out_line_q[any_grant_id]] == 2'd0);
+  assign evict_start = rst_n && !beat_q && !grant_start && any_evict_ack && evict_q[any_evict_id];
+  assign snoop_raise = rst_n && !snp_valid_q && any_snoop && !line_granting(
+      any_snoop_line
+  ) && !(grant_start && (out_line_q[any_grant_id] == any_snoop_line));
+  assign req_take = l2_req.valid && any_req_ready && (l2_req.op inside {L2_GETS, L2_GETM});
+  assign answer_done = l2_srsp.valid && any_srsp_ready && l2_srsp.last
+                    && (l2_srsp.op inside {SRSP_ACK, SRSP_ACK_DATA});
+  assign answer_line = l2_srsp.line[0];
+
+  always_comb begin
+    l2_rsp = '0;
+    if (beat_q) begin
+      l2_rsp.valid = 1'b1;
+      l2_rsp.op    = out_m_q[beat_id_q] ? RSP_GRANT_M : beat_e_q ? RSP_GRANT_E : RSP_GRANT_S;
+      l2_rsp.id    = L2_ID_W'(beat_id_q);
+      l2_rsp.beat  = 1'b1;
+      l2_rsp.last  = 1'b1;
+    end else if (grant_start) begin
+      l2_rsp.valid = 1'b1;
+      l2_rsp.op    = out_m_q[any_grant_id] ? RSP_GRANT_M
+                   : any_grant_e ? RSP_GRANT_E : RSP_GRANT_S;
+      l2_rsp.id    = L2_ID_W'(any_grant_id);
+    end else if (evict_start) begin
+      l2_rsp.valid = 1'b1;
+      l2_rsp.op    = RSP_EVICT_ACK;
+      l2_rsp.id    = L2_ID_W'(any_evict_id);
+      l2_rsp.last  = 1'b1;
+    end
+    l2_snp       = '0;
+    l2_snp.valid = snp_valid_q;
+    l2_snp.line  = line_of(snp_line_q);
+    l2_snp.op    = snp_op_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      out_q         <= '0;
+      open_q        <= '0;
+      evict_q       <= '0;
+      beat_q        <= 1'b0;
+      snp_valid_q   <= 1'b0;
+      snp_open_q[0] <= 2'd0;
+      snp_open_q[1] <= 2'd0;
+    end else begin
+      if (req_take) begin
+        out_q[l2_req.id[3:0]]      <= 1'b1;
+        out_line_q[l2_req.id[3:0]] <= l2_req.addr[LINE_OFF_W];
+        out_m_q[l2_req.id[3:0]]    <= l2_req.op == L2_GETM;
+      end
+
+      if (grant_start) begin
+        beat_q    <= 1'b1;
+        beat_id_q <= any_grant_id;
+        beat_e_q  <= any_grant_e;
+      end else if (beat_q) begin
+        beat_q            <= 1'b0;
+        out_q[beat_id_q]  <= 1'b0;
+        open_q[beat_id_q] <= 1'b1;
+      end
+      if (l2_ack.valid && any_ack_ready) begin
+        open_q[l2_ack.id[3:0]] <= 1'b0;
+      end
+
+      if (l2_srsp.valid && any_srsp_ready && l2_srsp.last
+          && (l2_srsp.op inside {SRSP_PUTM, SRSP_EVICT})) begin
+        evict_q[l2_srsp.id[2:0]] <= 1'b1;
+      end
+      if (evict_start) begin
+        evict_q[any_evict_id] <= 1'b0;
+      end
+
+      if (snoop_raise) begin
+        snp_valid_q <= 1'b1;
+        snp_line_q  <= any_snoop_line;
+        snp_op_q    <= any_snoop_op;
+      end else if (snp_valid_q && snp_ready) begin
+        snp_valid_q <= 1'b0;
+      end
+      for (int which = 0; which < 2; which++) begin
+        snp_open_q[which] <= snp_open_q[which]
+            + 2'(snp_valid_q && snp_ready && (snp_line_q == which[0]))
+            - 2'(answer_done && (answer_line == which[0]));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
+
+  // A line the data cache gave up to an MSHR lookup, later installed in the
+  // stack cache, shows that migration is reached
+  logic [1:0] dc_gave_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      dc_gave_q <= '0;
+    end else if (dc_take && dc_hit && dc_coh_req.inv && !dc_coh_req.snoop) begin
+      dc_gave_q[dc_line_q] <= 1'b1;
+    end
+  end
+
+  c_migrated :
+  cover property (@(posedge clk_i) (reset_count >= 2'd2) && sc_install && dc_gave_q[sc_fill_line_q]);
+
+  c_both_full :
+  cover property (@(posedge clk_i) (reset_count >= 2'd2) && dc_valid_q && sc_valid_q);
+
+  c_snoop_data :
+  cover property (@(posedge clk_i) (reset_count >= 2'd2) && answer_done && (l2_srsp.op == SRSP_ACK_DATA));
+
+  // ==========================================================================
+  // Property
+  // ==========================================================================
+
+  // No line is valid in both caches once reset has been applied
+  a_exclusive :
+  assert property (@(posedge clk_i)
+    !((reset_count >= 2'd2) && dc_valid_q && sc_valid_q && (dc_line_q == sc_line_q)));
+
+endmodule
