@@ -49,5 +49,5 @@ done < "$suite"
 
 echo "known failures (listed as known issues): $known_failed"
 [[ ${#unexpected[@]} -gt 0 ]] && echo "unexpected failures: ${unexpected[*]}"
-echo "$passed passed, $((failed + known_failed)) failed"
+echo "$passed passed, $((failed + known_failed)) failed" | tee "$logdir/summary.txt"
 [[ $failed -eq 0 ]]

@@ -746,8 +746,14 @@ package wd_rvt_env_pkg;
         vif.recover.rob_tag = rec[rec_seq].u.rob_tag;
       end
 
-      // writebacks: squashed producers never reach the core ports
+      // writebacks: squashed producers never reach the core ports, and idle
+      // ports carry random payload so that only valid qualifies a learn
       vif.learn = '0;
+      for (int idle = 0; idle < NUM_LEARN; idle++) begin
+        vif.learn[idle].rob_tag = rob_tag_t'($urandom);
+        vif.learn[idle].rd      = gpr_t'($urandom);
+        vif.learn[idle].value   = {$urandom, $urandom};
+      end
       used = '0;
       foreach (plan_wb[i]) begin
         int s;
