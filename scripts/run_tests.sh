@@ -35,7 +35,7 @@ while IFS=$'\t' read -r group command; do
   while read -r _ name verdict _; do
     if [[ "$verdict" == PASS ]]; then
       passed=$((passed + 1))
-    elif grep -qx "$name" "$known" 2>/dev/null; then
+    elif grep -v '^#' "$known" 2>/dev/null | grep -qx "$name"; then
       known_failed=$((known_failed + 1))
     else
       failed=$((failed + 1)); unexpected+=("$name")

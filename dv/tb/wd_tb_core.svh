@@ -729,6 +729,7 @@ class wd_tb_core;
       return;
     end
     if (!uop.is_load()) return;
+    if (uop.claimed) check_claim_overlap(uop);
     if (uop.inval_cycle >= 0)
       log.error("order", $sformatf("load performed before the invalidation of its line in %0d committed without replay: %s",
                                    uop.inval_cycle, uop.describe()));
@@ -1114,9 +1115,21 @@ class wd_tb_core;
         break;
       end
       if (older.wrong_path || uop.wrong_path) continue;
-      start = older.insn.address;
-      length = 1 << older.insn.size;
-      if (start < vaddr + 64'(bytes) && vaddr < start + 64'(length))
+      uop.claim_stores.push_back(older);
+    end
+  endfunction
+
+  // The claim's overlap rule is judged at commit against the trace addresses
+  // of the stores that were in flight at D+4. A claim before commit may use an
+  // address formed from a stale load result, and then the load never commits.
+  function void check_claim_overlap(wd_tb_uop uop);
+    int bytes = 1 << uop.insn.size;
+    foreach (uop.claim_stores[i]) begin
+      wd_tb_uop    older = uop.claim_stores[i];
+      logic [63:0] start = older.insn.address;
+      int          length = 1 << older.insn.size;
+      if (older.wrong_path || older.squashed) continue;
+      if (start < uop.insn.address + 64'(bytes) && uop.insn.address < start + 64'(length))
         log.error("claim", $sformatf("claimed %s over older overlapping store %s", uop.describe(),
                                      older.describe()));
     end
@@ -1244,6 +1257,7 @@ class wd_tb_core;
       wd_tb_uop uop = find_live(int'(vif.lsu_core_replay.rob_tag));
       bit       late = 0;
       foreach (squashed_now[i]) if (squashed_now[i].dec.rob_tag == vif.lsu_core_replay.rob_tag) late = 1;
+      if (verbose && uop != null) log.info("core", $sformatf("replay of %s", uop.describe()));
       if (uop != null && uop.is_load() && !uop.granted) uop.replay = 1;
       else if (uop != null && uop.granted)
         log.error("replay", $sformatf("replay of a granted uop %s", uop.describe()));
@@ -1279,6 +1293,9 @@ class wd_tb_core;
     // Learns presented up to t2-1 are applied by t2
     while (learn_log.size() > 0 && learn_log[0].cycle < t2) begin
       wd_model_learn_t learn = learn_log.pop_front();
+      if (verbose)
+        log.info("model", $sformatf("learn tag %0d value %h from cycle %0d", learn.tag, learn.value,
+                                    learn.cycle));
       tracker.learn(learn.tag, learn.value);
     end
 

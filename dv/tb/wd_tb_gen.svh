@@ -288,7 +288,9 @@ class wd_tb_gen;
         void'(load(2, 3, 16));
       end else if (pick < 88) trap_entry();
       else if (pick < 88 + amo_pct) begin
-        void'(load_address(rd, HEAP + 64'(8 * $urandom_range(255))));
+        // AMOs add to words above the pointer-chase roots, so that every
+        // chased pointer stays inside the heap
+        void'(load_address(rd, HEAP + 64'h800 + 64'(8 * $urandom_range(255))));
         void'(amo_add(10 + $urandom_range(5), rd, 11));
       end else if (pick < 90 + amo_pct) void'(fence());
       else if (pick < 90 + amo_pct + sfence_pct) void'(sfence());

@@ -175,6 +175,13 @@ class wd_tb_tests extends wd_tb_env;
     wd_tb_gen gen = new("recover_sp_unknown");
     watchdog = 400000;
     gen.setup();
+
+    // Warm the stack and globals lines and their pages, so that round 0 does
+    // not hang on walk and L2 latency, for which no bound is given
+    void'(gen.load(10, 2, -8));
+    void'(gen.load(10, 2, -64));
+    void'(gen.load(10, 3, 16));
+    gen.trace.pause_before[gen.trace.insns.size()] = 1;
     void'(gen.store(2, 3, 16));
     for (int round = 0; round < 12; round++) begin
       int          outer;
@@ -192,7 +199,7 @@ class wd_tb_tests extends wd_tb_env;
 
       // Case b: the producer and the inner checkpoint sit on the wrong path
       outer = gen.branch();
-      // Round 0 runs on cold caches and TLBs, so its branch waits longer
+      // Round 0 keeps a longer delay as margin over the first stack misses
       gen.trace.insns[outer].wb_delay = (round == 0 ? 80 : 40) + 4 * round;
       wrong.regs = gen.regs;
       wrong.pc = gen.pc;

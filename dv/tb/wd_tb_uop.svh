@@ -23,6 +23,7 @@ class wd_tb_uop;
   logic [63:0]     elim_value;
   bit              claim_seen;
   bit              claimed;
+  wd_tb_uop        claim_stores[$];
   bit              issued;
   longint          issue_cycle;
   bit              result_seen;

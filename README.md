@@ -111,10 +111,11 @@ exclusivity proof at depth 22. All three are bounded proofs.
 
 Each line gives the issue and its reason.
 
-- `random_stream` fails: after some full flushes a copy or addi of sp is not
-  eliminated where the reference model expects it, and a few back-end loads
-  through random pointers commit with a page fault the trace does not have.
-  The cause is not yet found.
+- A recovery case seen once in `random_stream` is not explained: after
+  `sd x2,16(x3)`, `ld x2,16(x3)` and a recovery to a branch taken after them,
+  the reference model had sp KNOWN and the design eliminated nothing that used
+  sp. It may be a checkpoint that missed the load's learn. A testbench change
+  moved the timing, and no current test reproduces it.
 - The full-size design has not been synthesized to the end: `make synth` did
   not finish within the session (the flat run stalled in ABC, the hierarchical
   run was stopped), so the 2.5 ns target is unmeasured for every unit but
