@@ -116,12 +116,13 @@ Each line gives the issue and its reason.
   the reference model had sp KNOWN and the design eliminated nothing that used
   sp. It may be a checkpoint that missed the load's learn. A testbench change
   moved the timing, and no current test reproduces it.
-- The full-size design has not been synthesized to the end: `make synth` did
-  not finish within the session (the flat run stalled in ABC, the hierarchical
-  run was stopped), so the 2.5 ns target is unmeasured for every unit but
-  `wd_regs`. Synthesis also needs the MHU fill buffers (16 lines of 512 bits)
-  recoded as flops with explicit enables, because the flow refuses inferred
-  arrays over 4,096 bits.
+- The full-size design has not been synthesized to the end, so the 2.5 ns
+  target is unmeasured for every unit but `wd_regs`. In `make synth` the flat
+  run of `wd_lsu` stopped on the MHU fill buffers (16 lines of 512 bits),
+  which are inferred as an array above the flow's 4,096-bit limit and must be
+  recoded as flops with explicit enables. A flat run of `wd_rvt` alone had not
+  finished ABC after 85 minutes, and a hierarchical run of `wd_lsu` was
+  stopped before it finished.
 - `make pnr` covers `wd_regs` only. Every other unit is above 40,000 cells or
   not yet synthesized, and reduced-size configurations are not written.
 - Coverage (`make coverage`, 90 % of lines and branches) is not built, and
@@ -149,4 +150,5 @@ Each line gives the issue and its reason.
   ASID-specific sfence.vma, misaligned AMOs and non-cacheable errors. The test
   programs touch too few lines to cause evictions; evictions are covered by
   `evict_then_miss` and `snoop_burst`.
-- CI takes about 30 minutes on 8 cores, above the 10-minute aim.
+- CI takes about 20 minutes on 8 cores (lint and elab 9 minutes, test and
+  mutants 10 minutes), above the 10-minute aim.
