@@ -71,7 +71,7 @@ module wd_mhu_mshr
 
   mshr_entry_t [ MSHR_ENTRIES-1:0]                   entry_q;
   mshr_entry_t [ MSHR_ENTRIES-1:0]                   entry_d;
-  line_data_t                                        buffer_q        [MSHR_ENTRIES];
+  line_data_t [MSHR_ENTRIES-1:0]                     buffer_q;
 
   // ==========================================================================
   // Miss ports: merge into a live MSHR or allocate one a cycle
@@ -539,20 +539,33 @@ module wd_mhu_mshr
   // Line buffers
   // ==========================================================================
 
-  always_ff @(posedge clk_i) begin
-    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      if (coh_mshr_lookup_dc_rsp.valid && coh_mshr_lookup_dc_rsp.hit
-          && (coh_mshr_lookup_dc_rsp.mshr == mshr_idx_t'(idx))) begin
-        buffer_q[idx] <= coh_mshr_lookup_dc_rsp.data;
-      end else if (coh_mshr_lookup_sc_rsp.valid && coh_mshr_lookup_sc_rsp.hit
-                   && (coh_mshr_lookup_sc_rsp.mshr == mshr_idx_t'(idx))) begin
-        buffer_q[idx] <= coh_mshr_lookup_sc_rsp.data;
-      end else if (grant_valid && (grant_idx == mshr_idx_t'(idx))) begin
-        if (l2_mshr_grant.beat) begin
-          buffer_q[idx][HALF_LINE_W+:HALF_LINE_W] <= l2_mshr_grant.data;
-        end else begin
-          buffer_q[idx][0+:HALF_LINE_W] <= l2_mshr_grant.data;
-        end
+  // Kept as flops with per-half enables, since fills read a whole line and
+  // the snoop probe reads another entry in the same cycle.
+  for (genvar idx = 0; idx < MSHR_ENTRIES; idx++) begin : g_buffer
+    logic       take_dc;
+    logic       take_sc;
+    logic       take_beat;
+    logic       low_en;
+    logic       high_en;
+    line_data_t line_d;
+
+    assign take_dc   = coh_mshr_lookup_dc_rsp.valid && coh_mshr_lookup_dc_rsp.hit
+                    && (coh_mshr_lookup_dc_rsp.mshr == mshr_idx_t'(idx));
+    assign take_sc   = coh_mshr_lookup_sc_rsp.valid && coh_mshr_lookup_sc_rsp.hit
+                    && (coh_mshr_lookup_sc_rsp.mshr == mshr_idx_t'(idx));
+    assign take_beat = grant_valid && (grant_idx == mshr_idx_t'(idx));
+    assign low_en    = take_dc || take_sc || (take_beat && !l2_mshr_grant.beat);
+    assign high_en   = take_dc || take_sc || (take_beat && l2_mshr_grant.beat);
+    assign line_d    = take_dc ? coh_mshr_lookup_dc_rsp.data
+                     : take_sc ? coh_mshr_lookup_sc_rsp.data
+                     : {l2_mshr_grant.data, l2_mshr_grant.data};
+
+    always_ff @(posedge clk_i) begin
+      if (low_en) begin
+        buffer_q[idx][0+:HALF_LINE_W] <= line_d[0+:HALF_LINE_W];
+      end
+      if (high_en) begin
+        buffer_q[idx][HALF_LINE_W+:HALF_LINE_W] <= line_d[HALF_LINE_W+:HALF_LINE_W];
       end
     end
   end

@@ -60,7 +60,7 @@ module wd_mhu_snoop
 
   snoop_slot_t [SNOOP_SLOTS-1:0] slot_q;
   snoop_slot_t [SNOOP_SLOTS-1:0] slot_d;
-  line_data_t                    data_q      [SNOOP_SLOTS];
+  line_data_t [SNOOP_SLOTS-1:0]  data_q;
   line_data_t                    data_d      [SNOOP_SLOTS];
   logic        [SNOOP_SLOTS-1:0] data_we;
   slot_count_t                   count_q;

@@ -48,7 +48,7 @@ module wd_mhu_wb
 
   wb_entry_t  [WB_ENTRIES-1:0] entry_q;
   wb_entry_t  [WB_ENTRIES-1:0] entry_d;
-  line_data_t                  data_q        [WB_ENTRIES];
+  line_data_t [WB_ENTRIES-1:0] data_q;
 
   // ==========================================================================
   // Free entries and reservations
