@@ -10,52 +10,27 @@ class wd_tb_directed extends wd_tb_tests;
     super.new(vif, track_all, stack_cache, fed);
   endfunction
 
-  static function bit directed(string name);
-    string names[17] = '{"sfence_remap", "l2_error_fill", "fed_overflow_recover", "snoop_burst",
-                         "throughput", "lrsc_migration", "amo_after_store", "amo_start_grant",
-                         "evict_then_miss", "forward_bytes", "misaligned_cross", "page_faults",
-                         "store_load_replay", "snoop_replay", "early_over_misaligned_store",
-                         "dcache_hit_latency", "snoop_migrating_early"};
-    foreach (names[i]) if (names[i] == name) return 1;
-    return 0;
-  endfunction
-
-  task run(string name);
-    if (!directed(name)) begin
-      super.run(name);
-      return;
-    end
-    fork
-      begin
-        case (name)
-          "sfence_remap":                test_sfence_remap();
-          "l2_error_fill":               test_l2_error_fill();
-          "fed_overflow_recover":        test_fed_overflow_recover();
-          "snoop_burst":                 test_snoop_burst();
-          "throughput":                  test_throughput();
-          "lrsc_migration":              test_lrsc_migration();
-          "amo_after_store":             test_amo_after_store();
-          "amo_start_grant":             test_amo_start_grant();
-          "evict_then_miss":             test_evict_then_miss();
-          "forward_bytes":               test_forward_bytes();
-          "misaligned_cross":            test_misaligned_cross();
-          "page_faults":                 test_page_faults();
-          "store_load_replay":           test_store_load_replay();
-          "snoop_replay":                test_snoop_replay();
-          "early_over_misaligned_store": test_early_over_misaligned_store();
-          "dcache_hit_latency":          test_dcache_hit_latency();
-          default:                       test_snoop_migrating_early();
-        endcase
-      end
-      begin
-        do @(posedge vif.clk_i); while (cycle < watchdog);
-        log.error("watchdog", $sformatf("test still running after %0d cycles", watchdog));
-      end
-    join_any
-    disable fork;
-    $display("measure: %0d loads checked at commit, %0d exceptions checked, %0d traps",
-             core.loads_checked, core.exceptions_checked, core.traps);
-    verdict(name);
+  virtual task dispatch(string name);
+    case (name)
+      "sfence_remap":                test_sfence_remap();
+      "l2_error_fill":               test_l2_error_fill();
+      "fed_overflow_recover":        test_fed_overflow_recover();
+      "snoop_burst":                 test_snoop_burst();
+      "throughput":                  test_throughput();
+      "lrsc_migration":              test_lrsc_migration();
+      "amo_after_store":             test_amo_after_store();
+      "amo_start_grant":             test_amo_start_grant();
+      "evict_then_miss":             test_evict_then_miss();
+      "forward_bytes":               test_forward_bytes();
+      "misaligned_cross":            test_misaligned_cross();
+      "page_faults":                 test_page_faults();
+      "store_load_replay":           test_store_load_replay();
+      "snoop_replay":                test_snoop_replay();
+      "early_over_misaligned_store": test_early_over_misaligned_store();
+      "dcache_hit_latency":          test_dcache_hit_latency();
+      "snoop_migrating_early":       test_snoop_migrating_early();
+      default:                       super.dispatch(name);
+    endcase
   endtask
 
   // --------------------------------------------------------------------------

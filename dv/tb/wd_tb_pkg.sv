@@ -20,5 +20,8 @@ package wd_tb_pkg;
 `include "wd_tb_env.svh"
 `include "wd_tb_tests.svh"
 `include "wd_tb_directed.svh"
+`include "wd_tb_coherence.svh"
+`include "wd_tb_translation.svh"
+`include "wd_tb_streams.svh"
 
 endpackage

@@ -13,22 +13,11 @@ class wd_tb_tests extends wd_tb_env;
     void'($value$plusargs("TRACE_DIR=%s", trace_dir));
   endfunction
 
+  // Runs one test under the cycle watchdog and prints its verdict
   task run(string name);
     fork
       begin
-        case (name)
-          "programs":           test_programs(1);
-          "programs_measure":   test_programs(0);
-          "random_stream":      test_random(name, 1);
-          "random_quiet":       test_random(name, 0);
-          "csrrw_sp_trap":      test_csrrw_sp_trap();
-          "recover_sp_unknown": test_recover_sp_unknown();
-          "four_sp_updates":    test_four_sp_updates();
-          "reset_traffic":      test_reset_traffic();
-          "early_stack_d6":     test_early_stack_d6();
-          "snoop_stress":       test_snoop_stress();
-          default: log.error("test", $sformatf("no test named %s", name));
-        endcase
+        dispatch(name);
       end
       begin
         do @(posedge vif.clk_i); while (cycle < watchdog);
@@ -36,7 +25,28 @@ class wd_tb_tests extends wd_tb_env;
       end
     join_any
     disable fork;
+    if (core != null) begin
+      $display("measure: %0d loads checked at commit, %0d exceptions checked, %0d traps",
+               core.loads_checked, core.exceptions_checked, core.traps);
+    end
     verdict(name);
+  endtask
+
+  // Each test class handles its own names and passes the rest up
+  virtual task dispatch(string name);
+    case (name)
+      "programs":           test_programs(1);
+      "programs_measure":   test_programs(0);
+      "random_stream":      test_random(name, 1);
+      "random_quiet":       test_random(name, 0);
+      "csrrw_sp_trap":      test_csrrw_sp_trap();
+      "recover_sp_unknown": test_recover_sp_unknown();
+      "four_sp_updates":    test_four_sp_updates();
+      "reset_traffic":      test_reset_traffic();
+      "early_stack_d6":     test_early_stack_d6();
+      "snoop_stress":       test_snoop_stress();
+      default: log.error("test", $sformatf("no test named %s", name));
+    endcase
   endtask
 
   function void busy_system(bit busy);
