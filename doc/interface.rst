@@ -384,6 +384,33 @@ later sees it, and a checkpoint written in L+1 or later holds it. A uop
 executes no earlier than its dispatch at D+6, so its own writeback never
 meets its own T2.
 
+4.4 Soundness
+-------------
+
+The tracker is correct with respect to an in-order shadow register file. The
+shadow takes the uops in program order at T2 and gives each one a result. A
+uop of class OP_ADDI, OP_LUI or OP_AUIPC, or an x0 idiom, is computed from the
+shadow values of its sources. Any other uop that writes an integer rd takes
+the value delivered for it on a writeback, result or store-completion port,
+and has no shadow value until then. A recovery returns the shadow to its state
+after the branch, and a full flush sets sp, s0, gp and tp to the flush values
+and leaves every other register without a value. A value delivered for a
+squashed uop is never taken.
+
+The tracker is sound when, in every cycle, both of the following hold:
+
+1. A register that is KNOWN equals its shadow register, where the shadow has a
+   value.
+2. An elimination result equals the shadow result of its uop.
+
+A delivered load value enters the shadow as it is, including stale data from a
+load that passed an older overlapping store. The tracker learns that value and
+may eliminate younger uops with it, and the replay that follows squashes the
+load and every younger uop, so no such value commits. The core must compute
+every uop it executes from the values delivered for its sources, because a
+copy learns its value from the producer of its source and not from its own
+writeback.
+
 5. Timing
 =========
 

@@ -204,13 +204,33 @@ the slot, so a store's own entry is ``fed_ptr - 1``. AMO, LR and SC appear on
 not appear. ``rvt_regs_evt`` is registered and counts the loads of the T2
 group in D+3.
 
-Each checkpoint holds a version for every register and the full state of sp,
-s0, gp and tp. Known bits of the other registers are not stored, because the
-recovery rule reads only versions: a register whose version differs from the
-checkpointed one becomes UNKNOWN whatever its known bit was, and one whose
-version matches keeps its current state. A register holds a raw value and a
-delta, so neither a learn nor a recovery needs an adder, and the add happens
-in T2 of the next group that reads the register.
+Each checkpoint holds an 8-bit version for every register, the full state of
+sp, s0, gp and tp (state, tag, raw value and delta) and the queue tails. Known
+bits of the other registers are not stored. A register whose version matches
+the checkpointed one has not been written since the branch, so its current
+state is the state it had at the checkpoint, advanced only by learns of
+producers older than the branch, and it is kept. A register whose version
+differs becomes UNKNOWN, or takes the stored state if it is a base. No
+recovery outcome depends on a stored known bit, so none is kept.
+
+A register holds a raw value and a delta, so neither a learn nor a recovery
+needs an adder, and the add happens in T2 of the next group that reads the
+register. A checkpoint base that is PENDING captures the raw value from the
+learn ports until it is overwritten, and a checkpoint written in T2 takes the
+learns applied in that same cycle, so a producer that writes back in any cycle
+relative to the branch is seen.
+
+The version of a register counts its writes at T2 modulo 256, and a recovery
+sets every version to the checkpointed one. The version match is exact only
+while fewer than 256 writes of one register separate a live checkpoint from
+the current state. Every write counted since a live checkpoint is made by a
+uop that is younger than the branch and still in flight, because a recovery
+to a younger branch returns the versions to that branch. The ROB holds 256
+uops, the branch included, so at most 255 such writes exist and a written
+register never shows the checkpointed version again. The tracker checker
+keeps an unwrapped count of writes per register and asserts that the LVT
+version equals it modulo 256 and that it exceeds the count saved in any live
+checkpoint by less than 256.
 
 4.2 Load queue
 --------------

@@ -126,14 +126,14 @@ module wd_rvt_checker
   end
 
   // ==========================================================================
-  // Soundness against an in-order symbolic shadow
+  // Soundness against the in-order shadow
   // ==========================================================================
 
-  // The shadow follows the decode stream in program order at the T2 point.
-  // A register is KNOWN (value), SYM (value of producer tag plus offset) or
-  // UNRES (no value the checker can name, after reset or flush). Writebacks
-  // resolve SYM entries. A register the LVT holds KNOWN must equal the
-  // shadow whenever the shadow is KNOWN.
+  // The shadow replays the decode stream in program order at T2. A uop the
+  // tracker cannot compute takes the value delivered for it on a learn port,
+  // stale load data included, and a trackable uop is computed from its shadow
+  // sources. Until its producer delivers, a register is SYM (producer tag plus
+  // offset). UNRES covers registers with no value after reset or a flush.
   typedef enum logic [1:0] {
     SH_UNRES = 2'd0,
     SH_SYM   = 2'd1,
@@ -146,13 +146,20 @@ module wd_rvt_checker
     xlen_t     value;
   } sh_entry_t;
 
-  localparam int unsigned NUM_TAGS = 1 << ROB_TAG_W;
+  // Versions counted without wrap
+  localparam int unsigned WIDE_VER_W = 32;
+  localparam int unsigned VER_RANGE = 1 << VER_W;
+
+  typedef logic [WIDE_VER_W-1:0] wide_ver_t;
 
   sh_entry_t   [ NUM_GPRS-1:0]               shadow_q;
   sh_entry_t   [NUM_CKPTS-1:0][NUM_GPRS-1:0] ck_shadow_q;
-  logic        [ NUM_TAGS-1:0]               alias_valid_q;
-  rob_tag_t    [ NUM_TAGS-1:0]               alias_tag_q;
-  xlen_t       [ NUM_TAGS-1:0]               alias_offset_q;
+  wide_ver_t   [ NUM_GPRS-1:0]               wide_ver_q;
+  wide_ver_t   [NUM_CKPTS-1:0][NUM_GPRS-1:0] ck_wide_ver_q;
+  logic        [NUM_CKPTS-1:0]               ck_live_q;
+  rob_tag_t    [NUM_CKPTS-1:0]               ck_tag_q;
+  logic                                      youngest_valid_q;
+  rob_tag_t                                  youngest_tag_q;
 
   // Decode stream re-timed to T2
   logic                                      pipe_valid_q   [2];
@@ -173,44 +180,110 @@ module wd_rvt_checker
     return result;
   endfunction
 
+  // Result of one uop from the shadow state before it
+  function automatic sh_entry_t slot_result(wd_dec_uop_t uop, sh_entry_t [NUM_GPRS-1:0] sh);
+    sh_entry_t src;
+    sh_entry_t res;
+    logic      link;
+    xlen_t     imm;
+    src  = sh[uop.rs1];
+    imm  = '0;
+    link = 1'b0;
+    res  = '{state: SH_SYM, tag: uop.rob_tag, value: '0};
+    case (uop.op)
+      OP_ADDI: begin
+        link = 1'b1;
+        imm  = {{(XLEN - 12) {uop.imm[11]}}, uop.imm[11:0]};
+      end
+      OP_LUI: begin
+        res = '{state: SH_KNOWN, tag: '0, value: {{(XLEN - IMM_W) {uop.imm[IMM_W-1]}}, uop.imm}};
+      end
+      OP_AUIPC: begin
+        res = '{
+            state: SH_KNOWN,
+            tag: '0,
+            value: uop.pc + {{(XLEN - IMM_W) {uop.imm[IMM_W-1]}}, uop.imm}
+        };
+      end
+      OP_ADD, OP_OR, OP_XOR, OP_SUB: begin
+        if (uop.rs2 == '0) begin
+          link = 1'b1;
+        end else if ((uop.rs1 == '0) && ((uop.op == OP_ADD) || (uop.op == OP_OR))) begin
+          link = 1'b1;
+          src  = sh[uop.rs2];
+        end
+      end
+      OP_AND: begin
+        if ((uop.rs1 == '0) || (uop.rs2 == '0)) begin
+          res = '{state: SH_KNOWN, tag: '0, value: '0};
+        end
+      end
+      default: begin
+      end
+    endcase
+    if (link && (src.state == SH_KNOWN)) begin
+      res = '{state: SH_KNOWN, tag: '0, value: src.value + imm};
+    end else if (link && (src.state == SH_SYM)) begin
+      res = '{state: SH_SYM, tag: src.tag, value: src.value + imm};
+    end
+    return res;
+  endfunction
+
+  function automatic logic slot_writes(wd_dec_uop_t uop);
+    return uop.valid && (uop.rd != '0) && (uop.op != OP_STORE) && (uop.op != OP_FENCE) &&
+        (uop.op != OP_NONE) && !((uop.op == OP_LOAD) && uop.fp);
+  endfunction
+
+  // A branch leaves the window when the commit point passes it
+  function automatic logic branch_retired(rob_tag_t tag);
+    rob_tag_t branch_age;
+    rob_tag_t youngest_age;
+    branch_age   = tag - core_rvt_commit.oldest_tag;
+    youngest_age = youngest_tag_q - core_rvt_commit.oldest_tag;
+    return !core_rvt_commit.oldest_valid || !youngest_valid_q || (branch_age > youngest_age);
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int r = 0; r < NUM_GPRS; r++) begin
         shadow_q[r] <= '{state: (r == 0) ? SH_KNOWN : SH_UNRES, tag: '0, value: '0};
       end
-      alias_valid_q   <= '0;
-      pipe_valid_q[0] <= 1'b0;
-      pipe_valid_q[1] <= 1'b0;
+      wide_ver_q       <= '0;
+      ck_live_q        <= '0;
+      youngest_valid_q <= 1'b0;
+      pipe_valid_q[0]  <= 1'b0;
+      pipe_valid_q[1]  <= 1'b0;
     end else begin
       sh_entry_t [ NUM_GPRS-1:0]               sh;
       sh_entry_t [NUM_CKPTS-1:0][NUM_GPRS-1:0] ck;
-      logic      [ NUM_TAGS-1:0]               al_valid;
-      sh = shadow_q;
-      ck = ck_shadow_q;
-      al_valid = alias_valid_q;
+      wide_ver_t [ NUM_GPRS-1:0]               ver;
+      wide_ver_t [NUM_CKPTS-1:0][NUM_GPRS-1:0] ck_ver;
+      logic      [NUM_CKPTS-1:0]               live;
+      sh     = shadow_q;
+      ck     = ck_shadow_q;
+      ver    = wide_ver_q;
+      ck_ver = ck_wide_ver_q;
+      live   = ck_live_q;
 
-      // writebacks, with the alias of an executed addi
+      // delivered values
       for (int port = 0; port < NUM_LEARN; port++) begin
         if (all_rvt_learn[port].valid && (all_rvt_learn[port].rd != '0) && !squashed(
                 all_rvt_learn[port].rob_tag
             )) begin
-          rob_tag_t tag;
-          xlen_t    value;
-          tag   = all_rvt_learn[port].rob_tag;
-          value = all_rvt_learn[port].value;
-          for (int r = 1; r < NUM_GPRS; r++) sh[r] = resolve(sh[r], tag, value);
-          for (int c = 0; c < NUM_CKPTS; c++) begin
-            for (int r = 1; r < NUM_GPRS; r++) ck[c][r] = resolve(ck[c][r], tag, value);
+          for (int r = 1; r < NUM_GPRS; r++) begin
+            sh[r] = resolve(sh[r], all_rvt_learn[port].rob_tag, all_rvt_learn[port].value);
           end
-          if (al_valid[tag]) begin
-            value = value - alias_offset_q[tag];
-            tag   = alias_tag_q[tag];
-            for (int r = 1; r < NUM_GPRS; r++) sh[r] = resolve(sh[r], tag, value);
-            for (int c = 0; c < NUM_CKPTS; c++) begin
-              for (int r = 1; r < NUM_GPRS; r++) ck[c][r] = resolve(ck[c][r], tag, value);
+          for (int c = 0; c < NUM_CKPTS; c++) begin
+            for (int r = 1; r < NUM_GPRS; r++) begin
+              ck[c][r] = resolve(ck[c][r], all_rvt_learn[port].rob_tag, all_rvt_learn[port].value);
             end
           end
         end
+      end
+
+      // checkpoints leave the window at commit
+      for (int c = 0; c < NUM_CKPTS; c++) begin
+        if (live[c] && branch_retired(ck_tag_q[c])) live[c] = 1'b0;
       end
 
       if (core_rvt_flush.valid) begin
@@ -219,78 +292,51 @@ module wd_rvt_checker
         sh[REG_S0] = '{state: SH_KNOWN, tag: '0, value: core_rvt_flush.s0};
         sh[REG_GP] = '{state: SH_KNOWN, tag: '0, value: core_rvt_flush.gp};
         sh[REG_TP] = '{state: SH_KNOWN, tag: '0, value: core_rvt_flush.tp};
+        live = '0;
+        youngest_valid_q <= 1'b0;
         pipe_valid_q[0] <= 1'b0;
         pipe_valid_q[1] <= 1'b0;
       end else if (core_rvt_recover.valid) begin
-        sh = ck[core_rvt_recover.ckpt_id];
+        sh  = ck[core_rvt_recover.ckpt_id];
+        ver = ck_ver[core_rvt_recover.ckpt_id];
+        for (int c = 0; c < NUM_CKPTS; c++) begin
+          if (live[c] && is_younger(
+                  ck_tag_q[c], core_rvt_recover.rob_tag, core_rvt_commit.oldest_tag
+              )) begin
+            live[c] = 1'b0;
+          end
+        end
+        youngest_tag_q <= core_rvt_recover.rob_tag;
         pipe_valid_q[0] <= 1'b0;
         pipe_valid_q[1] <= 1'b0;
       end else begin
         if (pipe_valid_q[1]) begin
           for (int slot = 0; slot < DEC_WIDTH; slot++) begin
             wd_dec_uop_t uop;
-            sh_entry_t   src;
             sh_entry_t   res;
-            logic        link;
             logic        writes;
-            xlen_t       imm;
-            uop = pipe_uop_q[1][slot];
-            src = sh[uop.rs1];
-            imm = '0;
-            link = 1'b0;
-            res = '{state: SH_SYM, tag: uop.rob_tag, value: '0};
-            writes = uop.valid && (uop.rd != '0) && (uop.op != OP_STORE) &&
-                     (uop.op != OP_FENCE) && (uop.op != OP_NONE) &&
-                     !((uop.op == OP_LOAD) && uop.fp);
-            case (uop.op)
-              OP_ADDI: begin
-                link = 1'b1;
-                imm  = {{(XLEN - 12) {uop.imm[11]}}, uop.imm[11:0]};
-              end
-              OP_LUI: begin
-                res = '{
-                    state: SH_KNOWN,
-                    tag: '0,
-                    value: {{(XLEN - IMM_W) {uop.imm[IMM_W-1]}}, uop.imm}
-                };
-              end
-              OP_AUIPC: begin
-                res = '{
-                    state: SH_KNOWN,
-                    tag: '0,
-                    value: uop.pc + {{(XLEN - IMM_W) {uop.imm[IMM_W-1]}}, uop.imm}
-                };
-              end
-              OP_ADD, OP_OR, OP_XOR, OP_SUB: begin
-                if (uop.rs2 == '0) begin
-                  link = 1'b1;
-                end else if ((uop.rs1 == '0) && ((uop.op == OP_ADD) || (uop.op == OP_OR))) begin
-                  link = 1'b1;
-                  src  = sh[uop.rs2];
-                end
-              end
-              OP_AND: begin
-                if ((uop.rs1 == '0) || (uop.rs2 == '0)) begin
-                  res = '{state: SH_KNOWN, tag: '0, value: '0};
-                end
-              end
-              default: begin
-              end
-            endcase
-            al_valid[uop.rob_tag] = 1'b0;
-            if (link) begin
-              if (src.state == SH_KNOWN) begin
-                res = '{state: SH_KNOWN, tag: '0, value: src.value + imm};
-              end else if (src.state == SH_SYM) begin
-                res                   = '{state: SH_SYM, tag: src.tag, value: src.value + imm};
-                al_valid[uop.rob_tag] = 1'b1;
-                alias_tag_q[uop.rob_tag]    <= src.tag;
-                alias_offset_q[uop.rob_tag] <= src.value + imm;
-              end
+            uop    = pipe_uop_q[1][slot];
+            res    = slot_result(uop, sh);
+            writes = slot_writes(uop);
+            if (writes) begin
+              sh[uop.rd]  = res;
+              ver[uop.rd] = ver[uop.rd] + wide_ver_t'(1);
             end
-            if (writes) sh[uop.rd] = res;
             sh[0] = '{state: SH_KNOWN, tag: '0, value: '0};
-            if (uop.valid && uop.branch) ck[uop.ckpt_id] = sh;
+            if (uop.valid && uop.branch) begin
+              ck[uop.ckpt_id]       = sh;
+              ck_ver[uop.ckpt_id]   = ver;
+              live[uop.ckpt_id]     = 1'b1;
+              ck_tag_q[uop.ckpt_id] <= uop.rob_tag;
+            end
+          end
+        end
+        if (core_rvt_dec_fire_d) begin
+          for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+            if (core_rvt_dec_uop_d[slot].valid) begin
+              youngest_valid_q <= 1'b1;
+              youngest_tag_q   <= core_rvt_dec_uop_d[slot].rob_tag;
+            end
           end
         end
         pipe_valid_q[1] <= pipe_valid_q[0];
@@ -300,8 +346,38 @@ module wd_rvt_checker
       end
       shadow_q      <= sh;
       ck_shadow_q   <= ck;
-      alias_valid_q <= al_valid;
+      wide_ver_q    <= ver;
+      ck_wide_ver_q <= ck_ver;
+      ck_live_q     <= live;
     end
+  end
+
+  // Shadow results of the group in T2. Learns of this cycle are left out,
+  // which can only leave a result without a value.
+  sh_entry_t [DEC_WIDTH-1:0] t2_shadow_result;
+
+  always_comb begin
+    sh_entry_t [NUM_GPRS-1:0] sh;
+    sh = shadow_q;
+    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+      t2_shadow_result[slot] = slot_result(pipe_uop_q[1][slot], sh);
+      if (slot_writes(pipe_uop_q[1][slot])) sh[pipe_uop_q[1][slot].rd] = t2_shadow_result[slot];
+      sh[0] = '{state: SH_KNOWN, tag: '0, value: '0};
+    end
+  end
+
+  for (genvar slot = 0; slot < DEC_WIDTH; slot++) begin : g_elim
+    assert_elim_in_group :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rvt_core_elim_t2[slot].valid |->
+                     (pipe_valid_q[1] && pipe_uop_q[1][slot].valid &&
+                      (rvt_core_elim_t2[slot].rob_tag == pipe_uop_q[1][slot].rob_tag)));
+
+    assert_elim_sound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (rvt_core_elim_t2[slot].valid &&
+                      (t2_shadow_result[slot].state == SH_KNOWN)) |->
+                     (rvt_core_elim_t2[slot].value == t2_shadow_result[slot].value));
   end
 
   for (genvar reg_idx = 1; reg_idx < NUM_GPRS; reg_idx++) begin : g_sound
@@ -312,6 +388,19 @@ module wd_rvt_checker
                         (shadow_q[reg_idx].state == SH_KNOWN)) |->
                        (lvt_rvt_entry[reg_idx].raw + lvt_rvt_entry[reg_idx].delta ==
                         shadow_q[reg_idx].value));
+
+      assert_version_counts_writes :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       lvt_rvt_ver[reg_idx] == ver_t'(wide_ver_q[reg_idx]));
+
+      // An 8-bit version compares exactly while fewer writes than its range
+      // separate a live checkpoint from the current state
+      for (genvar ckpt = 0; ckpt < NUM_CKPTS; ckpt++) begin : g_ckpt
+        assert_version_window :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         ck_live_q[ckpt] |->
+                         ((wide_ver_q[reg_idx] - ck_wide_ver_q[ckpt][reg_idx]) < VER_RANGE));
+      end
     end
   end
 

@@ -463,7 +463,9 @@ module wd_rvt_formal
   // ==========================================================================
 
   // A KNOWN register holds the value of the in-order shadow at the point the
-  // LVT has reached, and an eliminated result is the uop's own value.
+  // LVT has reached, and an eliminated result is the uop's own value. Loads
+  // and other untrackable uops deliver a free value, so stale load data is
+  // covered, and a replay reaches the tracker as a flush.
   always_comb begin
     if (rst_n) begin
       for (int r = 1; r < SHADOW_REGS; r++) begin

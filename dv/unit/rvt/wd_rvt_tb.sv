@@ -46,7 +46,10 @@ module wd_rvt_tb;
   initial begin
     wd_rvt_env env;
     string     name;
-    void'($urandom(SEED));
+    int        seed;
+    seed = SEED;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
     env = new(tb_if, TRACK_ALL);
     if (!$value$plusargs("TEST=%s", name)) name = "all";
     env.run_tests(name);
