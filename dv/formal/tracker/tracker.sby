@@ -1,9 +1,21 @@
+# ============================================================================
+# tracker.sby  Tracker soundness proof at reduced size
+# ============================================================================
+# Every task is bounded. The ci task runs the reduced build to depth 7, which
+# is a reset cycle and six cycles of traffic. That covers a producer, a branch
+# that checkpoints it, the producer's learn and a recovery to the branch, with
+# the learn free to land in any of those cycles. It does not reach every state
+# at this size, because version wrap, ROB tag reuse and two live checkpoints
+# need longer runs, so the deeper tasks below are kept outside CI.
+
 [tasks]
+ci
 reduced
 full
 
 [options]
 mode bmc
+ci: depth 7
 reduced: depth 9
 full: depth 9
 
@@ -11,6 +23,7 @@ full: depth 9
 abc bmc3
 
 [script]
+ci: read_slang -G TRACK_ALL=0 --top wd_rvt_formal wd_pkg.sv wd_rvt_pkg.sv wd_rvt_chain.sv wd_rvt_slot.sv wd_rvt_lvt.sv wd_ckpt.sv wd_rvt.sv wd_rvt_formal.sv
 reduced: read_slang -G TRACK_ALL=0 --top wd_rvt_formal wd_pkg.sv wd_rvt_pkg.sv wd_rvt_chain.sv wd_rvt_slot.sv wd_rvt_lvt.sv wd_ckpt.sv wd_rvt.sv wd_rvt_formal.sv
 full: read_slang -G TRACK_ALL=1 --top wd_rvt_formal wd_pkg.sv wd_rvt_pkg.sv wd_rvt_chain.sv wd_rvt_slot.sv wd_rvt_lvt.sv wd_ckpt.sv wd_rvt.sv wd_rvt_formal.sv
 prep -top wd_rvt_formal
