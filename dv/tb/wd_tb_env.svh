@@ -23,9 +23,6 @@ class wd_tb_env;
   logic [63:0]     counters[string];
 
   function new(virtual wd_tb_if vif, bit track_all, bit stack_cache, bit fed);
-    int seed = 1;
-    void'($value$plusargs("SEED=%d", seed));
-    void'($urandom(seed));
     this.vif = vif;
     this.track_all = track_all;
     this.stack_cache = stack_cache;
