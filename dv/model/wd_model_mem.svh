@@ -2,9 +2,19 @@
 // wd_model_mem.svh  Sparse byte-addressed memory model
 // ============================================================================
 
+typedef struct {
+  logic [63:0] value;
+  longint      performed;
+  longint      offered;
+} wd_model_write_t;
+
 class wd_model_mem;
 
   protected logic [63:0] words[logic [63:0]];
+
+  // Second-agent writes by doubleword, in the order the L2 performed them
+  protected logic [63:0]     initial_words[logic [63:0]];
+  protected wd_model_write_t agent_writes[logic [63:0]][$];
 
   function logic [63:0] read_word(logic [63:0] address);
     logic [63:0] key = {address[63:3], 3'b000};
@@ -57,6 +67,75 @@ class wd_model_mem;
 
   function void copy_from(wd_model_mem other);
     words = other.words;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Second-agent writes
+  // --------------------------------------------------------------------------
+
+  // Performed is the cycle the L2 made the write visible; offered is the
+  // first cycle this L1 offered the answer that gave the line up.
+  function void agent_write(logic [63:0] address, logic [63:0] value, longint performed,
+                            longint offered);
+    logic [63:0] key = {address[63:3], 3'b000};
+    if (!agent_writes.exists(key)) initial_words[key] = read_word(key);
+    agent_writes[key].push_back('{value, performed, offered});
+    write_word(key, value);
+  endfunction
+
+  function bit agent_written(logic [63:0] address);
+    return agent_writes.exists({address[63:3], 3'b000});
+  endfunction
+
+  function int agent_write_count(logic [63:0] address);
+    logic [63:0] key = {address[63:3], 3'b000};
+    return agent_writes.exists(key) ? agent_writes[key].size() : 0;
+  endfunction
+
+  // Value of the doubleword that a load committed in this cycle may return.
+  // Write k may be seen once it is performed, and until the L1 offered the
+  // answer that gave the line up for write k+1; a load still uncommitted
+  // then must have been replayed. Returns 0 in the gap between the two.
+  function bit agent_value_at_commit(logic [63:0] address, longint commit, output logic [63:0] value,
+                                     output int index);
+    logic [63:0] key = {address[63:3], 3'b000};
+    value = read_word(key);
+    index = -1;
+    if (!agent_writes.exists(key)) return 1;
+    for (int k = agent_writes[key].size() - 1; k >= -1; k--) begin
+      longint seen_from = k < 0 ? -1 : agent_writes[key][k].performed;
+      longint seen_until = k + 1 < agent_writes[key].size() ? agent_writes[key][k+1].offered :
+                           64'h7fff_ffff_ffff_ffff;
+      if (commit > seen_from && commit <= seen_until) begin
+        value = k < 0 ? initial_words[key] : agent_writes[key][k].value;
+        index = k;
+        return 1;
+      end
+      if (commit > seen_from) return 0;
+    end
+    return 0;
+  endfunction
+
+  // Which write, if any, gave this doubleword value; -1 is the value before the first
+  function int agent_write_of(logic [63:0] address, logic [63:0] value);
+    logic [63:0] key = {address[63:3], 3'b000};
+    int          found = -2;
+    if (!agent_writes.exists(key)) return read_word(key) == value ? -1 : -2;
+    if (initial_words[key] == value) found = -1;
+    foreach (agent_writes[key][k]) if (agent_writes[key][k].value == value) found = k;
+    return found;
+  endfunction
+
+  function string agent_history(logic [63:0] address);
+    logic [63:0] key = {address[63:3], 3'b000};
+    string       text;
+    if (!agent_writes.exists(key)) return "no second-agent writes";
+    text = $sformatf("before %h", initial_words[key]);
+    foreach (agent_writes[key][k])
+      text = {text, $sformatf("; write %0d %h offered %0d performed %0d", k,
+                              agent_writes[key][k].value, agent_writes[key][k].offered,
+                              agent_writes[key][k].performed)};
+    return text;
   endfunction
 
 endclass

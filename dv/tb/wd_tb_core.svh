@@ -6,6 +6,7 @@ class wd_tb_core;
 
   virtual wd_tb_if vif;
   wd_tb_log        log;
+  wd_tb_l2         l2;
   wd_tb_trace      trace;
   wd_model_tracker tracker;
   bit              track_all;
@@ -20,6 +21,7 @@ class wd_tb_core;
   int              flush_per_10k    = 0;
   int              issue_delay_pct  = 10;
   int              commit_max       = 4;
+  int              commit_min       = 0;
   int              alu_latency_max  = 3;
   int              grant_delay_max  = 3;
   int              interrupt_before_grant_pct = 0;
@@ -58,6 +60,17 @@ class wd_tb_core;
   int              next_seq;
   int              next_tag;
   bit              ckpt_busy[NUM_CKPTS];
+
+  // Invalidations in flight and the loads that are owed a replay by them
+  bit              strict_replay;
+  logic [37:0]     inval_line[int];
+  longint          inval_accepted[int];
+  longint          inval_offered[int];
+  longint          inval_replayed[int];
+  int              owed_inval[int];
+  int              next_inval;
+  int              owed_loads;
+  int              owed_committed;
 
   // Snoops due from the trace, sent by the environment
   longint          snoop_due[$];
@@ -110,6 +123,7 @@ class wd_tb_core;
   int              exceptions_checked;
   int              loads_checked;
   int              lost_line_loads;
+  int              agent_loads;
   int              claimed_faults;
   int              must_claim_checked;
   int              hit_latency[$];
@@ -646,7 +660,7 @@ class wd_tb_core;
     int loads = 0;
     int stores = 0;
     int count = 0;
-    int limit = $urandom_range(commit_max, 0);
+    int limit = $urandom_range(commit_max, commit_min);
     if (limit == 0 && rob.size() > 0 && rob[0].flush_at_commit) limit = 1;
     while (rob.size() > 0 && count < limit) begin
       wd_tb_uop uop = rob[0];
@@ -676,6 +690,7 @@ class wd_tb_core;
         loads_committed++;
       end
       if (uop.is_sq()) stores++;
+      if (l2 != null && !uop.wrong_path && uop.has_address()) l2.store_committed(uop.insn, uop.dec.op);
       if (producer[uop.insn.rd] == uop) producer[uop.insn.rd] = null;
       if (!uop.wrong_path && !uop.insn.fp && uop.insn.rd != 0 &&
           !(uop.insn.klass inside {"store", "branch"}))
@@ -730,17 +745,132 @@ class wd_tb_core;
     end
     if (!uop.is_load()) return;
     if (uop.claimed) check_claim_overlap(uop);
+    check_owed_replay(uop);
     if (uop.inval_cycle >= 0)
       log.error("order", $sformatf("load performed before the invalidation of its line in %0d committed without replay: %s",
                                    uop.inval_cycle, uop.describe()));
-    expected = uop.insn.fp ? uop.insn.memory_value :
-               extend(uop.insn.memory_value, uop.insn.size, uop.insn.is_signed);
+    if (!agent_expected(uop, expected)) return;
+    expected = uop.insn.fp ? expected : extend(expected, uop.insn.size, uop.insn.is_signed);
     if (uop.insn.fp && uop.insn.size == 2) expected = {32'hffff_ffff, expected[31:0]};
-    if (uop.value !== expected)
-      log.error("result", $sformatf("data %h, expected %h at %h (%s, D+%0d): %s", uop.value,
+    if (uop.value !== expected) begin
+      logic [43:0] paddr;
+      string       history = "";
+      if (l2 != null && wd_tb_l2::physical(uop.insn.address, paddr) &&
+          l2.memory.agent_written(64'(paddr)))
+        history = $sformatf(" (committed in %0d; %s)", cycle, l2.memory.agent_history(64'(paddr)));
+      log.error("result", $sformatf("data %h, expected %h at %h (%s, D+%0d)%s: %s", uop.value,
                                     expected, uop.insn.address, uop.claimed ? "early" : "back end",
-                                    uop.result_cycle - uop.d_cycle, uop.describe()));
-    else loads_checked++;
+                                    uop.result_cycle - uop.d_cycle, history, uop.describe()));
+    end else loads_checked++;
+  endfunction
+
+  // Raw load bytes: the trace, with each doubleword the second agent wrote
+  // taken as the value legal in the commit cycle
+  function bit agent_expected(wd_tb_uop uop, output logic [63:0] raw);
+    bit written = 0;
+    raw = uop.insn.memory_value;
+    if (l2 == null) return 1;
+    for (int b = 0; b < (1 << uop.insn.size); b++) begin
+      logic [43:0] paddr;
+      logic [63:0] value;
+      int          index;
+      if (!wd_tb_l2::physical(uop.insn.address + 64'(b), paddr)) continue;
+      if (!l2.memory.agent_written(64'(paddr))) continue;
+      if (!l2.memory.agent_value_at_commit(64'(paddr), cycle, value, index)) begin
+        log.error("order", $sformatf("load committed in %0d while its line was given up for a second-agent write (%s); it must have been replayed: %s",
+                                     cycle, l2.memory.agent_history(64'(paddr)), uop.describe()));
+        return 0;
+      end
+      raw[8*b+:8] = value[8*paddr[2:0]+:8];
+      written = 1;
+    end
+    if (written) agent_loads++;
+    return 1;
+  endfunction
+
+  // A load whose every byte an older store in the store queue or the commit
+  // buffer writes may be served by forwarding alone. It reads no line, so an
+  // invalidation or eviction owes it nothing.
+  function bit may_forward(wd_tb_uop load);
+    for (int b = 0; b < (1 << load.insn.size); b++) begin
+      logic [63:0] address = load.insn.address + 64'(b);
+      bit          covered = 0;
+      foreach (recent_committed[i]) begin
+        wd_tb_uop store = recent_committed[i];
+        if (store.dec.op != OP_STORE || store.wrong_path) continue;
+        if (address >= store.insn.address && address < store.insn.address + 64'(1 << store.insn.size))
+          covered = 1;
+      end
+      foreach (rob[i]) begin
+        wd_tb_uop store = rob[i];
+        if (store.seq >= load.seq) break;
+        if (store.dec.op != OP_STORE || store.wrong_path) continue;
+        if (address >= store.insn.address && address < store.insn.address + 64'(1 << store.insn.size))
+          covered = 1;
+      end
+      if (!covered) return 0;
+    end
+    return 1;
+  endfunction
+
+  static function bit load_line(wd_tb_uop uop, logic [37:0] line);
+    logic [43:0] first;
+    logic [43:0] last;
+    if (!wd_tb_l2::physical(uop.insn.address, first)) return 0;
+    if (!wd_tb_l2::physical(uop.insn.address + 64'((1 << uop.insn.size) - 1), last)) return 0;
+    return first[43:6] == line || last[43:6] == line;
+  endfunction
+
+  // An invalidation accepted by the L1 owes a replay to every load of its
+  // line that performed before it and is still uncommitted
+  function int inval_start(logic [37:0] line, longint cycle);
+    int id = next_inval++;
+    foreach (inval_accepted[old]) if (inval_accepted[old] < cycle - 2000) begin
+      inval_line.delete(old);
+      inval_accepted.delete(old);
+      inval_offered.delete(old);
+      inval_replayed.delete(old);
+    end
+    inval_line[id] = line;
+    inval_accepted[id] = cycle;
+    inval_offered[id] = -1;
+    inval_replayed[id] = -1;
+    foreach (rob[i]) begin
+      wd_tb_uop uop = rob[i];
+      if (!uop.is_load() || !uop.result_seen || uop.exception || uop.wrong_path) continue;
+      if (uop.result_cycle >= cycle || owed_inval.exists(uop.seq) || !load_line(uop, line)) continue;
+      if (may_forward(uop)) continue;
+      owed_inval[uop.seq] = id;
+      owed_loads++;
+    end
+    return id;
+  endfunction
+
+  function void inval_answer_offered(int id, longint cycle);
+    if (inval_offered.exists(id) && inval_offered[id] < 0) inval_offered[id] = cycle;
+  endfunction
+
+  // The invalidation reaches the load queue no later than the cycle before
+  // the first replay of its line, and at least a cycle before its answer
+  // is offered. A load owed a replay may commit only in the cycle after
+  // that report, the cycle in which the replay is shown.
+  function void check_owed_replay(wd_tb_uop uop);
+    int     id;
+    longint reported = -1;
+    if (!owed_inval.exists(uop.seq)) return;
+    id = owed_inval[uop.seq];
+    owed_inval.delete(uop.seq);
+    if (!inval_line.exists(id)) return;
+    if (inval_replayed[id] >= 0) reported = inval_replayed[id] - 1;
+    if (inval_offered[id] >= 0 && (reported < 0 || inval_offered[id] - 1 < reported))
+      reported = inval_offered[id] - 1;
+    if (reported < 0 || cycle <= reported + 1) begin
+      owed_committed++;
+      return;
+    end
+    if (strict_replay)
+      log.error("order", $sformatf("load owed a replay by the invalidation of line %h (accepted %0d, reported by %0d) committed in %0d with its data: %s",
+                                   inval_line[id], inval_accepted[id], reported, cycle, uop.describe()));
   endfunction
 
   // Every performed, uncommitted load of a line the L1 loses must be replayed
@@ -752,6 +882,7 @@ class wd_tb_core;
       if (uop.result_cycle >= cycle || uop.inval_cycle >= 0) continue;
       if (!wd_tb_ptw::translate(uop.insn.address, paddr)) continue;
       if (paddr[43:6] != line && (paddr + 64'((1 << uop.insn.size) - 1)) >> 6 != 64'(line)) continue;
+      if (may_forward(uop)) continue;
       uop.inval_cycle = cycle;
       lost_line_loads++;
     end
@@ -1258,7 +1389,12 @@ class wd_tb_core;
       bit       late = 0;
       foreach (squashed_now[i]) if (squashed_now[i].dec.rob_tag == vif.lsu_core_replay.rob_tag) late = 1;
       if (verbose && uop != null) log.info("core", $sformatf("replay of %s", uop.describe()));
-      if (uop != null && uop.is_load() && !uop.granted) uop.replay = 1;
+      if (uop != null && uop.is_load() && !uop.granted) begin
+        uop.replay = 1;
+        foreach (inval_line[id])
+          if (inval_replayed[id] < 0 && inval_accepted[id] < cycle && load_line(uop, inval_line[id]))
+            inval_replayed[id] = cycle;
+      end
       else if (uop != null && uop.granted)
         log.error("replay", $sformatf("replay of a granted uop %s", uop.describe()));
       else if (!late)

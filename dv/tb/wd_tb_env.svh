@@ -207,6 +207,8 @@ class wd_tb_env;
     core.start(trace);
     l2.memory = new();
     copy_image(trace);
+    core.l2 = l2;
+    l2.plan_agent(trace);
   endfunction
 
   // Initial memory goes to the L2 at its physical addresses
@@ -303,6 +305,9 @@ class wd_tb_env;
     $display("measure: claimed results by D+6 %0d, later %0d", core.early_by_d6, core.early_late);
     $display("measure: snoops answered %0d, worst %0d cycles; grants %0d, evictions %0d",
              l2.snoops_answered, l2.worst_snoop, l2.grants, l2.evictions);
+    $display("measure: second agent: %0d shared lines, %0d doubleword writes, %0d lines taken from this L1 by an invalidation, %0d downgrades of M lines, %0d lines of data checked, %0d loads checked against its writes",
+             l2.shared_lines.size(), l2.agent_writes, l2.agent_lines_taken, l2.downgrades_m,
+             l2.lines_checked, core.agent_loads);
     $display("measure: committed %0d uops, %0d loads; %0d recoveries, %0d flushes, %0d replays, %0d eliminated",
              core.committed, core.loads_committed, core.recoveries, core.flushes, core.replays,
              core.eliminations);

@@ -11,13 +11,17 @@ typedef struct {
   bit            error;
   longint        ready_at;
   int            beats;
+  bit            data_read;
 } wd_tb_l2_rsp_t;
 
 typedef struct {
   logic [37:0]    line;
   wd_l2_snp_op_e  op;
   longint         accepted;
+  longint         offered;
   int             stalls;
+  bit             write;
+  int             inval_id;
 } wd_tb_l2_snoop_t;
 
 class wd_tb_l2;
@@ -38,6 +42,10 @@ class wd_tb_l2;
   int              grant_e_pct    = 70;
   int              burst_pct      = 0;
   int              evict_ack_min  = 0;
+  int              write_pct      = 60;
+  int              down_m_pct     = 50;
+  int              getm_extra     = 0;
+  bit              strict_hint;
 
   // Fills of these lines answer with an error this many times
   int              error_count[logic [37:0]];
@@ -67,6 +75,17 @@ class wd_tb_l2;
   bit              last_ack_ready;
   bit              id_busy[int];
 
+  // Second agent: doublewords this core never stores and loads only into
+  // registers that are dead, so that new data never changes the trace
+  bit              shared_word[logic [43:0]];
+  logic [37:0]     shared_lines[$];
+  bit              shared_line[logic [37:0]];
+
+  // Values each byte may hold in this L1, from committed stores
+  logic [7:0]      byte_values[logic [43:0]][$];
+  int              byte_floor[logic [43:0]];
+  bit              byte_unknown[logic [43:0]];
+
   // Statistics
   int              errors_sent;
   int              nc_requests;
@@ -76,6 +95,16 @@ class wd_tb_l2;
   int              grants;
   int              evictions;
   int              requests;
+  int              agent_writes;
+  int              agent_lines_taken;
+  int              downgrades_m;
+  int              lines_checked;
+  int              dirty_downgrade_notices;
+  int              hinted;
+  int              hinted_lost;
+  longint          request_offered;
+  longint          inval_answered[logic [37:0]];
+  bit              dirty_downgraded[logic [37:0]];
 
   function new(virtual wd_tb_if vif, wd_tb_log log);
     this.vif = vif;
@@ -95,6 +124,9 @@ class wd_tb_l2;
     snoop_presented = 0;
     srsp_busy = 0;
     id_busy.delete();
+    byte_values.delete();
+    byte_floor.delete();
+    byte_unknown.delete();
     nc_requests = 0;
     last_req = '0;
     last_srsp = '0;
@@ -144,6 +176,13 @@ class wd_tb_l2;
       rsp.error = head.error;
       rsp.beat  = beat[0];
       rsp.last  = beat == head.beats - 1;
+      // Grant data is read when the grant is first offered, after every
+      // snoop answer and second-agent write ordered ahead of it
+      if (head.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} && !head.data_read) begin
+        responses[0].data = memory.read_line({20'h0, head.line[43:6], 6'h00});
+        responses[0].data_read = 1;
+        head = responses[0];
+      end
       if (head.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M})
         rsp.data = head.data[256*beat+:256];
       else if (head.op == RSP_NC_DATA) rsp.data = 256'(head.nc_data);
@@ -167,13 +206,17 @@ class wd_tb_l2;
     return snoop_wait.size() > 0 && snoop_wait[0].line == line && snoop_presented;
   endfunction
 
-  // Directed snoop from a test
-  function void inject_snoop(logic [37:0] line, wd_l2_snp_op_e op);
+  // Directed snoop from a test. An invalidation of a line with shared
+  // doublewords is usually the second agent taking the line to write it.
+  function void inject_snoop(logic [37:0] line, wd_l2_snp_op_e op, int write = -1);
     wd_tb_l2_snoop_t snoop;
     snoop.line = line;
     snoop.op = op;
     snoop.stalls = 0;
     snoop.accepted = -1;
+    snoop.offered = -1;
+    snoop.write = op == SNP_INV && shared_line.exists(line) &&
+                  (write < 0 ? $urandom_range(99) < write_pct : write > 0);
     snoop_wait.push_back(snoop);
   endfunction
 
@@ -203,6 +246,19 @@ class wd_tb_l2;
       return;
     end
     if ($urandom_range(99) >= snoop_pct) return;
+    if (shared_lines.size() > 0 && $urandom_range(99) < write_pct) begin
+      agent_write_line(cycle);
+      return;
+    end
+    // A read of the second agent downgrades, often a line held in M
+    if ($urandom_range(99) < down_m_pct) begin
+      foreach (holds[line]) if (holds[line] == MESI_M && snoopable(line)) candidates.push_back(line);
+      if (candidates.size() > 0) begin
+        inject_snoop(candidates[$urandom_range(candidates.size() - 1)], SNP_DOWN);
+        downgrades_m++;
+        return;
+      end
+    end
     foreach (holds[line])
       if (holds[line] != MESI_I && !grant_open.exists(line) && !pending_grant(line))
         candidates.push_back(line);
@@ -214,9 +270,177 @@ class wd_tb_l2;
         return;
     end
     foreach (snoop_open[i]) if (snoop_open[i].line == snoop.line) return;
-    snoop.op = $urandom_range(1) ? SNP_INV : SNP_DOWN;
-    snoop.stalls = 0;
-    snoop_wait.push_back(snoop);
+    inject_snoop(snoop.line, $urandom_range(1) ? SNP_INV : SNP_DOWN);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Second agent
+  // --------------------------------------------------------------------------
+
+  // Takes a shared line in M: through an invalidation when this L1 holds
+  // it, at once otherwise
+  function void agent_write_line(longint cycle);
+    logic [37:0] held[$];
+    logic [37:0] line;
+    foreach (shared_lines[i]) if (state_of(shared_lines[i]) != MESI_I) held.push_back(shared_lines[i]);
+    if (held.size() > 0 && $urandom_range(99) < 75) line = held[$urandom_range(held.size() - 1)];
+    else line = shared_lines[$urandom_range(shared_lines.size() - 1)];
+    if (!snoopable(line)) return;
+    if (state_of(line) != MESI_I) inject_snoop(line, SNP_INV, 1);
+    else agent_store(line, cycle, -1);
+  endfunction
+
+  // New random data in some shared doublewords of the line
+  function void agent_store(logic [37:0] line, longint performed, longint offered);
+    int first = $urandom_range(7);
+    if (core != null && core.verbose)
+      log.info("l2", $sformatf("second agent writes line %h (answer offered %0d)", line, offered));
+    for (int i = 0; i < 8; i++) begin
+      logic [43:0] address = {line, 6'(8 * ((first + i) % 8))};
+      if (!shared_word.exists(address) || i > 0 && $urandom_range(1) == 0) continue;
+      memory.agent_write(64'(address), {32'($urandom()), 32'($urandom())}, performed,
+                         offered < 0 ? performed : offered);
+      agent_writes++;
+    end
+    if (offered >= 0) agent_lines_taken++;
+  endfunction
+
+  // Physical bytes of an access, or none outside cacheable memory
+  static function bit physical(logic [63:0] vaddr, output logic [43:0] paddr);
+    logic [63:0] full;
+    paddr = '0;
+    if (!wd_tb_ptw::translate(vaddr, full) || !wd_tb_ptw::cacheable(full)) return 0;
+    paddr = full[43:0];
+    return 1;
+  endfunction
+
+  // Remap targets, fault backing pages and PTEs change behind the trace
+  static function bit aliased(logic [43:0] paddr);
+    logic [43:0] low = 44'(wd_tb_ptw::RAM_PA + 64'h000e_0000);
+    logic [43:0] high = 44'(wd_tb_ptw::RAM_PA + 64'h0010_0000);
+    return paddr >= low && paddr < high;
+  endfunction
+
+  // Doublewords the second agent may write. A load result is dead when its
+  // register is written again before any read; liveness over-approximates
+  // reads (every rs1 and rs2 field) and FP loads count as live.
+  function void plan_agent(wd_tb_trace trace);
+    bit          live[32];
+    bit          dead_load[int];
+    bit          private_word[logic [43:0]];
+    bit          touched[logic [37:0]];
+    shared_word.delete();
+    shared_lines.delete();
+    shared_line.delete();
+    foreach (live[r]) live[r] = 1;
+    for (int i = trace.insns.size() - 1; i >= 0; i--) begin
+      wd_tb_insn_t insn = trace.insns[i];
+      bit          writes = insn.rd != 0 && !insn.fp &&
+                            insn.klass inside {"alu", "load", "muldiv", "csr", "jump", "amo", "lr", "sc"};
+      if (insn.klass == "load") dead_load[i] = insn.rd == 0 || !insn.fp && !live[insn.rd];
+      if (writes) live[insn.rd] = 0;
+      if (insn.rs1 != 0) live[insn.rs1] = 1;
+      if (insn.rs2 != 0) live[insn.rs2] = 1;
+    end
+    foreach (trace.insns[i]) begin
+      wd_tb_insn_t insn = trace.insns[i];
+      bit          is_memory = insn.klass inside {"load", "store", "amo", "lr", "sc"};
+      if (!is_memory || insn.exc_cause >= 0) continue;
+      if (insn.address >= wd_tb_ptw::REMAP_VA &&
+          insn.address < wd_tb_ptw::REMAP_VA + 64'(wd_tb_ptw::REMAP_PAGES * 4096)) continue;
+      for (int b = 0; b < (1 << insn.size); b++) begin
+        logic [43:0] paddr;
+        if (!physical(insn.address + 64'(b), paddr)) continue;
+        touched[paddr[43:6]] = 1;
+        if (insn.klass != "load" || !dead_load[i] || aliased(paddr))
+          private_word[{paddr[43:3], 3'b000}] = 1;
+      end
+    end
+    foreach (touched[line]) begin
+      bit any = 0;
+      if (aliased({line, 6'h00})) continue;
+      for (int w = 0; w < 8; w++) begin
+        logic [43:0] address = {line, 6'(8 * w)};
+        if (private_word.exists(address)) continue;
+        shared_word[address] = 1;
+        any = 1;
+      end
+      if (any) begin
+        shared_lines.push_back(line);
+        shared_line[line] = 1;
+      end
+    end
+  endfunction
+
+  // The S hint names a copy in S. The directory may have lost that copy to
+  // an invalidation answered after the GetM was first offered, and a copy
+  // dropped silently as a victim under upgrade leaves the directory in S.
+  function void check_hint(wd_l2_req_t req, logic [37:0] line, wd_mesi_e state);
+    if (req.op != L2_GETM) return;
+    if (req.shared_hint) begin
+      hinted++;
+      if (state == MESI_I) begin
+        if (inval_answered.exists(line) && inval_answered[line] >= request_offered) hinted_lost++;
+        else
+          log.error("l2", $sformatf("GetM for line %h with the S hint, directory has no copy and no invalidation crossed it",
+                                    line));
+      end
+    end else if (state == MESI_S && strict_hint)
+      log.error("l2", $sformatf("GetM for line %h without the S hint, directory lists this L1 in S", line));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Dirty data
+  // --------------------------------------------------------------------------
+
+  function void store_committed(wd_tb_insn_t insn, wd_op_e op);
+    if (op == OP_LR) return;
+    for (int b = 0; b < (1 << insn.size); b++) begin
+      logic [43:0] paddr;
+      if (!physical(insn.address + 64'(b), paddr)) continue;
+      if (op != OP_STORE || aliased(paddr)) begin
+        byte_unknown[paddr] = 1;
+        continue;
+      end
+      if (!byte_values.exists(paddr)) begin
+        byte_values[paddr].push_back(memory.read_byte(64'(paddr)));
+        byte_floor[paddr] = 0;
+      end
+      byte_values[paddr].push_back(insn.memory_value[8*b+:8]);
+    end
+  endfunction
+
+  // Each byte of a line leaving this L1 holds what the L2 gave it or the
+  // value of a committed store no older than the last one seen
+  function void check_line_data(logic [37:0] line, logic [511:0] data, string what);
+    int wrong = 0;
+    string first = "";
+    lines_checked++;
+    for (int b = 0; b < 64; b++) begin
+      logic [43:0] paddr = {line, 6'(b)};
+      logic [7:0]  value = data[8*b+:8];
+      bit          found = 0;
+      if (aliased(paddr) || byte_unknown.exists(paddr)) continue;
+      if (!byte_values.exists(paddr)) begin
+        found = value == memory.read_byte(64'(paddr));
+      end else begin
+        for (int k = byte_floor[paddr]; k < byte_values[paddr].size() && !found; k++)
+          if (byte_values[paddr][k] == value) begin
+            byte_floor[paddr] = k;
+            found = 1;
+          end
+      end
+      if (!found) begin
+        wrong++;
+        if (first == "")
+          first = $sformatf("byte %0d is %h, L2 holds %h (%s)", b, value,
+                            memory.read_byte(64'(paddr)),
+                            memory.agent_history(64'({paddr[43:3], 3'b000})));
+      end
+    end
+    if (wrong > 0)
+      log.error("l2", $sformatf("%s of line %h: %0d bytes hold no legal value, first %s", what, line,
+                                wrong, first));
   endfunction
 
   function bit pending_grant(logic [37:0] line);
@@ -254,6 +478,7 @@ class wd_tb_l2;
     wd_l2_srsp_t srsp = vif.lsu_l2_srsp;
     wd_l2_ack_t  ack  = vif.lsu_l2_ack;
 
+    if (req.valid && !(last_req.valid && !last_req_ready)) request_offered = cycle;
     check_channels();
 
     // Response beats
@@ -283,9 +508,21 @@ class wd_tb_l2;
       snoop_presented = 0;
       if (grant_open.exists(snoop.line)) log.error("l2", "testbench snooped a line between grant and ack");
       snoop.accepted = cycle;
+      snoop.inval_id = snoop.op == SNP_INV && core != null ? core.inval_start(snoop.line, cycle) : -1;
+      if (core != null && core.verbose)
+        log.info("l2", $sformatf("snoop %s line %h accepted%s", snoop.op.name(), snoop.line,
+                                 snoop.write ? " for a write" : ""));
       snoop_open.push_back(snoop);
     end
 
+    if (srsp.valid && srsp.op inside {SRSP_ACK, SRSP_ACK_DATA})
+      foreach (snoop_open[i])
+        if (snoop_open[i].line == srsp.line && snoop_open[i].offered < 0) begin
+          snoop_open[i].offered = cycle;
+          if (core != null && snoop_open[i].inval_id >= 0)
+            core.inval_answer_offered(snoop_open[i].inval_id, cycle);
+          break;
+        end
     if (srsp.valid && vif.l2_lsu_srsp_ready) accept_srsp(srsp, cycle);
 
     // Grant acknowledgements
@@ -330,6 +567,7 @@ class wd_tb_l2;
     rsp.beats    = 1;
     rsp.nc_data  = '0;
     rsp.data     = '0;
+    rsp.data_read = 0;
     case (req.op)
       L2_GETS, L2_GETM: begin
         if (evict_open.exists(line))
@@ -341,10 +579,14 @@ class wd_tb_l2;
                                     line, state.name()));
         if (req.op == L2_GETM && state inside {MESI_E, MESI_M})
           log.error("l2", $sformatf("GetM for line %h already held in %s", line, state.name()));
+        if (req.op == L2_GETS && req.shared_hint)
+          log.error("l2", $sformatf("GetS for line %h with the S hint", line));
+        check_hint(req, line, state);
         if (req.op == L2_GETS) begin
           rsp.op = $urandom_range(99) < grant_e_pct ? RSP_GRANT_E : RSP_GRANT_S;
         end else begin
           rsp.op = RSP_GRANT_M;
+          rsp.ready_at += longint'(getm_extra);
         end
         // An error grant installs nothing and is not acknowledged
         if (error_count.exists(line) && error_count[line] > 0) begin
@@ -354,7 +596,6 @@ class wd_tb_l2;
           if (req.op == L2_GETS) holds.delete(line);
         end else if (req.op == L2_GETS) holds[line] = rsp.op == RSP_GRANT_E ? MESI_E : MESI_S;
         else holds[line] = MESI_M;
-        rsp.data  = memory.read_line({20'h0, line, 6'h00});
         rsp.beats = 2;
         grants++;
       end
@@ -397,6 +638,9 @@ class wd_tb_l2;
     wd_mesi_e      state = state_of(line);
     wd_tb_l2_rsp_t rsp;
     int            found = -1;
+    if (core != null && core.verbose)
+      log.info("l2", $sformatf("%s line %h id %0d (L1 holds %s)", srsp.op.name(), line, srsp.id,
+                               state.name()));
     case (srsp.op)
       SRSP_ACK, SRSP_ACK_DATA: begin
         foreach (snoop_open[i]) if (found < 0 && snoop_open[i].line == line) found = i;
@@ -412,9 +656,12 @@ class wd_tb_l2;
           if (latency > worst_snoop) worst_snoop = latency;
           if (latency > 8)
             log.error("l2", $sformatf("snoop of line %h answered after %0d cycles", line, latency));
+          if (srsp.op == SRSP_ACK_DATA)
+            check_line_data(line, data, snoop.op == SNP_INV ? "invalidation answer" : "downgrade answer");
           // A request that reached the L2 after the snoop is ordered after it
           if (grant_open.exists(line) || pending_grant(line)) begin
             if (srsp.op == SRSP_ACK_DATA) memory.write_line({20'h0, line, 6'h00}, data);
+            if (snoop.write) agent_store(line, cycle, snoop.offered);
             return;
           end
           if (srsp.op == SRSP_ACK_DATA) begin
@@ -424,16 +671,28 @@ class wd_tb_l2;
             log.error("l2", $sformatf("snoop of line %h held in M answered without data", line));
           if (snoop.op == SNP_INV && state != MESI_I && core != null)
             core.line_lost(line, snoop.accepted);
-          if (snoop.op == SNP_INV) holds.delete(line);
-          else if (state != MESI_I) holds[line] = MESI_S;
+          if (snoop.op == SNP_INV) begin
+            holds.delete(line);
+            inval_answered[line] = cycle;
+          end else if (state != MESI_I) holds[line] = MESI_S;
+          if (snoop.op == SNP_DOWN && srsp.op == SRSP_ACK_DATA) dirty_downgraded[line] = 1;
+          else dirty_downgraded.delete(line);
+          if (snoop.write) agent_store(line, cycle, snoop.offered);
         end
       end
       SRSP_PUTM, SRSP_EVICT: begin
+        // A notice behind a request of its line would clear the new owner
+        if (grant_open.exists(line) || pending_grant(line))
+          log.error("l2", $sformatf("%s of line %h while its request is granted or waiting for the grant",
+                                    srsp.op.name(), line));
         if (srsp.op == SRSP_PUTM) begin
+          check_line_data(line, data, "PutM");
           if (state inside {MESI_E, MESI_M}) memory.write_line({20'h0, line, 6'h00}, data);
           else log.error("l2", $sformatf("PutM of line %h held in %s", line, state.name()));
         end else if (state == MESI_M)
           log.error("l2", $sformatf("clean eviction notice for line %h held in M", line));
+        if (srsp.op == SRSP_EVICT && dirty_downgraded.exists(line)) dirty_downgrade_notices++;
+        dirty_downgraded.delete(line);
         if (state != MESI_I && core != null) core.line_lost(line, cycle - 1);
         holds.delete(line);
         evict_open[line] = 1;
