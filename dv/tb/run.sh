@@ -34,7 +34,7 @@ full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
   misaligned_cross page_faults store_load_replay snoop_replay
   early_over_misaligned_store dcache_hit_latency snoop_migrating_early
   lq_order_four lq_order_eight upgrade_race p2_upgrade_victim p3_store_victim
-  p6_downgrade_putm migration_progress wrong_side_snoops"
+  p6_downgrade_putm migration_progress wrong_side_snoops snoop_migrating_claimed"
 smoke_tests="random_quiet@110 early_stack_d6@101 random_quiet@100
   four_sp_updates@011 random_quiet@010 csrrw_sp_trap@001 random_quiet@000"
 

@@ -12,15 +12,16 @@ class wd_tb_coherence extends wd_tb_directed;
 
   virtual task dispatch(string name);
     case (name)
-      "lq_order_four":        test_lq_order(name, 4);
-      "lq_order_eight":       test_lq_order(name, 8);
-      "upgrade_race":         test_upgrade_race();
-      "p2_upgrade_victim":    test_p2_upgrade_victim();
-      "p3_store_victim":      test_p3_store_victim();
-      "p6_downgrade_putm":    test_p6_downgrade_putm();
-      "migration_progress":   test_migration(name, 0);
-      "wrong_side_snoops":    test_migration(name, 1);
-      default:                super.dispatch(name);
+      "lq_order_four":           test_lq_order(name, 4);
+      "lq_order_eight":          test_lq_order(name, 8);
+      "upgrade_race":            test_upgrade_race();
+      "p2_upgrade_victim":       test_p2_upgrade_victim();
+      "p3_store_victim":         test_p3_store_victim();
+      "p6_downgrade_putm":       test_p6_downgrade_putm();
+      "migration_progress":      test_migration(name, 0);
+      "wrong_side_snoops":       test_migration(name, 1);
+      "snoop_migrating_claimed": test_snoop_migrating_claimed();
+      default:                   super.dispatch(name);
     endcase
   endtask
 
@@ -268,6 +269,45 @@ class wd_tb_coherence extends wd_tb_directed;
     run_loaded(gen, 1000000);
     $display("measure: dirty lines downgraded and then sent as a clean notice %0d", l2.dirty_downgrade_notices);
     expect_at_least("downgrades answered with data from a waiting PutM", l2.dirty_downgrade_notices, 3);
+    finish_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Invalidation between a claimed early read and its commit while the line
+  // migrates to the data cache; the second agent writes the line
+  // --------------------------------------------------------------------------
+
+  task test_snoop_migrating_claimed();
+    wd_tb_gen gen = new("snoop_migrating_claimed");
+    watchdog = 800000;
+    gen.setup();
+    void'(gen.addi(2, 2, -2048));
+    for (int round = 0; round < 48; round++) begin
+      int          offset = 64 * (round % 24);
+      logic [63:0] va = gen.regs[2] + 64'(offset);
+      int          entry;
+
+      // The line is warm in the stack cache and no store is in flight
+      pause(gen);
+      void'(gen.load(16, 2, offset + 8));
+      pause(gen);
+
+      // Early read, then another base pulls the line across
+      void'(hold_commit(gen, 50));
+      void'(gen.load(17, 2, offset));
+      void'(gen.addi(20, 2, offset));
+      entry = gen.load(18, 20, 16);
+      snoop_after(gen, entry, va, round % 16);
+      void'(gen.load(19, 2, offset + 24));
+    end
+    start_gen(gen);
+    l2.write_pct = 100;
+    core.strict_replay = 1;
+    run_loaded(gen, 600000);
+    $display("measure: claimed loads owed a replay %0d of %0d owed, replays %0d", core.owed_claimed,
+             core.owed_loads, core.replays);
+    expect_at_least("claimed early loads met by the invalidation", core.owed_claimed, 24);
+    expect_at_least("loads checked against second-agent writes", core.agent_loads, 48);
     finish_counters();
   endtask
 

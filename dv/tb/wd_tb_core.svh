@@ -71,6 +71,7 @@ class wd_tb_core;
   int              next_inval;
   int              owed_loads;
   int              owed_committed;
+  int              owed_claimed;
 
   // Snoops due from the trace, sent by the environment
   longint          snoop_due[$];
@@ -842,6 +843,7 @@ class wd_tb_core;
       if (may_forward(uop)) continue;
       owed_inval[uop.seq] = id;
       owed_loads++;
+      if (uop.claimed) owed_claimed++;
     end
     return id;
   endfunction

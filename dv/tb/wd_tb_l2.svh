@@ -329,6 +329,7 @@ class wd_tb_l2;
     bit          dead_load[int];
     bit          private_word[logic [43:0]];
     bit          touched[logic [37:0]];
+    bit          reserved[logic [37:0]];
     shared_word.delete();
     shared_lines.delete();
     shared_line.delete();
@@ -352,13 +353,15 @@ class wd_tb_l2;
         logic [43:0] paddr;
         if (!physical(insn.address + 64'(b), paddr)) continue;
         touched[paddr[43:6]] = 1;
+        // A snoop of a reserved line fails the SC, which the trace does not expect
+        if (insn.klass inside {"lr", "sc"}) reserved[paddr[43:6]] = 1;
         if (insn.klass != "load" || !dead_load[i] || aliased(paddr))
           private_word[{paddr[43:3], 3'b000}] = 1;
       end
     end
     foreach (touched[line]) begin
       bit any = 0;
-      if (aliased({line, 6'h00})) continue;
+      if (aliased({line, 6'h00}) || reserved.exists(line)) continue;
       for (int w = 0; w < 8; w++) begin
         logic [43:0] address = {line, 6'(8 * w)};
         if (private_word.exists(address)) continue;
