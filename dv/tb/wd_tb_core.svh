@@ -927,8 +927,10 @@ class wd_tb_core;
       if (cycle < uop.exec_cycle) continue;
       if (uop.needs_wb && !uop.eliminated && !uop.wb_sent) begin
         if (wb_port.size() >= NUM_WB_PORTS) continue;
-        uop.value = uop.wrong_path ? alu_value(uop.dec, uop.base_value(), uop.data_value()) :
-                    uop.insn.rd_value;
+        // A trackable uop fed by stale load data computes from what it was
+        // given, as a real core would, until the replay squashes it
+        uop.value = uop.wrong_path || uop.trackable && stale_source(uop) ?
+                    alu_value(uop.dec, uop.base_value(), uop.data_value()) : uop.insn.rd_value;
         uop.wb_sent = 1;
         wb_port.push_back(uop);
         complete(uop, cycle);
@@ -936,6 +938,14 @@ class wd_tb_core;
       if (uop.dec.branch && !uop.mispredict && !uop.resolved) resolve(uop);
       if (!uop.needs_wb || uop.eliminated) complete(uop, cycle);
     end
+  endfunction
+
+  static function bit stale_value(wd_tb_uop source);
+    return source != null && !source.wrong_path && source.value !== source.insn.rd_value;
+  endfunction
+
+  static function bit stale_source(wd_tb_uop uop);
+    return stale_value(uop.src1) || stale_value(uop.src2);
   endfunction
 
   function void complete(wd_tb_uop uop, longint cycle);
