@@ -29,6 +29,9 @@ class wd_tb_core;
   bit              check_d6_hits    = 0;
   bit              verbose;
 
+  // System state on core_lsu_sys; satp and status writes change it
+  wd_sys_t         system;
+
   // Decode position
   int              next_index;
   bit              on_wrong_path;
@@ -58,6 +61,7 @@ class wd_tb_core;
   int              next_seq;
   int              next_tag;
   bit              ckpt_busy[NUM_CKPTS];
+  longint          commit_cycle_by_tag[256];
 
   // Snoops due from the trace, sent by the environment
   longint          snoop_due[$];
@@ -138,6 +142,10 @@ class wd_tb_core;
     this.fed = fed;
     tracker = new(track_all);
     verbose = $test$plusargs("verbose");
+    system = '0;
+    system.priv = PRIV_S;
+    system.satp = {4'(SATP_SV39), 16'h0001, 44'h000_0004_0000};
+    foreach (commit_cycle_by_tag[i]) commit_cycle_by_tag[i] = -1;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -255,7 +263,7 @@ class wd_tb_core;
         end
         dec.branch = insn.op == "jalr";
       end
-      "system": dec.op = insn.op == "sfence.vma" ? OP_TLBSYS : OP_NONE;
+      "system": dec.op = insn.op inside {"sfence.vma", "csrw.satp"} ? OP_TLBSYS : OP_NONE;
       default: ;
     endcase
     if (dec.op inside {OP_OTHER, OP_ADDI, OP_LUI, OP_AUIPC, OP_ADD, OP_SUB, OP_OR, OP_XOR,
@@ -462,6 +470,7 @@ class wd_tb_core;
   // Sequence state advances when a uop is placed in a group
   function void accept_into_decode(wd_tb_uop uop);
     uop.dec.rob_tag = rob_tag_t'(next_tag);
+    commit_cycle_by_tag[next_tag] = -1;
     next_tag = (next_tag + 1) % 256;
     if (uop.dec.branch) ckpt_busy[uop.dec.ckpt_id] = 1;
     uop.ckpt_held = uop.dec.branch;
@@ -620,9 +629,17 @@ class wd_tb_core;
     end
     vif.core_lsu_sfence = '0;
     if (rob.size() > 0 && rob[0].dec.op == OP_TLBSYS && !rob[0].done) begin
+      // A satp write puts the new satp on core_lsu_sys with the request
+      if (!sfence_open) begin
+        if (rob[0].insn.op == "csrw.satp") system.satp = rob[0].insn.address;
+        if (!rob[0].wrong_path) wd_tb_ptw::tlbsys_started(rob[0].index);
+      end
       vif.core_lsu_sfence.valid      = 1;
-      vif.core_lsu_sfence.addr_valid = rob[0].insn.rs1 != 0;
+      vif.core_lsu_sfence.satp_write = rob[0].insn.op == "csrw.satp";
+      vif.core_lsu_sfence.addr_valid = rob[0].insn.op == "sfence.vma" && rob[0].insn.rs1 != 0;
       vif.core_lsu_sfence.vaddr      = rob[0].base_value();
+      vif.core_lsu_sfence.asid_valid = rob[0].insn.op == "sfence.vma" && rob[0].insn.rs2 != 0;
+      vif.core_lsu_sfence.asid       = rob[0].rs2_value[ASID_W-1:0];
       sfence_open = 1;
     end
     vif.core_lsu_reg_req = reg_request;
@@ -676,6 +693,13 @@ class wd_tb_core;
         loads_committed++;
       end
       if (uop.is_sq()) stores++;
+      if (uop.is_load()) commit_cycle_by_tag[uop.dec.rob_tag] = cycle;
+      // A status write (privilege, SUM, MXR) takes effect with its commit flush
+      if (!uop.wrong_path && uop.insn.op == "csrw.status") begin
+        system.priv = wd_priv_e'(uop.insn.address[1:0]);
+        system.sum  = uop.insn.address[2];
+        system.mxr  = uop.insn.address[3];
+      end
       if (producer[uop.insn.rd] == uop) producer[uop.insn.rd] = null;
       if (!uop.wrong_path && !uop.insn.fp && uop.insn.rd != 0 &&
           !(uop.insn.klass inside {"store", "branch"}))
@@ -1256,9 +1280,15 @@ class wd_tb_core;
     if (vif.lsu_core_replay.valid) begin
       wd_tb_uop uop = find_live(int'(vif.lsu_core_replay.rob_tag));
       bit       late = 0;
+      int       tag = int'(vif.lsu_core_replay.rob_tag);
       foreach (squashed_now[i]) if (squashed_now[i].dec.rob_tag == vif.lsu_core_replay.rob_tag) late = 1;
       if (verbose && uop != null) log.info("core", $sformatf("replay of %s", uop.describe()));
-      if (uop != null && uop.is_load() && !uop.granted) uop.replay = 1;
+      // The replay flushes from its load, load included, so the load must not
+      // have committed: it and younger uops would keep a stale value
+      if (uop == null && commit_cycle_by_tag[tag] >= 0)
+        log.error("replay", $sformatf("replay of tag %0d, a load that committed in cycle %0d: it and younger uops committed before the replay was taken",
+                                      tag, commit_cycle_by_tag[tag]));
+      else if (uop != null && uop.is_load() && !uop.granted) uop.replay = 1;
       else if (uop != null && uop.granted)
         log.error("replay", $sformatf("replay of a granted uop %s", uop.describe()));
       else if (!late)

@@ -61,10 +61,12 @@ class wd_tb_env;
   endfunction
 
   function void set_system();
-    wd_sys_t sys = '0;
-    sys.priv = PRIV_S;
-    sys.satp = {4'(SATP_SV39), 16'h0001, 44'h000_0004_0000};
-    vif.core_lsu_sys = sys;
+    vif.core_lsu_sys = core.system;
+    wd_tb_ptw::satp = core.system.satp;
+  endfunction
+
+  // Tests may alter the L2 model's response of this cycle
+  virtual function void adjust_l2_response(longint cycle);
   endfunction
 
   // Every ready and valid output is low during reset
@@ -95,7 +97,6 @@ class wd_tb_env;
     #1;
     cycle++;
     log.cycle = cycle;
-    set_system();
     if (in_reset) drive_idle();
     else begin
       core.drive(cycle);
@@ -107,8 +108,11 @@ class wd_tb_env;
         core.snoop_due_down.delete(i);
       end
       l2.drive(cycle);
+      adjust_l2_response(cycle);
       ptw.drive(cycle);
     end
+    // After the core, so that a satp write shows with its request
+    set_system();
     #6;
     if (!vif.rst_ni) check_reset_outputs();
     else if (!in_reset) begin

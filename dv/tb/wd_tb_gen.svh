@@ -23,6 +23,11 @@ class wd_tb_gen;
   logic [63:0] remap[logic [63:0]];
   bit          reserved;
 
+  // Page-walk mappings as the program sees them, with its ASID and mode
+  wd_tb_vmap     vmap;
+  int            asid = 1;
+  wd_satp_mode_e mode = SATP_SV39;
+
   // Knobs for random programs
   int          amo_pct      = 0;
   int          sfence_pct   = 0;
@@ -106,6 +111,11 @@ class wd_tb_gen;
   // Window pages of the page-walk model alias RAM pages
   function logic [63:0] backing(logic [63:0] address);
     logic [63:0] page = {address[63:12], 12'h000};
+    if (vmap != null) begin
+      int index = vmap.find(address, asid, mode);
+      if (index >= 0)
+        return wd_tb_ptw::PHYS_KEY | (vmap.maps[index].paddr + (address - vmap.maps[index].vaddr));
+    end
     if (remap.exists(page)) return remap[page] + 64'(address[11:0]);
     if (address >= wd_tb_ptw::FAULT_VA &&
         address < wd_tb_ptw::FAULT_VA + 64'(wd_tb_ptw::FAULT_PAGES * 4096))
