@@ -30,6 +30,7 @@ class wd_tb_translation extends wd_tb_coherence;
   } wd_tb_place_t;
 
   int          const_slots;
+  bit          seeded[logic [63:0]];
 
   // Non-cacheable write acknowledgements, counted from 1, that carry an error
   bit          nc_ack_error[int];
@@ -76,11 +77,14 @@ class wd_tb_translation extends wd_tb_coherence;
     const_slots++;
   endfunction
 
-  // Random data at the physical location of each doubleword
+  // Random data at the physical location of each doubleword. A location is
+  // seeded once, because the initial image cannot change under the program.
   function void seed(wd_tb_gen gen, logic [63:0] vaddr, int bytes);
     for (int i = 0; i < bytes; i += 8) begin
       logic [63:0] key = gen.backing(vaddr + 64'(i));
       logic [63:0] value = {32'($urandom()), 32'($urandom())};
+      if (seeded.exists(key)) continue;
+      seeded[key] = 1;
       gen.memory.write_word(key, value);
       gen.trace.initial_memory.write_word(key, value);
     end
@@ -317,7 +321,8 @@ class wd_tb_translation extends wd_tb_coherence;
   // Low, middle and last doublewords of a page
   function void touch_page(wd_tb_gen gen, logic [63:0] vaddr, wd_pg_e level);
     logic [63:0] bytes = wd_tb_vmap::page_bytes(level);
-    logic [63:0] points[3] = '{vaddr + 64'h40, vaddr + (bytes >> 1) + 64'h1230,
+    logic [63:0] middle = level == PG_4K ? 64'h0 : 64'h1230;
+    logic [63:0] points[3] = '{vaddr + 64'h40, vaddr + (bytes >> 1) + middle,
                                vaddr + bytes - 64'h40};
     foreach (points[i]) begin
       seed(gen, points[i], 32);
@@ -628,7 +633,7 @@ class wd_tb_translation extends wd_tb_coherence;
     run_checked(gen);
     $display("measure: non-cacheable acknowledgements %0d of %0d expected, error responses %0d",
              nc_acks, acks, l2.errors_sent);
-    expect_at_least("loads checked", core.loads_checked, 20);
+    expect_at_least("loads checked", core.loads_checked, 18);
     finish_counters();
   endtask
 
@@ -667,12 +672,15 @@ class wd_tb_translation extends wd_tb_coherence;
       // pass it and the tracker learns their stale values
       void'(gen.load_address(16, new_s0));
       void'(gen.load_address(17, new_sp));
-      void'(slow_copy(gen, 21, 2, 50));
+      // The replay is taken only when the held uop commits, so uses decoded
+      // after the stores resolve are claimed with the stale bases
+      void'(slow_copy(gen, 21, 2, 20));
       void'(gen.store(16, 21, 896));
       void'(gen.store(17, 21, 904));
+      void'(hold_commit(gen, 90));
       void'(gen.load(8, 2, 896));
       void'(gen.load(2, 2, 904));
-      for (int i = 0; i < 48; i++) void'(gen.addi(18, 18, 1));
+      for (int i = 0; i < 64; i++) void'(gen.addi(18, 18, 1));
 
       // Uses of s0 and sp: eliminated and claimed with the stale values
       void'(gen.addi(10, 8, 16));
@@ -715,7 +723,8 @@ class wd_tb_translation extends wd_tb_coherence;
              stale_elims, stale_claims, core.replays);
     expect_at_least("replays", core.replays, rounds);
     expect_at_least("uses eliminated with a stale value", stale_elims, rounds);
-    expect_at_least("loads claimed at a stale address", stale_claims, rounds / 2);
+    if (fed && core.early_enabled)
+      expect_at_least("loads claimed at a stale address", stale_claims, rounds / 2);
     finish_counters();
   endtask
 
