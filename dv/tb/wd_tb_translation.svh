@@ -49,6 +49,7 @@ class wd_tb_translation extends wd_tb_coherence;
       "amo_misaligned":    test_amo_misaligned();
       "nc_errors":         test_nc_errors();
       "replay_stale_base": test_replay_stale_base();
+      "va_canonical":      test_va_canonical();
       default:             super.dispatch(name);
     endcase
   endtask
@@ -295,6 +296,7 @@ class wd_tb_translation extends wd_tb_coherence;
   localparam logic [63:0] VA_2M     = 64'h0000_0000_a020_0000;
   localparam logic [63:0] VA_WIDE   = 64'h0000_0000_a040_0000;
   localparam logic [63:0] VA_1G     = 64'h0000_0000_c000_0000;
+  localparam logic [63:0] VA_SKEW   = 64'h0000_0000_a060_0000;
   localparam logic [63:0] VA48_4K   = 64'h0000_4000_0000_3000;
   localparam logic [63:0] VA48_2M   = 64'h0000_4000_0020_0000;
   localparam logic [63:0] VA48_1G   = 64'h0000_4000_4000_0000;
@@ -311,6 +313,7 @@ class wd_tb_translation extends wd_tb_coherence;
     gen.vmap.set(leaf(VA_2M, PG_2M, 64'h0000_0120_0000, PTE_RWAD, 1, SATP_SV39));
     gen.vmap.set(leaf(VA_WIDE, PG_2M, 64'h0000_4000_0000_0000, PTE_RWAD, 1, SATP_SV39));
     gen.vmap.set(leaf(VA_1G, PG_1G, 64'h0000_0200_0000_0000, PTE_RWAD, 1, SATP_SV39));
+    gen.vmap.set(leaf(VA_SKEW, PG_2M, 64'h0000_0123_4000, PTE_RWAD, 1, SATP_SV39));
     gen.vmap.set(leaf(VA48_4K, PG_4K, 64'h0000_0777_7000, PTE_RWAD, 2, SATP_SV48));
     gen.vmap.set(leaf(VA48_2M, PG_2M, 64'h0000_0140_0000, PTE_RWAD, 2, SATP_SV48));
     gen.vmap.set(leaf(VA48_1G, PG_1G, 64'h0000_0300_4000_0000, PTE_RWAD, 2, SATP_SV48));
@@ -346,6 +349,7 @@ class wd_tb_translation extends wd_tb_coherence;
     touch_page(gen, VA_GLOBAL, PG_4K);
     touch(gen, VA_SHARED + 64'h40, -1, -1);
     touch(gen, VA_WIDE + 64'h1000, 5, 7);
+    touch(gen, VA_SKEW + 64'h2000, 13, 15);
     touch(gen, VA48_4K + 64'h40, 13, 15);
 
     // Sv48, ASID 2: the shared page maps to another frame
@@ -377,6 +381,27 @@ class wd_tb_translation extends wd_tb_coherence;
     run_checked(gen);
     expect_at_least("satp writes completed", core.flushes, satp_writes);
     expect_at_least("loads checked", core.loads_checked, 150);
+    finish_counters();
+  endtask
+
+  // Addresses whose bits above the walked VPN are not a sign extension must
+  // page-fault, although the walk request could not tell them apart
+  task test_va_canonical();
+    wd_tb_gen gen = new("va_canonical");
+    watchdog = 400000;
+    gen.setup();
+    data_registers(gen);
+    regime_maps(gen);
+    touch_page(gen, VA_4K, PG_4K);
+    touch(gen, VA_4K + 64'h0100_0000_0000_0040, 13, 15);
+    touch(gen, VA_4K + 64'h8000_0000_0000_0040, 13, 15);
+    void'(write_satp(gen, SATP_SV48, 2));
+    touch_page(gen, VA48_4K, PG_4K);
+    touch(gen, VA48_4K + 64'h0001_0000_0000_0040, 13, 15);
+    touch(gen, VA48_4K + 64'h4000_0000_0000_0040, 13, 15);
+    void'(write_satp(gen, SATP_SV39, 1));
+    void'(gen.load(10, 2, -8));
+    run_checked(gen);
     finish_counters();
   endtask
 
