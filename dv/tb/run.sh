@@ -34,7 +34,7 @@ full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
   misaligned_cross page_faults store_load_replay snoop_replay
   early_over_misaligned_store dcache_hit_latency snoop_migrating_early
   forward_window tlb_regimes sfence_forms page_fault_kinds amo_misaligned nc_errors
-  replay_stale_base"
+  replay_stale_base va_canonical"
 smoke_tests="random_quiet@110 early_stack_d6@101 random_quiet@100
   four_sp_updates@011 random_quiet@010 csrrw_sp_trap@001 random_quiet@000"
 
