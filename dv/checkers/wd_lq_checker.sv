@@ -43,7 +43,8 @@ module wd_lq_checker
     input wd_cache_rd_req_t [NUM_SC_PORTS-1:0] lq_sc_rd_req,
     input logic             [NUM_SC_PORTS-1:0] lq_eau_sc_busy,
     input logic             [NUM_LD_PIPES-1:0] pipe_e3_hit,
-    input lq_idx_t          [NUM_LD_PIPES-1:0] pipe_e3_idx
+    input lq_idx_t          [NUM_LD_PIPES-1:0] pipe_e3_idx,
+    input logic             [  LQ_ENTRIES-1:0] replay_pending
 );
 
 
@@ -65,14 +66,46 @@ module wd_lq_checker
     end
   end
 
-  // a replay names a live, performed load
+  // A replay names a live, performed load. It may name one squashed in this
+  // cycle, which the core ignores.
   logic [LQ_ENTRIES-1:0] replay_match;
 
   always_comb begin
     for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      replay_match[entry] = entry_valid[entry] && !kill_mask[entry] && !commit_mask[entry]
+      replay_match[entry] = entry_valid[entry] && !commit_mask[entry]
                          && entry_ctrl_q[entry].perf
                          && entry_static_q[entry].rob_tag == lq_core_replay.rob_tag;
+    end
+  end
+
+  // A load owes its replay once its mark has lasted a whole cycle uncommitted
+  logic [LQ_ENTRIES-1:0] owed_q;
+  logic [LQ_ENTRIES-1:0] owed;
+  logic [LQ_ENTRIES-1:0] owed_older_than_shown;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= replay_pending & ~commit_mask & ~kill_mask;
+    end
+  end
+
+  assign owed = owed_q & replay_pending;
+
+  always_comb begin
+    lq_idx_t shown_from_head;
+    shown_from_head = '1;
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      if (replay_match[entry]) begin
+        shown_from_head = LQ_IDX_W'(entry) - head_q[LQ_IDX_W-1:0];
+      end
+    end
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      lq_idx_t from_head;
+      from_head = LQ_IDX_W'(entry) - head_q[LQ_IDX_W-1:0];
+      owed_older_than_shown[entry] = owed[entry] && !commit_mask[entry]
+                                  && from_head < shown_from_head;
     end
   end
 
@@ -218,6 +251,18 @@ module wd_lq_checker
   replay_performed_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lq_core_replay.valid |-> |replay_match);
 
+  // The core never commits a load that owes a replay
+  no_commit_while_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_mask & owed) == '0);
+
+  // Every owed replay is shown, oldest first
+  owed_replay_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |(owed & ~commit_mask) |-> lq_core_replay.valid && owed_older_than_shown == '0);
+
+  commit_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_lq_commit.ld_count <= 3'(DEC_WIDTH));
+
   for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_e3_hit
     e3_hit_live_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -278,6 +323,9 @@ module wd_lq_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) occupancy == lq_ptr_t'(LQ_ENTRIES));
   cover_replay :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lq_core_replay.valid);
+  cover_replay_behind_commits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    lq_core_replay.valid && core_lq_commit.ld_count >= 3'd2);
   cover_dual_backend :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     lq_core_result[2].valid && lq_core_result[3].valid);

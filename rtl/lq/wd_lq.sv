@@ -640,22 +640,26 @@ module wd_lq
   // Ordering checks
   // ==========================================================================
 
+  logic [LQ_ENTRIES-1:0] replay_pending;
+
   wd_lq_order u_order (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .lq_order_static  (entry_static_q),
-      .lq_order_ctrl    (entry_ctrl_q),
-      .lq_order_data    (entry_data_q),
-      .lq_order_head    (head_q),
-      .lq_order_kill    (kill_mask),
-      .lq_order_commit  (commit_mask),
-      .mhu_order_inval  (mhu_lq_inval),
-      .sq_order_resolve (sq_lq_resolve),
-      .eau_order_claim  (eau_lq_claim_d4),
-      .pipe_order_update(pipe_update),
-      .pipe_order_e3_hit(pipe_e3_hit),
-      .pipe_order_e3_idx(pipe_e3_idx),
-      .order_core_replay(lq_core_replay)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .lq_order_static      (entry_static_q),
+      .lq_order_ctrl        (entry_ctrl_q),
+      .lq_order_data        (entry_data_q),
+      .lq_order_head        (head_q),
+      .lq_order_kill        (kill_mask),
+      .lq_order_commit      (commit_mask),
+      .lq_order_commit_count(commit_count),
+      .mhu_order_inval      (mhu_lq_inval),
+      .sq_order_resolve     (sq_lq_resolve),
+      .eau_order_claim      (eau_lq_claim_d4),
+      .pipe_order_update    (pipe_update),
+      .pipe_order_e3_hit    (pipe_e3_hit),
+      .pipe_order_e3_idx    (pipe_e3_idx),
+      .order_core_replay    (lq_core_replay),
+      .order_lq_pending     (replay_pending)
   );
 
   // ==========================================================================

@@ -17,6 +17,7 @@ module wd_lq_order
     input lq_ptr_t                        lq_order_head,
     input logic          [LQ_ENTRIES-1:0] lq_order_kill,
     input logic          [LQ_ENTRIES-1:0] lq_order_commit,
+    input logic          [           2:0] lq_order_commit_count,
 
     // Events
     input wd_line_inval_t [   NUM_INVAL-1:0] mhu_order_inval,
@@ -26,7 +27,8 @@ module wd_lq_order
     input logic           [NUM_LD_PIPES-1:0] pipe_order_e3_hit,
     input lq_idx_t        [NUM_LD_PIPES-1:0] pipe_order_e3_idx,
 
-    output wd_replay_t order_core_replay
+    output wd_replay_t                  order_core_replay,
+    output logic       [LQ_ENTRIES-1:0] order_lq_pending
 );
 
   logic [LQ_ENTRIES-1:0] inval_hit;
@@ -36,7 +38,6 @@ module wd_lq_order
   logic [LQ_ENTRIES-1:0] candidate;
   logic [LQ_ENTRIES-1:0] pending_d;
   logic [LQ_ENTRIES-1:0] pending_q;
-  logic [LQ_ENTRIES-1:0] pending_clear;
   logic [LQ_ENTRIES-1:0] at_or_after_head;
 
   // ==========================================================================
@@ -92,8 +93,8 @@ module wd_lq_order
 
   // A claim reads the stack cache in the cycle it is made, so it is checked
   // against this cycle's invalidations before its performed bit is visible.
-  // A load in E4 is marked whatever its outcome, and the replay is dropped at
-  // the port if the load did not perform.
+  // A load in E4 is marked whatever its outcome, and the mark is kept only if
+  // the load performs there.
   always_comb begin
     inflight_hit = '0;
     e3_hit       = '0;
@@ -117,67 +118,36 @@ module wd_lq_order
   end
 
   // ==========================================================================
-  // Pending replays, oldest first
+  // Owed replays
   // ==========================================================================
 
-  localparam int unsigned PICKS = 2;
+  // A load is marked in the cycle an event meets it and stays marked until it
+  // commits or is squashed, so no number of marked loads can lose a replay.
+  // A mark on a load that has not performed is kept only while the load is
+  // in E3 and dropped in E4 unless the load performs there, since a reissue
+  // reads the line again.
+  logic [LQ_ENTRIES-1:0] performed_now;
 
-  // Oldest member of a set, with the head entry first
-  function automatic logic [LQ_ENTRIES-1:0] oldest_of(logic [LQ_ENTRIES-1:0] set,
-                                                      logic [LQ_ENTRIES-1:0] from_head);
-    logic [LQ_ENTRIES-1:0] upper;
-    logic [LQ_ENTRIES-1:0] search;
-    upper  = set & from_head;
-    search = (|upper) ? upper : set;
-    return search & (~search + LQ_ENTRIES'(1));
-  endfunction
-
-  function automatic lq_idx_t encode(logic [LQ_ENTRIES-1:0] onehot);
-    lq_idx_t idx;
-    idx = '0;
+  always_comb begin
     for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      if (onehot[entry]) begin
-        idx = idx | LQ_IDX_W'(entry);
+      performed_now[entry] = lq_order_ctrl[entry].valid && lq_order_ctrl[entry].perf;
+    end
+    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+      if (eau_order_claim[slot].valid) begin
+        performed_now[eau_order_claim[slot].lq_idx] = 1'b1;
       end
     end
-    return idx;
-  endfunction
-
-  logic    [     PICKS-1:0] pick_found;
-  lq_idx_t [     PICKS-1:0] pick_idx;
-  logic    [LQ_ENTRIES-1:0] pick_first;
-  logic    [LQ_ENTRIES-1:0] pick_second;
-
-  always_comb begin
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      at_or_after_head[entry] = LQ_IDX_W'(entry) >= lq_order_head[LQ_IDX_W-1:0];
+    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
+      if (pipe_order_update[pipe].valid
+          && (pipe_order_update[pipe].kind inside {OUT_DONE, OUT_PART})) begin
+        performed_now[pipe_order_update[pipe].lq_idx] = 1'b1;
+      end
     end
   end
 
-  // Hits of this cycle on performed loads and on loads in E4 take part in the
-  // pick at once, so their replay is shown in the next cycle, before the core
-  // can commit a load whose result it has already seen. A load that commits
-  // or is squashed now gives way to the next one.
-  assign candidate = (pending_q | inval_hit | resolve_hit | inflight_hit)
+  assign candidate = (pending_q | inval_hit | resolve_hit | inflight_hit) & performed_now
                    & ~lq_order_kill & ~lq_order_commit;
-
-  // The two oldest are held, so that the second is shown when the core
-  // commits the first in the cycle its replay would be shown.
-  assign pick_first = oldest_of(candidate, at_or_after_head);
-  assign pick_second = oldest_of(candidate & ~pick_first, at_or_after_head);
-
-  assign pick_found[0] = |pick_first;
-  assign pick_found[1] = |pick_second;
-  assign pick_idx[0] = encode(pick_first);
-  assign pick_idx[1] = encode(pick_second);
-
-  // A load in E3 waits for its performed bit and joins the next pick. The
-  // second pick leaves the pending set too, since a replay of the first
-  // flushes it as well.
-  always_comb begin
-    pending_clear = pick_first | pick_second;
-    pending_d = (candidate | e3_hit) & ~pending_clear & ~lq_order_kill & ~lq_order_commit;
-  end
+  assign pending_d = candidate | (e3_hit & ~lq_order_kill & ~lq_order_commit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,44 +157,108 @@ module wd_lq_order
     end
   end
 
+  assign order_lq_pending = pending_q;
+
+  // ==========================================================================
+  // Replay picks, one for each count of loads committed next cycle
+  // ==========================================================================
+
+  // Pick k is the oldest marked load that stays uncommitted when the core
+  // commits k loads in the next cycle. Each pick is a window compare, a
+  // prefix-OR priority search from the head and an AND-OR read of the ROB
+  // tag, and all picks run side by side.
+  localparam int unsigned PICKS = DEC_WIDTH + 1;
+
+  function automatic logic [LQ_ENTRIES-1:0] prefix_or(logic [LQ_ENTRIES-1:0] bits);
+    logic [LQ_ENTRIES-1:0] spread;
+    spread = bits;
+    for (int step = 1; step < LQ_ENTRIES; step = step * 2) begin
+      spread = spread | (spread << step);
+    end
+    return spread;
+  endfunction
+
+  // Oldest member of a set, searching from the head and then wrapping
+  function automatic logic [LQ_ENTRIES-1:0] oldest_of(logic [LQ_ENTRIES-1:0] set,
+                                                      logic [LQ_ENTRIES-1:0] from_head);
+    logic [LQ_ENTRIES-1:0] upper;
+    logic [LQ_ENTRIES-1:0] upper_seen;
+    logic [LQ_ENTRIES-1:0] all_seen;
+    upper      = set & from_head;
+    upper_seen = prefix_or(upper);
+    all_seen   = prefix_or(set);
+    if (upper_seen[LQ_ENTRIES-1]) begin
+      return upper & ~(upper_seen << 1);
+    end
+    return set & ~(all_seen << 1);
+  endfunction
+
+  function automatic rob_tag_t tag_of(logic [LQ_ENTRIES-1:0] onehot,
+                                      wd_lq_static_t [LQ_ENTRIES-1:0] entries);
+    rob_tag_t tag;
+    tag = '0;
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      tag = tag | (entries[entry].rob_tag & {ROB_TAG_W{onehot[entry]}});
+    end
+    return tag;
+  endfunction
+
+  lq_idx_t                              head_next;
+  logic     [PICKS-1:0][LQ_ENTRIES-1:0] pick_onehot;
+  logic     [PICKS-1:0]                 pick_found;
+  rob_tag_t [PICKS-1:0]                 pick_tag;
+
+  assign head_next = lq_order_head[LQ_IDX_W-1:0] + LQ_IDX_W'(lq_order_commit_count);
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      at_or_after_head[entry] = LQ_IDX_W'(entry) >= lq_order_head[LQ_IDX_W-1:0];
+    end
+    for (int pick = 0; pick < PICKS; pick++) begin
+      logic [LQ_ENTRIES-1:0] beyond;
+      for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+        lq_idx_t from_next;
+        from_next     = LQ_IDX_W'(entry) - head_next;
+        beyond[entry] = {1'b0, from_next} >= (LQ_IDX_W + 1)'(pick);
+      end
+      pick_onehot[pick] = oldest_of(candidate & beyond, at_or_after_head);
+      pick_found[pick]  = |(candidate & beyond);
+      pick_tag[pick]    = tag_of(pick_onehot[pick], lq_order_static);
+    end
+  end
+
   // ==========================================================================
   // Replay port
   // ==========================================================================
 
-  logic    [PICKS-1:0] replay_valid_q;
-  lq_idx_t [PICKS-1:0] replay_idx_q;
-  logic    [PICKS-1:0] replay_live;
+  logic     [PICKS-1:0] pick_found_q;
+  rob_tag_t [PICKS-1:0] pick_tag_q;
+  logic     [      2:0] shown;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      replay_valid_q <= '0;
+      pick_found_q <= '0;
     end else begin
-      replay_valid_q <= pick_found;
+      pick_found_q <= pick_found;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int pick = 0; pick < PICKS; pick++) begin
       if (pick_found[pick]) begin
-        replay_idx_q[pick] <= pick_idx[pick];
+        pick_tag_q[pick] <= pick_tag[pick];
       end
     end
   end
 
-  // A replay is withdrawn when its load commits or is squashed in this cycle,
-  // and when a load marked in E3 or E4 did not perform, since its reissue
-  // will see the event.
+  // The commit count of this cycle only selects among registered picks, so
+  // a load committed now is never shown and the one behind it is.
+  assign shown = (lq_order_commit_count > 3'(DEC_WIDTH)) ? 3'(DEC_WIDTH) : lq_order_commit_count;
+
   always_comb begin
-    for (int pick = 0; pick < PICKS; pick++) begin
-      replay_live[pick] = replay_valid_q[pick] && lq_order_ctrl[replay_idx_q[pick]].valid
-                       && lq_order_ctrl[replay_idx_q[pick]].perf
-                       && !lq_order_kill[replay_idx_q[pick]]
-                       && !lq_order_commit[replay_idx_q[pick]];
-    end
-    order_core_replay = '0;
-    order_core_replay.valid = |replay_live;
-    order_core_replay.rob_tag = replay_live[0] ? lq_order_static[replay_idx_q[0]].rob_tag
-                                               : lq_order_static[replay_idx_q[1]].rob_tag;
+    order_core_replay         = '0;
+    order_core_replay.valid   = pick_found_q[shown];
+    order_core_replay.rob_tag = pick_tag_q[shown];
   end
 
 endmodule
