@@ -29,6 +29,7 @@ mhu/wd_mhu.sv
 mhu/wd_mhu_mshr.sv
 mhu/wd_mhu_snoop.sv
 mhu/wd_mhu_wb.sv
+mhu/wd_mhu_wrtrack.sv
 regs/wd_regs.sv
 rvt/wd_rvt.sv
 rvt/wd_rvt_chain.sv

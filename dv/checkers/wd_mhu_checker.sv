@@ -62,7 +62,17 @@ module wd_mhu_checker
     input snoop_probe_t   snoop_all_probe,
     input probe_rsp_t     mshr_snoop_probe_rsp,
     input probe_rsp_t     wb_snoop_probe_rsp,
-    input wd_line_inval_t snoop_all_inval
+    input wd_line_inval_t snoop_all_inval,
+
+    // First waiters
+    input wd_line_inval_t                      cb_mhu_dc_write,
+    input wd_cache_wr_rsp_t                    dc_cb_wr_rsp,
+    input wd_line_inval_t                      cb_mhu_sc_write,
+    input wd_cache_wr_rsp_t                    sc_cb_wr_rsp,
+    input logic             [MSHR_ENTRIES-1:0] mshr_all_waiting,
+    input logic             [MSHR_ENTRIES-1:0] mshr_all_release,
+    input line_addr_t       [MSHR_ENTRIES-1:0] mshr_all_line,
+    input logic             [MSHR_ENTRIES-1:0] mshr_all_to_stack
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -283,5 +293,69 @@ module wd_mhu_checker
   a_fills_differ :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mhu_dc_fill.valid && mhu_sc_fill.valid |-> mhu_dc_fill.line != mhu_sc_fill.line);
+
+  // ==========================================================================
+  // Held lines and first waiters
+  // ==========================================================================
+
+  // A line held for an open first waiter is neither read out of its cache
+  // for a migration nor given to a miss of the other side.
+  logic [MSHR_ENTRIES-1:0] held_read_out;
+  logic [MSHR_ENTRIES-1:0] held_taken_other;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      held_read_out[idx] = mshr_all_waiting[idx] && (mshr_all_to_stack[idx]
+          ? (mhu_sc_coh_req.valid && !mhu_sc_coh_req.snoop && mhu_sc_coh_req.inv
+             && mhu_sc_coh_req.line == mshr_all_line[idx])
+          : (mhu_dc_coh_req.valid && !mhu_dc_coh_req.snoop && mhu_dc_coh_req.inv
+             && mhu_dc_coh_req.line == mshr_all_line[idx]));
+      held_taken_other[idx] = 1'b0;
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        held_taken_other[idx] |= mshr_all_waiting[idx] && cache_mhu_miss[port].valid
+            && mhu_cache_miss_rsp[port].accepted
+            && cache_mhu_miss[port].line == mshr_all_line[idx]
+            && (STACK_CACHE && port > NUM_LD_PIPES) != mshr_all_to_stack[idx];
+      end
+    end
+  end
+
+  a_held_not_read_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_read_out == '0);
+
+  a_held_not_given_away :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_taken_other == '0);
+
+  a_release_after_waiter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mshr_all_release & mshr_all_waiting) == '0);
+
+  // Commit-buffer writes in flight at each store port fit the line tracker
+  int unsigned dc_writes_open;
+  int unsigned sc_writes_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_writes_open <= 0;
+      sc_writes_open <= 0;
+    end else begin
+      dc_writes_open <= dc_writes_open + 32'(cb_mhu_dc_write.valid) - 32'(dc_cb_wr_rsp.valid);
+      sc_writes_open <= sc_writes_open + 32'(cb_mhu_sc_write.valid) - 32'(sc_cb_wr_rsp.valid);
+    end
+  end
+
+  a_dc_write_answered_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dc_cb_wr_rsp.valid |-> dc_writes_open > 0);
+  a_sc_write_answered_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sc_cb_wr_rsp.valid |-> sc_writes_open > 0);
+  a_dc_writes_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_writes_open <= WR_TRACK_DEPTH);
+  a_sc_writes_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sc_writes_open <= WR_TRACK_DEPTH);
+
+  c_held_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mshr_all_waiting != '0);
 
 endmodule

@@ -51,12 +51,14 @@ module wd_lq
     input  wd_st_data_t                       sq_lq_data,
 
     // Miss handling
-    input  wd_mshr_wake_t                  mhu_lq_wake,
-    input  logic                           mhu_lq_mshr_free,
-    input  wd_line_inval_t [NUM_INVAL-1:0] mhu_lq_inval,
-    output wd_nc_req_t                     lq_mhu_nc_req,
-    input  logic                           mhu_lq_nc_ready,
-    input  wd_nc_rsp_t                     mhu_lq_nc_rsp,
+    input  wd_mshr_wake_t                                  mhu_lq_wake,
+    input  logic                                           mhu_lq_mshr_free,
+    input  wd_line_inval_t [                NUM_INVAL-1:0] mhu_lq_inval,
+    output wd_nc_req_t                                     lq_mhu_nc_req,
+    input  logic                                           mhu_lq_nc_ready,
+    input  wd_nc_rsp_t                                     mhu_lq_nc_rsp,
+    output lq_idx_t        [NUM_LD_PIPES+NUM_SC_PORTS-1:0] lq_mhu_miss_idx,
+    output logic           [               LQ_ENTRIES-1:0] lq_mhu_settled,
 
     // Kill and commit
     input wd_kill_t   rvt_lq_kill,
@@ -633,6 +635,24 @@ module wd_lq
       if (entry_data_we[entry]) begin
         entry_data_q[entry] <= entry_data_d[entry];
       end
+    end
+  end
+
+  // ==========================================================================
+  // First waiters of the MHU
+  // ==========================================================================
+
+  // The entry behind each load miss port in this cycle, and the entries that
+  // have finished or are free, so that a held line can be released
+  always_comb begin
+    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
+      lq_mhu_miss_idx[pipe] = pipe_update[pipe].lq_idx;
+    end
+    for (int port = 0; port < NUM_SC_PORTS; port++) begin
+      lq_mhu_miss_idx[NUM_LD_PIPES+port] = sc_lq_rd_rsp[port].tag.lq_idx;
+    end
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      lq_mhu_settled[entry] = !entry_ctrl_q[entry].valid || (entry_ctrl_q[entry].state == ST_DONE);
     end
   end
 

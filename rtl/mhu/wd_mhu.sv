@@ -6,9 +6,7 @@ module wd_mhu
   import wd_pkg::*;
   import wd_mhu_pkg::*;
 #(
-    parameter bit          STACK_CACHE = 1'b1,
-    // Install hold window; the formal harness shortens it
-    parameter int unsigned HOLD        = HOLD_CYCLES
+    parameter bit STACK_CACHE = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,6 +17,15 @@ module wd_mhu
     output wd_mshr_wake_t                       mhu_all_wake,
     output logic                                mhu_all_mshr_free,
     output wd_line_inval_t [     NUM_INVAL-1:0] mhu_all_inval,
+
+    // First waiters of installed lines
+    input lq_idx_t          [NUM_LD_PIPES+NUM_SC_PORTS-1:0] lq_mhu_miss_idx,
+    input logic             [               LQ_ENTRIES-1:0] lq_mhu_settled,
+    input wd_line_inval_t                                   cb_mhu_dc_write,
+    input wd_cache_wr_rsp_t                                 dc_cb_wr_rsp,
+    input wd_line_inval_t                                   cb_mhu_sc_write,
+    input wd_cache_wr_rsp_t                                 sc_cb_wr_rsp,
+    input logic                                             sq_mhu_atomic_done,
 
     // Non-cacheable accesses
     input  wd_nc_req_t lq_mhu_nc_req,
@@ -120,9 +127,48 @@ module wd_mhu
   // MSHRs
   // ==========================================================================
 
+  // ==========================================================================
+  // Commit-buffer writes performed, for first waiters at the store ports
+  // ==========================================================================
+
+  wd_line_inval_t   dc_mshr_st_done;
+  wd_line_inval_t   sc_mshr_st_done;
+  wd_line_inval_t   sc_write;
+  wd_cache_wr_rsp_t sc_write_rsp;
+
+  assign sc_write     = STACK_CACHE ? cb_mhu_sc_write : '0;
+  assign sc_write_rsp = STACK_CACHE ? sc_cb_wr_rsp : '0;
+
+  wd_mhu_wrtrack u_dc_track (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cb_track_write (cb_mhu_dc_write),
+      .cache_track_rsp(dc_cb_wr_rsp),
+      .track_mshr_done(dc_mshr_st_done)
+  );
+
+  wd_mhu_wrtrack u_sc_track (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cb_track_write (sc_write),
+      .cache_track_rsp(sc_write_rsp),
+      .track_mshr_done(sc_mshr_st_done)
+  );
+
+  // ==========================================================================
+  // MSHRs
+  // ==========================================================================
+
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MSHR_ENTRIES-1:0] mshr_all_waiting;
+  logic [MSHR_ENTRIES-1:0] mshr_all_release;
+  line_addr_t [MSHR_ENTRIES-1:0] mshr_all_line;
+  logic [MSHR_ENTRIES-1:0] mshr_all_to_stack;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wd_mhu_mshr #(
-      .STACK_CACHE(STACK_CACHE),
-      .HOLD       (HOLD)
+      .STACK_CACHE(STACK_CACHE)
   ) u_mshr (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
@@ -131,6 +177,17 @@ module wd_mhu
       .mshr_cache_miss_rsp     (mhu_cache_miss_rsp),
       .mshr_all_wake           (mhu_all_wake),
       .mshr_all_free           (mhu_all_mshr_free),
+      .lq_mshr_miss_idx        (lq_mhu_miss_idx),
+      .lq_mshr_settled         (lq_mhu_settled),
+      .dc_mshr_st_from_cb      (dc_cb_wr_rsp.valid),
+      .dc_mshr_st_done         (dc_mshr_st_done),
+      .sc_mshr_st_done         (sc_mshr_st_done),
+      .sq_mshr_atomic_done     (sq_mhu_atomic_done),
+      .mhu_mshr_line_gone      (mhu_all_inval),
+      .mshr_all_waiting        (mshr_all_waiting),
+      .mshr_all_release        (mshr_all_release),
+      .mshr_all_line           (mshr_all_line),
+      .mshr_all_to_stack       (mshr_all_to_stack),
       .mshr_coh_lookup_dc      (mshr_coh_lookup_dc),
       .coh_mshr_lookup_dc_taken(coh_mshr_lookup_dc_taken),
       .mshr_coh_lookup_sc      (mshr_coh_lookup_sc),
@@ -302,6 +359,7 @@ module wd_mhu
       SRC_GET: begin
         mhu_l2_req.valid = mshr_l2_get.valid;
         mhu_l2_req.op    = mshr_l2_get.want_m ? L2_GETM : L2_GETS;
+        mhu_l2_req.shared_hint = mshr_l2_get.hint;
         mhu_l2_req.addr  = {mshr_l2_get.line, LINE_OFF_W'(0)};
         mhu_l2_req.id    = L2_ID_W'(mshr_l2_get.mshr);
         mhu_l2_req.size  = SIZE_D;

@@ -6,8 +6,7 @@ module wd_mhu_mshr
   import wd_pkg::*;
   import wd_mhu_pkg::*;
 #(
-    parameter bit          STACK_CACHE = 1'b1,
-    parameter int unsigned HOLD        = HOLD_CYCLES
+    parameter bit STACK_CACHE = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,6 +17,20 @@ module wd_mhu_mshr
     output wd_miss_rsp_t  [NUM_MISS_PORTS-1:0] mshr_cache_miss_rsp,
     output wd_mshr_wake_t                      mshr_all_wake,
     output logic                               mshr_all_free,
+
+    // First waiters: load-queue index of each load miss, loads finished or
+    // gone, and accesses performed at the store ports
+    input  lq_idx_t        [NUM_LD_PIPES+NUM_SC_PORTS-1:0] lq_mshr_miss_idx,
+    input  logic           [               LQ_ENTRIES-1:0] lq_mshr_settled,
+    input  logic                                           dc_mshr_st_from_cb,
+    input  wd_line_inval_t                                 dc_mshr_st_done,
+    input  wd_line_inval_t                                 sc_mshr_st_done,
+    input  logic                                           sq_mshr_atomic_done,
+    input  wd_line_inval_t [                NUM_INVAL-1:0] mhu_mshr_line_gone,
+    output logic           [             MSHR_ENTRIES-1:0] mshr_all_waiting,
+    output logic           [             MSHR_ENTRIES-1:0] mshr_all_release,
+    output line_addr_t     [             MSHR_ENTRIES-1:0] mshr_all_line,
+    output logic           [             MSHR_ENTRIES-1:0] mshr_all_to_stack,
 
     // Lookups of the other cache
     output mshr_lookup_t mshr_coh_lookup_dc,
@@ -71,7 +84,7 @@ module wd_mhu_mshr
 
   mshr_entry_t [ MSHR_ENTRIES-1:0]                   entry_q;
   mshr_entry_t [ MSHR_ENTRIES-1:0]                   entry_d;
-  line_data_t [MSHR_ENTRIES-1:0]                     buffer_q;
+  line_data_t  [ MSHR_ENTRIES-1:0]                   buffer_q;
 
   // ==========================================================================
   // Miss ports: merge into a live MSHR or allocate one a cycle
@@ -80,6 +93,7 @@ module wd_mhu_mshr
   logic        [        Ports-1:0][MSHR_ENTRIES-1:0] port_match;
   logic        [        Ports-1:0]                   port_merge;
   logic        [        Ports-1:0]                   port_held;
+  logic        [        Ports-1:0]                   port_restart;
   mshr_idx_t   [        Ports-1:0]                   port_match_idx;
   logic        [ MSHR_ENTRIES-1:0]                   entry_free;
   logic                                              free_found;
@@ -88,6 +102,37 @@ module wd_mhu_mshr
   logic        [$clog2(Ports)-1:0]                   alloc_port;
   logic        [        Ports-1:0]                   port_with_alloc;
   logic                                              refuse_retry;
+
+  // An entry with an own lookup in flight keeps its index until the answer
+  function automatic logic own_in_flight(own_read_e own_read);
+    return (own_read == OWN_SENT) || (own_read == OWN_STALE);
+  endfunction
+
+  function automatic logic miss_side(int port);
+    return STACK_CACHE && (port > int'(DC_ST_MISS_PORT));
+  endfunction
+
+  // First waiter of a miss from each port. A miss at the data-cache store
+  // port without a commit-buffer answer comes from an atomic.
+  function automatic waiter_e waiter_kind(int port);
+    if (port == int'(DC_ST_MISS_PORT)) begin
+      return dc_mshr_st_from_cb ? WAITER_STORE : WAITER_ATOMIC;
+    end
+    if (port == int'(SC_WR_MISS_PORT)) begin
+      return WAITER_STORE;
+    end
+    return WAITER_LOAD;
+  endfunction
+
+  function automatic lq_idx_t waiter_index(int port);
+    if (port < int'(DC_ST_MISS_PORT)) begin
+      return lq_mshr_miss_idx[port];
+    end
+    if ((port >= int'(SC_RD_MISS_PORT)) && (port < int'(SC_WR_MISS_PORT))) begin
+      return lq_mshr_miss_idx[port-int'(SC_RD_MISS_PORT)+NUM_LD_PIPES];
+    end
+    return '0;
+  endfunction
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
@@ -99,8 +144,16 @@ module wd_mhu_mshr
           port_match_idx[port] = mshr_idx_t'(idx);
         end
       end
-      port_held[port]  = cache_mshr_miss[port].valid && |port_match[port]
-                      && (entry_q[port_match_idx[port]].phase == MS_HOLD);
+      // A held line refuses the other side. A miss of its own side means the
+      // line is gone or not writable there, so the MSHR starts again.
+      port_restart[port] = cache_mshr_miss[port].valid && |port_match[port]
+                        && (entry_q[port_match_idx[port]].phase == MS_HOLD)
+                        && (entry_q[port_match_idx[port]].to_stack == miss_side(port)) &&
+          !entry_q[port_match_idx[port]].wake_due && !entry_q[port_match_idx[port]].ack_due &&
+          !own_in_flight(entry_q[port_match_idx[port]].own_read);
+      port_held[port]    = cache_mshr_miss[port].valid && |port_match[port]
+                        && (entry_q[port_match_idx[port]].phase == MS_HOLD)
+                        && !port_restart[port];
       port_merge[port] = cache_mshr_miss[port].valid && |port_match[port] && !port_held[port];
     end
   end
@@ -139,6 +192,10 @@ module wd_mhu_mshr
       mshr_cache_miss_rsp[port].mshr = port_merge[port] ? port_match_idx[port] : free_idx;
       if (cache_mshr_miss[port].valid && !(|port_match[port]) && !port_with_alloc[port]
           && free_found) begin
+        refuse_retry = 1'b1;
+      end
+      // a restart waits a cycle or two for the wake and acknowledgement
+      if (port_held[port] && (entry_q[port_match_idx[port]].to_stack == miss_side(port))) begin
         refuse_retry = 1'b1;
       end
     end
@@ -180,12 +237,21 @@ module wd_mhu_mshr
   logic      [MSHR_ENTRIES-1:0] want_ack;
   mshr_idx_t                    request_rr_q;
 
+  // The other cache is looked up for a migration and the requesting cache
+  // itself for the S hint. They are different ports, so one MSHR never has
+  // two lookups at one cache.
+  logic      [MSHR_ENTRIES-1:0] want_own;
+
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      want_lookup_dc[idx] = (entry_q[idx].phase == MS_LOOKUP) && entry_q[idx].to_stack;
-      want_lookup_sc[idx] = (entry_q[idx].phase == MS_LOOKUP) && !entry_q[idx].to_stack;
+      want_own[idx] = (entry_q[idx].own_read == OWN_DUE)
+                   && (entry_q[idx].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST});
+      want_lookup_dc[idx] = ((entry_q[idx].phase == MS_LOOKUP) && entry_q[idx].to_stack)
+                         || (want_own[idx] && !entry_q[idx].to_stack);
+      want_lookup_sc[idx] = ((entry_q[idx].phase == MS_LOOKUP) && !entry_q[idx].to_stack)
+                         || (want_own[idx] && entry_q[idx].to_stack);
       want_request[idx] = (entry_q[idx].phase == MS_REQUEST) && !wb_holds(entry_q[idx].line) &&
-          !snoop_holds(entry_q[idx].line);
+          !snoop_holds(entry_q[idx].line) && (entry_q[idx].own_read == OWN_NONE);
       want_fill_dc[idx] = (entry_q[idx].phase == MS_FILL) && !entry_q[idx].to_stack;
       want_fill_sc[idx] = (entry_q[idx].phase == MS_FILL) && entry_q[idx].to_stack;
       want_wake[idx] = entry_q[idx].wake_due;
@@ -238,10 +304,12 @@ module wd_mhu_mshr
     mshr_coh_lookup_dc.valid = live_i && |want_lookup_dc;
     mshr_coh_lookup_dc.mshr  = lookup_dc_idx;
     mshr_coh_lookup_dc.line  = entry_q[lookup_dc_idx].line;
+    mshr_coh_lookup_dc.own   = !entry_q[lookup_dc_idx].to_stack;
     mshr_coh_lookup_sc       = '0;
     mshr_coh_lookup_sc.valid = live_i && STACK_CACHE && |want_lookup_sc;
     mshr_coh_lookup_sc.mshr  = lookup_sc_idx;
     mshr_coh_lookup_sc.line  = entry_q[lookup_sc_idx].line;
+    mshr_coh_lookup_sc.own   = entry_q[lookup_sc_idx].to_stack;
   end
 
   always_comb begin
@@ -250,6 +318,7 @@ module wd_mhu_mshr
     mshr_l2_get.mshr   = request_idx;
     mshr_l2_get.line   = entry_q[request_idx].line;
     mshr_l2_get.want_m = entry_q[request_idx].want_m;
+    mshr_l2_get.hint   = entry_q[request_idx].want_m && entry_q[request_idx].hint;
   end
 
   always_comb begin
@@ -406,9 +475,52 @@ module wd_mhu_mshr
                     && (l2_mshr_grant.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M});
   assign grant_idx = mshr_idx_t'(l2_mshr_grant.id);
 
+  // First waiters settled, and lines that left their cache
+  logic [MSHR_ENTRIES-1:0] settled;
+  logic [MSHR_ENTRIES-1:0] line_gone;
+  logic [MSHR_ENTRIES-1:0] restarted;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      wd_line_inval_t st_done;
+      st_done = entry_q[idx].to_stack ? sc_mshr_st_done : dc_mshr_st_done;
+      unique case (entry_q[idx].waiter)
+        WAITER_LOAD:   settled[idx] = lq_mshr_settled[entry_q[idx].waiter_idx];
+        WAITER_STORE:  settled[idx] = st_done.valid && (st_done.line == entry_q[idx].line);
+        WAITER_ATOMIC: settled[idx] = sq_mshr_atomic_done;
+        default:       settled[idx] = 1'b0;
+      endcase
+      line_gone[idx] = 1'b0;
+      for (int port = 0; port < NUM_INVAL; port++) begin
+        line_gone[idx] |= mhu_mshr_line_gone[port].valid
+                       && (mhu_mshr_line_gone[port].line == entry_q[idx].line);
+      end
+      restarted[idx] = 1'b0;
+      for (int port = 0; port < Ports; port++) begin
+        restarted[idx] |= port_restart[port] && (port_match_idx[port] == mshr_idx_t'(idx));
+      end
+    end
+  end
+
   always_comb begin
     entry_d   = entry_q;
     freed_any = 1'b0;
+
+    // A waiter that completed or was squashed is gone. A held line that left
+    // its cache keeps nothing for its waiter, which will miss again.
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (settled[idx] || (line_gone[idx] && (entry_q[idx].phase == MS_HOLD))) begin
+        entry_d[idx].waiter = WAITER_NONE;
+      end
+      if (line_gone[idx]) begin
+        if (entry_q[idx].own_read == OWN_SENT) begin
+          entry_d[idx].own_read = OWN_STALE;
+        end
+        if (!(mshr_l2_get.valid && (request_idx == mshr_idx_t'(idx)))) begin
+          entry_d[idx].hint = 1'b0;
+        end
+      end
+    end
 
     // Merges raise the write intent while the request is unsent. A request
     // already on the channel keeps its opcode until the L2 takes it.
@@ -422,33 +534,83 @@ module wd_mhu_mshr
 
     // allocation
     if (alloc_valid) begin
-      entry_d[free_idx]          = '0;
-      entry_d[free_idx].phase    = STACK_CACHE ? MS_LOOKUP : MS_REQUEST;
-      entry_d[free_idx].line     = cache_mshr_miss[alloc_port].line;
-      entry_d[free_idx].to_stack = STACK_CACHE && cache_mshr_miss[alloc_port].to_stack;
+      entry_d[free_idx]            = '0;
+      entry_d[free_idx].phase      = STACK_CACHE ? MS_LOOKUP : MS_REQUEST;
+      entry_d[free_idx].line       = cache_mshr_miss[alloc_port].line;
+      entry_d[free_idx].to_stack   = STACK_CACHE && cache_mshr_miss[alloc_port].to_stack;
+      entry_d[free_idx].waiter     = waiter_kind(int'(alloc_port));
+      entry_d[free_idx].waiter_idx = waiter_index(int'(alloc_port));
       for (int port = 0; port < Ports; port++) begin
         if (port_with_alloc[port] && cache_mshr_miss[port].want_m) begin
-          entry_d[free_idx].want_m = 1'b1;
+          entry_d[free_idx].want_m   = 1'b1;
+          entry_d[free_idx].own_read = OWN_DUE;
         end
       end
     end
 
-    // lookups issued and answered
+    // A held MSHR starts again for a miss of its own side, with that miss as
+    // its first waiter
+    for (int port = Ports - 1; port >= 0; port--) begin
+      if (port_restart[port]) begin
+        entry_d[port_match_idx[port]].phase      = STACK_CACHE ? MS_LOOKUP : MS_REQUEST;
+        entry_d[port_match_idx[port]].from_l2    = 1'b0;
+        entry_d[port_match_idx[port]].state      = MESI_I;
+        entry_d[port_match_idx[port]].wake_error = 1'b0;
+        entry_d[port_match_idx[port]].hint       = 1'b0;
+        entry_d[port_match_idx[port]].want_m     = 1'b0;
+        entry_d[port_match_idx[port]].own_read   = OWN_NONE;
+        entry_d[port_match_idx[port]].waiter     = waiter_kind(port);
+        entry_d[port_match_idx[port]].waiter_idx = waiter_index(port);
+      end
+    end
+    for (int port = 0; port < Ports; port++) begin
+      if (port_restart[port] && cache_mshr_miss[port].want_m) begin
+        entry_d[port_match_idx[port]].want_m   = 1'b1;
+        entry_d[port_match_idx[port]].own_read = OWN_DUE;
+      end
+    end
+
+    // Lookups issued and answered. An answer from the requesting cache itself
+    // only sets the hint, and a line that left since then gives none.
     if (mshr_coh_lookup_dc.valid && coh_mshr_lookup_dc_taken) begin
-      entry_d[lookup_dc_idx].phase = MS_PROBE;
+      if (mshr_coh_lookup_dc.own) begin
+        entry_d[lookup_dc_idx].own_read = OWN_SENT;
+      end else begin
+        entry_d[lookup_dc_idx].phase = MS_PROBE;
+      end
     end
     if (mshr_coh_lookup_sc.valid && coh_mshr_lookup_sc_taken) begin
-      entry_d[lookup_sc_idx].phase = MS_PROBE;
+      if (mshr_coh_lookup_sc.own) begin
+        entry_d[lookup_sc_idx].own_read = OWN_SENT;
+      end else begin
+        entry_d[lookup_sc_idx].phase = MS_PROBE;
+      end
     end
     if (coh_mshr_lookup_dc_rsp.valid) begin
-      entry_d[coh_mshr_lookup_dc_rsp.mshr].phase = coh_mshr_lookup_dc_rsp.hit ? MS_FILL
-                                                                            : MS_REQUEST;
-      entry_d[coh_mshr_lookup_dc_rsp.mshr].state = coh_mshr_lookup_dc_rsp.state;
+      if (!entry_q[coh_mshr_lookup_dc_rsp.mshr].to_stack) begin
+        entry_d[coh_mshr_lookup_dc_rsp.mshr].own_read = OWN_NONE;
+        entry_d[coh_mshr_lookup_dc_rsp.mshr].hint = coh_mshr_lookup_dc_rsp.hit
+            && (coh_mshr_lookup_dc_rsp.state == MESI_S)
+            && (entry_q[coh_mshr_lookup_dc_rsp.mshr].own_read == OWN_SENT)
+            && !line_gone[coh_mshr_lookup_dc_rsp.mshr];
+      end else begin
+        entry_d[coh_mshr_lookup_dc_rsp.mshr].phase = coh_mshr_lookup_dc_rsp.hit ? MS_FILL
+                                                                              : MS_REQUEST;
+        entry_d[coh_mshr_lookup_dc_rsp.mshr].state = coh_mshr_lookup_dc_rsp.state;
+      end
     end
     if (coh_mshr_lookup_sc_rsp.valid) begin
-      entry_d[coh_mshr_lookup_sc_rsp.mshr].phase = coh_mshr_lookup_sc_rsp.hit ? MS_FILL
-                                                                            : MS_REQUEST;
-      entry_d[coh_mshr_lookup_sc_rsp.mshr].state = coh_mshr_lookup_sc_rsp.state;
+      if (entry_q[coh_mshr_lookup_sc_rsp.mshr].to_stack) begin
+        entry_d[coh_mshr_lookup_sc_rsp.mshr].own_read = OWN_NONE;
+        entry_d[coh_mshr_lookup_sc_rsp.mshr].hint = coh_mshr_lookup_sc_rsp.hit
+            && (coh_mshr_lookup_sc_rsp.state == MESI_S)
+            && (entry_q[coh_mshr_lookup_sc_rsp.mshr].own_read == OWN_SENT)
+            && !line_gone[coh_mshr_lookup_sc_rsp.mshr];
+      end else begin
+        entry_d[coh_mshr_lookup_sc_rsp.mshr].phase = coh_mshr_lookup_sc_rsp.hit ? MS_FILL
+                                                                              : MS_REQUEST;
+        entry_d[coh_mshr_lookup_sc_rsp.mshr].state = coh_mshr_lookup_sc_rsp.state;
+      end
     end
 
     // request sent
@@ -463,7 +625,7 @@ module wd_mhu_mshr
     if (grant_valid && l2_mshr_grant.last) begin
       if (l2_mshr_grant.error) begin
         entry_d[grant_idx].phase      = MS_HOLD;
-        entry_d[grant_idx].hold       = '0;
+        entry_d[grant_idx].waiter     = WAITER_NONE;
         entry_d[grant_idx].wake_due   = 1'b1;
         entry_d[grant_idx].wake_error = 1'b1;
       end else begin
@@ -493,13 +655,11 @@ module wd_mhu_mshr
     end
     if (dc_mhu_fill_done.valid) begin
       entry_d[dc_mhu_fill_done.mshr].phase    = MS_HOLD;
-      entry_d[dc_mhu_fill_done.mshr].hold     = hold_t'(HOLD - 1);
       entry_d[dc_mhu_fill_done.mshr].wake_due = 1'b1;
       entry_d[dc_mhu_fill_done.mshr].ack_due  = entry_q[dc_mhu_fill_done.mshr].from_l2;
     end
     if (sc_mhu_fill_done.valid) begin
       entry_d[sc_mhu_fill_done.mshr].phase    = MS_HOLD;
-      entry_d[sc_mhu_fill_done.mshr].hold     = hold_t'(HOLD - 1);
       entry_d[sc_mhu_fill_done.mshr].wake_due = 1'b1;
       entry_d[sc_mhu_fill_done.mshr].ack_due  = entry_q[sc_mhu_fill_done.mshr].from_l2;
     end
@@ -512,16 +672,25 @@ module wd_mhu_mshr
       entry_d[ack_idx].ack_due = 1'b0;
     end
 
-    // hold countdown and release
+    // release once the first waiter is gone
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      if (entry_q[idx].phase == MS_HOLD) begin
-        if (entry_q[idx].hold != '0) begin
-          entry_d[idx].hold = entry_q[idx].hold - 1'b1;
-        end else if (!entry_q[idx].wake_due && !entry_q[idx].ack_due) begin
-          entry_d[idx].phase = MS_FREE;
-          freed_any          = 1'b1;
-        end
+      mshr_all_release[idx] = (entry_q[idx].phase == MS_HOLD)
+                           && (entry_q[idx].waiter == WAITER_NONE)
+                           && !entry_q[idx].wake_due && !entry_q[idx].ack_due
+                           && !own_in_flight(entry_q[idx].own_read) && !restarted[idx];
+      if (mshr_all_release[idx]) begin
+        entry_d[idx].phase = MS_FREE;
+        freed_any          = 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      mshr_all_waiting[idx]  = (entry_q[idx].phase == MS_HOLD)
+                            && (entry_q[idx].waiter != WAITER_NONE);
+      mshr_all_line[idx] = entry_q[idx].line;
+      mshr_all_to_stack[idx] = entry_q[idx].to_stack;
     end
   end
 
@@ -554,8 +723,8 @@ module wd_mhu_mshr
     assign take_sc   = coh_mshr_lookup_sc_rsp.valid && coh_mshr_lookup_sc_rsp.hit
                     && (coh_mshr_lookup_sc_rsp.mshr == mshr_idx_t'(idx));
     assign take_beat = grant_valid && (grant_idx == mshr_idx_t'(idx));
-    assign low_en    = take_dc || take_sc || (take_beat && !l2_mshr_grant.beat);
-    assign high_en   = take_dc || take_sc || (take_beat && l2_mshr_grant.beat);
+    assign low_en = take_dc || take_sc || (take_beat && !l2_mshr_grant.beat);
+    assign high_en = take_dc || take_sc || (take_beat && l2_mshr_grant.beat);
     assign line_d    = take_dc ? coh_mshr_lookup_dc_rsp.data
                      : take_sc ? coh_mshr_lookup_sc_rsp.data
                      : {l2_mshr_grant.data, l2_mshr_grant.data};

@@ -19,10 +19,14 @@ package wd_mhu_pkg;
   localparam int unsigned COH_DEPTH = 4;
   localparam int unsigned COH_PTR_W = 2;
 
-  // An installed line stays with its MSHR this long, so that the first waiter
-  // replays before the line can migrate back.
-  localparam int unsigned HOLD_CYCLES = 16;
-  localparam int unsigned HOLD_W = 5;
+  // Commit-buffer writes in flight at one store port
+  localparam int unsigned WR_TRACK_DEPTH = 4;
+  localparam int unsigned WR_TRACK_W = 2;
+
+  // Miss ports by requester
+  localparam int unsigned DC_ST_MISS_PORT = NUM_LD_PIPES;
+  localparam int unsigned SC_RD_MISS_PORT = NUM_LD_PIPES + 1;
+  localparam int unsigned SC_WR_MISS_PORT = NUM_MISS_PORTS - 1;
 
   localparam int unsigned HALF_LINE_W = LINE_W / 2;
 
@@ -31,7 +35,7 @@ package wd_mhu_pkg;
   localparam logic [L2_ID_W-1:0] ID_NC_SQ = L2_ID_W'(MSHR_ENTRIES + 1);
 
   typedef logic [WB_W-1:0] wb_idx_t;
-  typedef logic [HOLD_W-1:0] hold_t;
+  typedef logic [WR_TRACK_W-1:0] wr_track_ptr_t;
 
   // ==========================================================================
   // MSHR
@@ -50,6 +54,24 @@ package wd_mhu_pkg;
     MS_HOLD    = 4'd8
   } mshr_phase_e;
 
+  // First access that waited on the MSHR, kept until it completes or is
+  // squashed. An installed line stays with its MSHR while one is open.
+  typedef enum logic [1:0] {
+    WAITER_NONE   = 2'd0,
+    WAITER_LOAD   = 2'd1,
+    WAITER_STORE  = 2'd2,
+    WAITER_ATOMIC = 2'd3
+  } waiter_e;
+
+  // Lookup of the requesting cache itself, for the S hint of a GetM. A stale
+  // answer is one overtaken by a notice that the line left.
+  typedef enum logic [1:0] {
+    OWN_NONE  = 2'd0,
+    OWN_DUE   = 2'd1,
+    OWN_SENT  = 2'd2,
+    OWN_STALE = 2'd3
+  } own_read_e;
+
   typedef struct packed {
     mshr_phase_e phase;
     line_addr_t  line;
@@ -60,7 +82,10 @@ package wd_mhu_pkg;
     logic        ack_due;
     logic        wake_due;
     logic        wake_error;
-    hold_t       hold;
+    own_read_e   own_read;
+    logic        hint;
+    waiter_e     waiter;
+    lq_idx_t     waiter_idx;
   } mshr_entry_t;
 
   // Lookup of the other cache for a new miss
@@ -68,6 +93,7 @@ package wd_mhu_pkg;
     logic       valid;
     mshr_idx_t  mshr;
     line_addr_t line;
+    logic       own;
   } mshr_lookup_t;
 
   typedef struct packed {
@@ -83,6 +109,7 @@ package wd_mhu_pkg;
     mshr_idx_t  mshr;
     line_addr_t line;
     logic       want_m;
+    logic       hint;
   } l2_get_t;
 
   // Snoop probe of the MSHR buffers and the writeback buffer

@@ -60,7 +60,7 @@ module wd_mhu_snoop
 
   snoop_slot_t [SNOOP_SLOTS-1:0] slot_q;
   snoop_slot_t [SNOOP_SLOTS-1:0] slot_d;
-  line_data_t [SNOOP_SLOTS-1:0]  data_q;
+  line_data_t  [SNOOP_SLOTS-1:0] data_q;
   line_data_t                    data_d      [SNOOP_SLOTS];
   logic        [SNOOP_SLOTS-1:0] data_we;
   slot_count_t                   count_q;
@@ -100,8 +100,8 @@ module wd_mhu_snoop
     end else if (mshr_coh_lookup_dc.valid) begin
       mhu_dc_coh_req.valid = 1'b1;
       mhu_dc_coh_req.line  = mshr_coh_lookup_dc.line;
-      mhu_dc_coh_req.read  = 1'b1;
-      mhu_dc_coh_req.inv   = 1'b1;
+      mhu_dc_coh_req.read  = !mshr_coh_lookup_dc.own;
+      mhu_dc_coh_req.inv   = !mshr_coh_lookup_dc.own;
     end
     mhu_sc_coh_req = '0;
     if (sc_snoop) begin
@@ -114,8 +114,8 @@ module wd_mhu_snoop
     end else if (STACK_CACHE && mshr_coh_lookup_sc.valid) begin
       mhu_sc_coh_req.valid = 1'b1;
       mhu_sc_coh_req.line  = mshr_coh_lookup_sc.line;
-      mhu_sc_coh_req.read  = 1'b1;
-      mhu_sc_coh_req.inv   = 1'b1;
+      mhu_sc_coh_req.read  = !mshr_coh_lookup_sc.own;
+      mhu_sc_coh_req.inv   = !mshr_coh_lookup_sc.own;
     end
   end
 

@@ -190,6 +190,10 @@ module wd_lsu
   wd_nc_req_t                        sq_mhu_nc_req;
   logic                              mhu_sq_nc_ready;
   wd_nc_rsp_t                        mhu_all_nc_rsp;
+  lq_idx_t [NUM_LD_PIPES+NUM_SC_PORTS-1:0] lq_mhu_miss_idx;
+  logic [LQ_ENTRIES-1:0]             lq_mhu_settled;
+  wd_line_inval_t                    cb_mhu_dc_write;
+  wd_line_inval_t                    cb_mhu_sc_write;
   wd_coh_req_t                       mhu_dc_coh_req;
   logic                              dc_mhu_coh_ready;
   wd_coh_rsp_t                       dc_mhu_coh_rsp;
@@ -312,6 +316,8 @@ module wd_lsu
     .lq_mhu_nc_req           (lq_mhu_nc_req),
     .mhu_lq_nc_ready         (mhu_lq_nc_ready),
     .mhu_lq_nc_rsp           (mhu_all_nc_rsp),
+    .lq_mhu_miss_idx         (lq_mhu_miss_idx),
+    .lq_mhu_settled          (lq_mhu_settled),
     .rvt_lq_kill             (rvt_all_kill),
     .core_lq_commit          (core_lsu_commit),
     .lq_core_result          (lsu_core_result),
@@ -472,6 +478,12 @@ module wd_lsu
   // Miss handling and L2 port
   // ==========================================================================
 
+  // Commit-buffer writes taken by each store port, by line
+  assign cb_mhu_dc_write.valid = cb_dc_wr_req.valid && dc_cb_wr_ready;
+  assign cb_mhu_dc_write.line  = cb_dc_wr_req.paddr[PALEN-1:LINE_OFF_W];
+  assign cb_mhu_sc_write.valid = cb_sc_wr_req.valid && sc_cb_wr_ready;
+  assign cb_mhu_sc_write.line  = cb_sc_wr_req.paddr[PALEN-1:LINE_OFF_W];
+
   wd_mhu #(
     .STACK_CACHE (STACK_CACHE)
   ) u_mhu (
@@ -482,6 +494,13 @@ module wd_lsu
     .mhu_all_wake       (mhu_all_wake),
     .mhu_all_mshr_free  (mhu_all_mshr_free),
     .mhu_all_inval      (mhu_all_inval),
+    .lq_mhu_miss_idx    (lq_mhu_miss_idx),
+    .lq_mhu_settled     (lq_mhu_settled),
+    .cb_mhu_dc_write    (cb_mhu_dc_write),
+    .dc_cb_wr_rsp       (dc_cb_wr_rsp),
+    .cb_mhu_sc_write    (cb_mhu_sc_write),
+    .sc_cb_wr_rsp       (sc_cb_wr_rsp),
+    .sq_mhu_atomic_done (lsu_core_st_done.valid && lsu_core_st_done.has_data),
     .lq_mhu_nc_req      (lq_mhu_nc_req),
     .mhu_lq_nc_ready    (mhu_lq_nc_ready),
     .sq_mhu_nc_req      (sq_mhu_nc_req),
