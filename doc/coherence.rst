@@ -32,9 +32,28 @@ response       L2 to L1  grant in S, E or M with two data beats, eviction
 grant ack      L1 to L2  grant acknowledgement
 ============== ========= =====================================================
 
-Every grant carries the line data, the upgrade of a line held in S included.
-The S hint is advisory, because an invalidation can remove the S copy while
-the GetM waits in the request channel, and the L2 decides from its directory.
+A GetM carries the S hint when this L1 held the line in S, in either cache,
+when the MSHR formed the request, which makes it an upgrade. The MSHR finds
+this by looking up the requesting cache itself (section 2.1) and clears the
+hint when the line is invalidated or evicted before the request is offered.
+Once offered, the request and its hint stay unchanged until the L2 takes it.
+
+The L2 answers every GetM with a grant in M that carries both data beats,
+with the hint or without it, and the L1 installs the granted data over any S
+copy it still holds. There is no grant without data, so the L1 never depends
+on its S copy surviving until the grant (rule 5 lets that copy leave
+silently). The hint is advisory: the L2 decides from its own directory and
+must never rely on the hint, because of the upgrade race below.
+
+In the upgrade race the L2 orders an invalidation of the line ahead of the
+GetM while the GetM is outstanding (offered, or taken and not yet granted).
+The L1 answers the snoop as for any S line: the copy goes to I, the load
+queue is notified, and no data is sent. The MSHR stays in its request or wait
+phase. The L2 then takes the GetM with the hint set, finds that its directory
+no longer lists this L1, and grants M with data as for any GetM. The L1
+installs the granted data and the store completes on it. An L2 that reads the
+hint as proof of a valid S copy would answer without the other agent's data
+and lose its write, which is why no answer without data exists.
 
 1.2 Rules of the L1
 -------------------
@@ -64,9 +83,21 @@ model run found a counterexample without them (section 4).
    its own line and the victim it evicts (*model*).
 #. Every invalidation that finds the line in a cache or a migration buffer,
    and every eviction of a line, is reported to the load queue.
-#. The first waiter of an MSHR completes before the line can move again:
-   after the install the MSHR holds the line for a fixed window and refuses
-   new misses on it.
+#. An installed line stays with its MSHR until the first access that waited
+   on it has completed or is gone. The first waiter is the access whose miss
+   allocated the MSHR. A load completes when it has its data or fault, and a
+   squashed or committed load is gone. A commit-buffer write completes when a
+   write of the line is performed at the store port of the cache that holds
+   it, and an atomic when it reports its completion. Neither can be squashed.
+   While the line is held, a miss on it from the other cache is refused and
+   retried after an MSHR is freed, so the line cannot migrate back. A miss on
+   it from the same cache means the line was lost there or is held in S for a
+   store, so it starts the MSHR again with that miss as the first waiter. A
+   snoop invalidation or an eviction of the held line ends the hold, since its
+   waiter will miss again. No access can wait on a held line for ever,
+   because every first waiter completes or is squashed without needing the
+   other cache, and two sides that share a line take turns, each completing
+   one access a turn.
 #. A GetS or GetM is not offered while the L2 has not yet taken the answer
    to a snoop of the same line. An L2 that checks a request against the
    answers it has taken then never sees a request from an L1 it still
@@ -150,6 +181,11 @@ eviction of a line with an upgrade pending    the line leaves without a
 store and port write on the same line         store retries in a later cycle
 access from the other side during migration   waits on the MSHR, then misses
                                               and migrates the line back
+access from the other side while the line is  refused until the first waiter
+held for its first waiter                     completes or is squashed, then
+                                              migrates the line back
+invalidation while a GetM with the hint is    snoop answered as for an S line;
+outstanding (upgrade race)                    the L2 grants M with data
 ============================================= ================================
 
 2. MHU pipeline
@@ -195,6 +231,10 @@ MHU keeps the ordering of the model with the rules below.
   once both cache answers are in. Every MSHR lookup issued before the snoop
   has then answered and moved its line into the buffer; one issued after the
   snoop finds the state the snoop left.
+* A GetM is formed only after the MSHR has looked up the requesting cache
+  itself on its coherence port, with no read and no state change, to set
+  the S hint. This lookup is ordered with snoops like any other, and the
+  models leave it out because it changes no state.
 * Fills and snoops never overlap. No snoop is accepted while a fill is
   offered or in flight at either cache, and no fill starts while a snoop is
   between acceptance and its probe. The stack cache latches a fill's state
@@ -281,8 +321,10 @@ writeback-buffer entries and is surrounded by two one-line caches and an L2
 that keeps the rules of section 1.3. Two lines are in play, so every fill of
 the other line evicts. Each cache answers its coherence port a cycle after
 taking a request and takes a fill only in a cycle without one, and the stack
-cache installs a fill a cycle after taking it. The install hold window is cut
-to two cycles, so that a line can migrate within the depth. Line data,
+cache installs a fill a cycle after taking it. The run reported here used the
+earlier MHU, which held an installed line for a fixed window, cut to two
+cycles in the harness. The harness has not yet been given the first-waiter
+inputs of rule 8, and the proof has not been rerun with them. Line data,
 non-cacheable accesses and L2 errors are left out.
 
 The assertion is that no line is valid in both caches. The check is bounded

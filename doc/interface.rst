@@ -208,14 +208,45 @@ lsu_core_replay        out  wd_replay_t   request to flush from a load's ROB tag
 ROB tag of the oldest uop still uncommitted after those commits. Ages inside the block are taken relative
 to that tag. A recovery squashes every uop younger than the branch. A full flush
 squashes every uncommitted uop and is raised only when the flushing uop is the
-oldest uncommitted one. ``lsu_core_replay`` shows at most one replay a cycle,
-oldest first, and is withdrawn when its load commits or is squashed. A replay
-of a tag already squashed, or younger than a replay being handled, is ignored
-by the core. The core flushes every younger uop after a privilege
+oldest uncommitted one. At most 4 loads are committed in a cycle. The core
+flushes every younger uop after a privilege
 change, after a write to satp, SUM, MXR or MPRV, and when an sfence.vma
 completes. The core never presents a writeback of a squashed uop in the
 recovery or flush cycle or later. A recovery arrives no earlier than D+7 of the
 branch. Commits in a flush cycle are applied before the flush.
+
+A performed, uncommitted load owes a replay when one of these events meets it
+in the load queue: a snoop invalidation of a line it read, an eviction of such
+a line, or the resolution of an older store that overlaps it (back-end loads
+only). The load queue sees a snoop invalidation after the snoop is accepted and
+at least one cycle before its answer is offered, and an eviction at least one
+cycle before its PutM or eviction notice is offered. An event seen in cycle c
+marks every load it meets, however many, and the mark stays with the load
+until the load is squashed. A load in E3 or E4 in cycle c is marked if it
+performs.
+
+``lsu_core_replay`` shows, in every cycle, the oldest marked load that the core
+does not commit in that cycle. A load committed in cycle t is therefore never
+shown in t, and the next oldest marked load is shown in its place. The port is
+driven from flops and from ``core_lsu_commit.ld_count`` of the same cycle. A
+load marked in cycle c is shown from c+1 (from c+2 when it was in E3 in c, the
+cycle its result leaves) until it is squashed, unless an older marked load is
+shown. The core keeps two rules:
+
+1. It commits no load in cycle t+1 that is the load shown in cycle t or is
+   younger than it.
+2. It flushes from the shown load, load included, before that load can
+   commit.
+
+With these rules a load that owes a replay is never committed with the data
+it has. The event is ordered after the commits of cycles c and c+1, so a load
+the core commits in either of them keeps its data and owes nothing. A load
+still uncommitted at the end of c+1 is committed only after a flush from it or
+from an older load. A load that performed before a snoop invalidation was
+accepted and that the core has not committed when the snoop answer is offered
+is always replayed. In the cycle a recovery or flush squashes the shown load
+the replay may still be shown, and the core ignores it, as it ignores a replay
+younger than one it is already handling.
 
 3.6 Ordered start
 -----------------
@@ -453,10 +484,10 @@ LR and SC raise an address-misaligned exception.
 -------------------
 
 A back-end load may pass older stores whose addresses are unknown. When a
-store's address resolves, the oldest younger performed load that overlaps it
-is replayed through ``lsu_core_replay``. A snoop invalidation or an eviction of
-a line replays the oldest performed, uncommitted load of that line, which gives
-same-address load-load ordering. An early load never passes an overlapping
+store's address resolves, every younger performed load that overlaps it owes a
+replay. A snoop invalidation or an eviction of a line does the same for every
+performed, uncommitted load of that line, which gives same-address load-load
+ordering. Section 3.5 gives the order in which the replays are shown. An early load never passes an overlapping
 older store. A fence takes a store-queue entry, and no store merges across it
 in the commit buffer.
 
@@ -523,8 +554,9 @@ holds a line in at most one of its two caches, in state M, E or S.
 Message           Rule
 ================  =====================================================================
 GetS              asks for a line to read; granted S or E
-GetM              asks for a line to write; ``shared_hint`` when this L1 holds it in S;
-                  granted M
+GetM              asks for a line to write; ``shared_hint`` when this L1 held the line in S
+                  in either cache when the request was formed (an upgrade); granted M
+                  with data, hint or not
 Grant             two beats, then the L1 sends a grant acknowledgement; the L2 sends no
                   snoop for the line between the grant and the acknowledgement
 PutM              two beats of a dirty victim; acknowledged by an eviction ack

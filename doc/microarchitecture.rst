@@ -180,6 +180,37 @@ MSHR ends, with the line installed or with an error. ``mhu_all_mshr_free``
 pulses when an MSHR is freed. ``mhu_all_inval`` reports every line invalidated
 by a snoop or evicted to the L2, from either cache. Migrations are not reported.
 
+An installed line stays with its MSHR until the first waiter, the access whose
+miss allocated the MSHR, has completed or is gone. The MHU learns this from
+the signals below.
+
+=====================  ===  ==========================================================
+Signal                 Dir  Meaning
+=====================  ===  ==========================================================
+lq_mhu_miss_idx[4]     in   load-queue index behind load miss ports 0, 1, 3 and 4, in
+                            the cycle of the miss
+lq_mhu_settled[64]     in   entry has its data or fault, or is free
+cb_mhu_dc_write        in   line of a commit-buffer write taken by the data cache
+cb_mhu_sc_write        in   line of a commit-buffer write taken by the stack cache
+dc_cb_wr_rsp           in   answer to each data-cache write, in order
+sc_cb_wr_rsp           in   answer to each stack-cache write, in order
+sq_mhu_atomic_done     in   an AMO, LR or SC has completed
+=====================  ===  ==========================================================
+
+A miss at port 2 that has no commit-buffer answer in its cycle comes from an
+atomic. The MHU keeps the lines of at most four commit-buffer writes in flight
+at each store port, and a write answered with ``done`` completes a waiting
+write of its line. While the line is held, a miss from the other cache is
+refused and retried after ``mhu_all_mshr_free``. A miss from the same cache
+starts the MSHR again, with that miss as the new first waiter, and is refused
+for a cycle or two while the MSHR's wake or grant acknowledgement is pending.
+A snoop invalidation or eviction of the held line ends the hold.
+
+For the S hint of a GetM the MSHR also looks up the requesting cache through
+its coherence port, with ``read``, ``inv`` and ``down`` low, and sends the
+GetM only after that answer. The hint is set when the answer was S and no
+``mhu_all_inval`` of the line has been seen since the lookup was sent.
+
 The coherence port of each cache (``mhu_dc_coh_req``, ``mhu_sc_coh_req``) looks
 up one line. When it hits, the old state and, with ``read``, the line data are
 returned, and then the line is invalidated (``inv``) or taken to S (``down``).
@@ -219,12 +250,28 @@ Result ports 0 and 1 carry only early stack-cache hits: port p answers
 stack-cache read port p in D+6 when the read was in D+4. Ports 2 and 3 carry
 everything that leaves back-end pipe 0 and 1 in I+4: issued and reissued
 loads (claimed loads after a miss included), early data-cache loads from the
-EIQ, faults and non-cacheable data. The replay output is registered and shows
-one replay a cycle, oldest first, and the two oldest pending replays are held.
-A replay is withdrawn when its load commits or is squashed in the cycle it
-would be shown. A search event in cycle c that hits a performed load, or a
-load in E4, shows its replay in c+1. A hit on a load in E3 shows it in c+2.
-The store queue therefore completes a store no earlier than two cycles after
+EIQ, faults and non-cacheable data.
+
+Each entry holds a replay mark, set by an event that meets the performed load
+and cleared only when the entry is committed or squashed. A mark on a load in
+E3 is kept into E4 and dropped there unless the load performs. Every cycle the
+ordering search forms DEC_WIDTH+1 picks from the marks of the cycle, one for
+each number of loads (0 to 4) the core may commit in the next cycle. Pick k is
+the oldest marked entry at least k places behind the next head, and its ROB
+tag is registered. The next cycle's ``ld_count`` then selects the pick shown,
+so the replay output is a 5-input multiplexer after flops. Each pick is a
+window compare, a 64-bit prefix-OR priority search from the head with a
+wrap-around second search, and an AND-OR read of the tag, all picks side by
+side. The logic from the line compare to the tag flops is estimated at
+about 25 gate levels, not yet measured by ``make synth``: a 38-bit equality
+(7), the mark OR (2), the window mask (1), the priority search (7), the wrap
+select (1) and the tag read (7). It can be cut
+into a compare stage and a priority stage by registering the hit vector, at
+the cost of showing each replay a cycle later.
+
+A search event in cycle c that hits a performed load, or a load in E4,
+marks it in c and shows its replay in c+1. A hit on a load in E3 shows it in
+c+2. The store queue therefore completes a store no earlier than two cycles after
 its last ``sq_all_resolve`` pulse, and the MHU reports an invalidation at least
 one cycle before the snoop answer leaves. The load queue treats wake events of the
 cycle of a load's E4, and of the cycle before, as already seen, so the MHU

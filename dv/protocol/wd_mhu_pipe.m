@@ -31,6 +31,10 @@ const
   AGENT_EVICTS   : true;
   CORE_LOADS     : true;
 
+  -- The first waiter of an installed line may be delayed any number of
+  -- cycles, and a load waiter may be squashed; the line stays held meanwhile.
+  WAITER_DELAYS  : true;
+
   -- Each switch set false reverts one decision, to reproduce its
   -- counterexample.
   STORE_YIELDS_TO_PORT_WRITE : true;
@@ -114,6 +118,7 @@ type
   end;
 
   OpKind : enum { OP_NONE, OP_LOAD, OP_STORE };
+  WaiterMove : enum { W_REPLAY, W_DELAY, W_SQUASH };
 
   DirState : enum { DIR_I, DIR_S, DIR_EM };
   BusyKind : enum { BUSY_IDLE, BUSY_GRANT_ACK, BUSY_SNOOP_ACK };
@@ -515,7 +520,8 @@ begin
   endif;
 end;
 
-procedure tick(s : Side; l : Line; k : OpKind; ready : boolean; pick : Line);
+procedure tick(s : Side; l : Line; k : OpKind; ready : boolean; pick : Line;
+               move : WaiterMove);
 var old_sc : array [Line] of Copy;
     old_dc : array [Line] of Copy;
     w_valid : boolean;
@@ -678,9 +684,12 @@ begin
     pop_rsp();
   endif;
 
-  -- first waiter replays one cycle after the install
+  -- First waiter: it replays a cycle or more after the install, or a load
+  -- waiter is squashed. The MSHR and its hold on the line end only then.
   for x : Line do
-    if mshr[x].phase = PH_DONE then
+    if mshr[x].phase = PH_DONE & move = W_SQUASH & !mshr[x].write then
+      clear_mshr(x);
+    elsif mshr[x].phase = PH_DONE & move = W_REPLAY then
       if mshr[x].write & !writable(cache[mshr[x].side][x]) then
         if valid(cache[mshr[x].side][x]) then
           mshr[x].phase := PH_REQUEST;
@@ -716,14 +725,16 @@ begin
   endif;
 end;
 
-ruleset s : Side; l : Line; k : OpKind; ready : boolean; pick : Line do
+ruleset s : Side; l : Line; k : OpKind; ready : boolean; pick : Line; move : WaiterMove do
   rule "clock"
     (k != OP_NONE | (s = SC & l = 0)) & (k != OP_LOAD | CORE_LOADS) &
     (ready | (READY_STALLS & channel_candidate())) &
-    (pick = 0 | wants_port(pick))
+    (pick = 0 | wants_port(pick)) &
+    (move = W_REPLAY |
+     WAITER_DELAYS & exists x : Line do mshr[x].phase = PH_DONE endexists)
   ==>
   begin
-    tick(s, l, k, ready, pick);
+    tick(s, l, k, ready, pick, move);
   end;
 endruleset;
 

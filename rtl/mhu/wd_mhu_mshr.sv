@@ -93,7 +93,6 @@ module wd_mhu_mshr
   logic        [        Ports-1:0][MSHR_ENTRIES-1:0] port_match;
   logic        [        Ports-1:0]                   port_merge;
   logic        [        Ports-1:0]                   port_held;
-  logic        [        Ports-1:0]                   port_restart;
   mshr_idx_t   [        Ports-1:0]                   port_match_idx;
   logic        [ MSHR_ENTRIES-1:0]                   entry_free;
   logic                                              free_found;
@@ -106,10 +105,6 @@ module wd_mhu_mshr
   // An entry with an own lookup in flight keeps its index until the answer
   function automatic logic own_in_flight(own_read_e own_read);
     return (own_read == OWN_SENT) || (own_read == OWN_STALE);
-  endfunction
-
-  function automatic logic miss_side(int port);
-    return STACK_CACHE && (port > int'(DC_ST_MISS_PORT));
   endfunction
 
   // First waiter of a miss from each port. A miss at the data-cache store
@@ -144,16 +139,9 @@ module wd_mhu_mshr
           port_match_idx[port] = mshr_idx_t'(idx);
         end
       end
-      // A held line refuses the other side. A miss of its own side means the
-      // line is gone or not writable there, so the MSHR starts again.
-      port_restart[port] = cache_mshr_miss[port].valid && |port_match[port]
-                        && (entry_q[port_match_idx[port]].phase == MS_HOLD)
-                        && (entry_q[port_match_idx[port]].to_stack == miss_side(port)) &&
-          !entry_q[port_match_idx[port]].wake_due && !entry_q[port_match_idx[port]].ack_due &&
-          !own_in_flight(entry_q[port_match_idx[port]].own_read);
-      port_held[port]    = cache_mshr_miss[port].valid && |port_match[port]
-                        && (entry_q[port_match_idx[port]].phase == MS_HOLD)
-                        && !port_restart[port];
+      // A held line refuses every new miss until its first waiter is gone
+      port_held[port]  = cache_mshr_miss[port].valid && |port_match[port]
+                      && (entry_q[port_match_idx[port]].phase == MS_HOLD);
       port_merge[port] = cache_mshr_miss[port].valid && |port_match[port] && !port_held[port];
     end
   end
@@ -192,10 +180,6 @@ module wd_mhu_mshr
       mshr_cache_miss_rsp[port].mshr = port_merge[port] ? port_match_idx[port] : free_idx;
       if (cache_mshr_miss[port].valid && !(|port_match[port]) && !port_with_alloc[port]
           && free_found) begin
-        refuse_retry = 1'b1;
-      end
-      // a restart waits a cycle or two for the wake and acknowledgement
-      if (port_held[port] && (entry_q[port_match_idx[port]].to_stack == miss_side(port))) begin
         refuse_retry = 1'b1;
       end
     end
@@ -251,7 +235,8 @@ module wd_mhu_mshr
       want_lookup_sc[idx] = ((entry_q[idx].phase == MS_LOOKUP) && !entry_q[idx].to_stack)
                          || (want_own[idx] && entry_q[idx].to_stack);
       want_request[idx] = (entry_q[idx].phase == MS_REQUEST) && !wb_holds(entry_q[idx].line) &&
-          !snoop_holds(entry_q[idx].line) && (entry_q[idx].own_read == OWN_NONE);
+          !snoop_holds(entry_q[idx].line) && (entry_q[idx].own_read == OWN_NONE) &&
+          !entry_q[idx].ack_due;
       want_fill_dc[idx] = (entry_q[idx].phase == MS_FILL) && !entry_q[idx].to_stack;
       want_fill_sc[idx] = (entry_q[idx].phase == MS_FILL) && entry_q[idx].to_stack;
       want_wake[idx] = entry_q[idx].wake_due;
@@ -478,7 +463,7 @@ module wd_mhu_mshr
   // First waiters settled, and lines that left their cache
   logic [MSHR_ENTRIES-1:0] settled;
   logic [MSHR_ENTRIES-1:0] line_gone;
-  logic [MSHR_ENTRIES-1:0] restarted;
+  logic [MSHR_ENTRIES-1:0] snooped;
 
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
@@ -490,26 +475,41 @@ module wd_mhu_mshr
         WAITER_ATOMIC: settled[idx] = sq_mshr_atomic_done;
         default:       settled[idx] = 1'b0;
       endcase
+      snooped[idx]   = snoop_mshr_probe.valid && (snoop_mshr_probe.line == entry_q[idx].line);
       line_gone[idx] = 1'b0;
       for (int port = 0; port < NUM_INVAL; port++) begin
         line_gone[idx] |= mhu_mshr_line_gone[port].valid
                        && (mhu_mshr_line_gone[port].line == entry_q[idx].line);
       end
-      restarted[idx] = 1'b0;
-      for (int port = 0; port < Ports; port++) begin
-        restarted[idx] |= port_restart[port] && (port_match_idx[port] == mshr_idx_t'(idx));
-      end
     end
   end
+
+  function automatic mshr_entry_t installed(mshr_entry_t entry);
+    mshr_entry_t next;
+    next         = entry;
+    next.ack_due = entry.from_l2;
+    if (entry.want_m && (entry.state == MESI_S)) begin
+      next.phase    = MS_REQUEST;
+      next.from_l2  = 1'b0;
+      next.hint     = 1'b1;
+      next.own_read = OWN_NONE;
+    end else begin
+      next.phase    = MS_HOLD;
+      next.wake_due = 1'b1;
+    end
+    return next;
+  endfunction
 
   always_comb begin
     entry_d   = entry_q;
     freed_any = 1'b0;
 
     // A waiter that completed or was squashed is gone. A held line that left
-    // its cache keeps nothing for its waiter, which will miss again.
+    // its cache keeps nothing for its waiter, which will miss again, and a
+    // held line taken to S by a snoop may no longer serve a store waiter.
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      if (settled[idx] || (line_gone[idx] && (entry_q[idx].phase == MS_HOLD))) begin
+      if (settled[idx] || ((line_gone[idx] || snooped[idx]) && (entry_q[idx].phase == MS_HOLD)))
+      begin
         entry_d[idx].waiter = WAITER_NONE;
       end
       if (line_gone[idx]) begin
@@ -545,28 +545,6 @@ module wd_mhu_mshr
           entry_d[free_idx].want_m   = 1'b1;
           entry_d[free_idx].own_read = OWN_DUE;
         end
-      end
-    end
-
-    // A held MSHR starts again for a miss of its own side, with that miss as
-    // its first waiter
-    for (int port = Ports - 1; port >= 0; port--) begin
-      if (port_restart[port]) begin
-        entry_d[port_match_idx[port]].phase      = STACK_CACHE ? MS_LOOKUP : MS_REQUEST;
-        entry_d[port_match_idx[port]].from_l2    = 1'b0;
-        entry_d[port_match_idx[port]].state      = MESI_I;
-        entry_d[port_match_idx[port]].wake_error = 1'b0;
-        entry_d[port_match_idx[port]].hint       = 1'b0;
-        entry_d[port_match_idx[port]].want_m     = 1'b0;
-        entry_d[port_match_idx[port]].own_read   = OWN_NONE;
-        entry_d[port_match_idx[port]].waiter     = waiter_kind(port);
-        entry_d[port_match_idx[port]].waiter_idx = waiter_index(port);
-      end
-    end
-    for (int port = 0; port < Ports; port++) begin
-      if (port_restart[port] && cache_mshr_miss[port].want_m) begin
-        entry_d[port_match_idx[port]].want_m   = 1'b1;
-        entry_d[port_match_idx[port]].own_read = OWN_DUE;
       end
     end
 
@@ -653,15 +631,13 @@ module wd_mhu_mshr
     if (sc_fill_start) begin
       entry_d[first_set(want_fill_sc)].phase = MS_FILLING;
     end
+    // An install in S for a write intent asks for M at once, with the hint,
+    // and wakes nobody yet, since the waiting store could not complete.
     if (dc_mhu_fill_done.valid) begin
-      entry_d[dc_mhu_fill_done.mshr].phase    = MS_HOLD;
-      entry_d[dc_mhu_fill_done.mshr].wake_due = 1'b1;
-      entry_d[dc_mhu_fill_done.mshr].ack_due  = entry_q[dc_mhu_fill_done.mshr].from_l2;
+      entry_d[dc_mhu_fill_done.mshr] = installed(entry_q[dc_mhu_fill_done.mshr]);
     end
     if (sc_mhu_fill_done.valid) begin
-      entry_d[sc_mhu_fill_done.mshr].phase    = MS_HOLD;
-      entry_d[sc_mhu_fill_done.mshr].wake_due = 1'b1;
-      entry_d[sc_mhu_fill_done.mshr].ack_due  = entry_q[sc_mhu_fill_done.mshr].from_l2;
+      entry_d[sc_mhu_fill_done.mshr] = installed(entry_q[sc_mhu_fill_done.mshr]);
     end
 
     // wake and acknowledgement sent
@@ -677,7 +653,7 @@ module wd_mhu_mshr
       mshr_all_release[idx] = (entry_q[idx].phase == MS_HOLD)
                            && (entry_q[idx].waiter == WAITER_NONE)
                            && !entry_q[idx].wake_due && !entry_q[idx].ack_due
-                           && !own_in_flight(entry_q[idx].own_read) && !restarted[idx];
+                           && !own_in_flight(entry_q[idx].own_read);
       if (mshr_all_release[idx]) begin
         entry_d[idx].phase = MS_FREE;
         freed_any          = 1'b1;
