@@ -34,9 +34,12 @@ grant ack      L1 to L2  grant acknowledgement
 
 A GetM carries the S hint when this L1 held the line in S, in either cache,
 when the MSHR formed the request, which makes it an upgrade. The MSHR finds
-this by looking up the requesting cache itself (section 2.1) and clears the
-hint when the line is invalidated or evicted before the request is offered.
-Once offered, the request and its hint stay unchanged until the L2 takes it.
+this by looking up the requesting cache itself (section 2.2), and a line
+installed in S for a store gives the hint at once (rule 8). A snoop
+invalidation of the line before the request is offered clears the hint. An S
+copy dropped silently as a victim under upgrade (rule 5) keeps it, because
+the L2 still lists that copy. Once offered, the request and its hint stay
+unchanged until the L2 takes it.
 
 The L2 answers every GetM with a grant in M that carries both data beats,
 with the hint or without it, and the L1 installs the granted data over any S
@@ -85,19 +88,20 @@ model run found a counterexample without them (section 4).
    and every eviction of a line, is reported to the load queue.
 #. An installed line stays with its MSHR until the first access that waited
    on it has completed or is gone. The first waiter is the access whose miss
-   allocated the MSHR. A load completes when it has its data or fault, and a
-   squashed or committed load is gone. A commit-buffer write completes when a
+   allocated the MSHR. A load completes when it has its data or fault, or
+   its first part when it crosses a line, and a squashed or committed load
+   is gone. A commit-buffer write completes when a
    write of the line is performed at the store port of the cache that holds
    it, and an atomic when it reports its completion. Neither can be squashed.
-   While the line is held, a miss on it from the other cache is refused and
-   retried after an MSHR is freed, so the line cannot migrate back. A miss on
-   it from the same cache means the line was lost there or is held in S for a
-   store, so it starts the MSHR again with that miss as the first waiter. A
-   snoop invalidation or an eviction of the held line ends the hold, since its
-   waiter will miss again. No access can wait on a held line for ever,
-   because every first waiter completes or is squashed without needing the
-   other cache, and two sides that share a line take turns, each completing
-   one access a turn.
+   While the line is held, every new miss on it is refused and retried after
+   an MSHR is freed, so the line cannot migrate back. A line installed in S
+   for an MSHR with write intent is not held: the MSHR sends a GetM with the
+   hint at once and wakes its waiters only after that grant, because a store
+   could not complete on the S copy. A snoop of the held line, or its
+   eviction, ends the hold, since the line is gone or may no longer serve a
+   store. No access waits on a held line for ever, because every first waiter
+   completes or is squashed without needing the other cache, and two sides
+   that share a line take turns, each completing at least one access a turn.
 #. A GetS or GetM is not offered while the L2 has not yet taken the answer
    to a snoop of the same line. An L2 that checks a request against the
    answers it has taken then never sees a request from an L1 it still
@@ -108,7 +112,8 @@ model run found a counterexample without them (section 4).
    it after the answer (section 1.3).
 #. A miss with write intent that merges into an MSHR raises the MSHR to
    GetM only while its request is not yet offered. Once a GetS is offered,
-   the store waits for the grant and then misses again as an upgrade.
+   the MSHR keeps the write intent, and a grant in S is followed by a GetM
+   for the upgrade (rule 8).
 
 1.3 Rules assumed of the L2
 ---------------------------

@@ -189,7 +189,8 @@ Signal                 Dir  Meaning
 =====================  ===  ==========================================================
 lq_mhu_miss_idx[4]     in   load-queue index behind load miss ports 0, 1, 3 and 4, in
                             the cycle of the miss
-lq_mhu_settled[64]     in   entry has its data or fault, or is free
+lq_mhu_settled[64]     in   entry has its data or fault or the first part of a
+                            line-crossing load, or is free
 cb_mhu_dc_write        in   line of a commit-buffer write taken by the data cache
 cb_mhu_sc_write        in   line of a commit-buffer write taken by the stack cache
 dc_cb_wr_rsp           in   answer to each data-cache write, in order
@@ -200,16 +201,17 @@ sq_mhu_atomic_done     in   an AMO, LR or SC has completed
 A miss at port 2 that has no commit-buffer answer in its cycle comes from an
 atomic. The MHU keeps the lines of at most four commit-buffer writes in flight
 at each store port, and a write answered with ``done`` completes a waiting
-write of its line. While the line is held, a miss from the other cache is
-refused and retried after ``mhu_all_mshr_free``. A miss from the same cache
-starts the MSHR again, with that miss as the new first waiter, and is refused
-for a cycle or two while the MSHR's wake or grant acknowledgement is pending.
-A snoop invalidation or eviction of the held line ends the hold.
+write of its line. While the line is held, every miss on it is refused and
+retried after ``mhu_all_mshr_free``, which also absorbs a miss whose tag read
+came before the install. A snoop or an eviction of the held line ends the
+hold. An install in S for an MSHR with write intent sends a GetM at once and
+does not wake the waiters until that grant is installed.
 
 For the S hint of a GetM the MSHR also looks up the requesting cache through
 its coherence port, with ``read``, ``inv`` and ``down`` low, and sends the
 GetM only after that answer. The hint is set when the answer was S and no
-``mhu_all_inval`` of the line has been seen since the lookup was sent.
+snoop invalidation of the line has been seen since the lookup was sent, and
+it is cleared by such an invalidation until the GetM is first offered.
 
 The coherence port of each cache (``mhu_dc_coh_req``, ``mhu_sc_coh_req``) looks
 up one line. When it hits, the old state and, with ``read``, the line data are

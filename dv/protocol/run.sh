@@ -84,7 +84,7 @@ msg_one=(LINE_COUNT=1)
 msg_two=(LINE_COUNT=2 TRACK_LOADS=false AGENT_READS=false VALUE_MAX=0
          REPLACEMENTS=false CORE_SLOTS=1)
 pipe_one=(LINE_COUNT=1)
-pipe_data=(TRACK_AGE=false AGENT_LINES=1 CHECK_QUIESCENCE=false)
+pipe_data=(TRACK_AGE=false AGENT_LINES=1 CHECK_QUIESCENCE=false WAITER_DELAYS=false)
 pipe_bound=(VALUE_MAX=0 TRACK_AGE=true CHECK_QUIESCENCE=false READY_STALLS=false
             AGENT_EVICTS=false)
 pipe_stall=(VALUE_MAX=0 TRACK_AGE=true CHECK_QUIESCENCE=false READY_STALLS=true

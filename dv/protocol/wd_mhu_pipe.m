@@ -220,6 +220,14 @@ begin
       mshr[l].wait = 0);
 end;
 
+-- A first waiter exists now, or an install in this cycle's port write makes
+-- one, so that a delay or a squash can change the outcome of the cycle
+function waiter_may_move() : boolean;
+begin
+  return (exists x : Line do mshr[x].phase = PH_DONE endexists) |
+    (port.owner = PORT_MSHR & mshr[port.line].phase = PH_INSTALL_W);
+end;
+
 function channel_candidate() : boolean;
 begin
   return chan.kind != CH_IDLE |
@@ -730,8 +738,7 @@ ruleset s : Side; l : Line; k : OpKind; ready : boolean; pick : Line; move : Wai
     (k != OP_NONE | (s = SC & l = 0)) & (k != OP_LOAD | CORE_LOADS) &
     (ready | (READY_STALLS & channel_candidate())) &
     (pick = 0 | wants_port(pick)) &
-    (move = W_REPLAY |
-     WAITER_DELAYS & exists x : Line do mshr[x].phase = PH_DONE endexists)
+    (move = W_REPLAY | WAITER_DELAYS & waiter_may_move())
   ==>
   begin
     tick(s, l, k, ready, pick, move);

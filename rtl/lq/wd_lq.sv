@@ -643,7 +643,9 @@ module wd_lq
   // ==========================================================================
 
   // The entry behind each load miss port in this cycle, and the entries that
-  // have finished or are free, so that a held line can be released
+  // have finished or are free, so that a held line can be released. A load
+  // that crosses a line counts as finished once its first part is in, so
+  // that two such loads from the two caches cannot hold each other's line.
   always_comb begin
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
       lq_mhu_miss_idx[pipe] = pipe_update[pipe].lq_idx;
@@ -652,7 +654,8 @@ module wd_lq
       lq_mhu_miss_idx[NUM_LD_PIPES+port] = sc_lq_rd_rsp[port].tag.lq_idx;
     end
     for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      lq_mhu_settled[entry] = !entry_ctrl_q[entry].valid || (entry_ctrl_q[entry].state == ST_DONE);
+      lq_mhu_settled[entry] = !entry_ctrl_q[entry].valid || entry_ctrl_q[entry].part
+                           || (entry_ctrl_q[entry].state == ST_DONE);
     end
   end
 

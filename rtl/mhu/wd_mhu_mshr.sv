@@ -464,6 +464,7 @@ module wd_mhu_mshr
   logic [MSHR_ENTRIES-1:0] settled;
   logic [MSHR_ENTRIES-1:0] line_gone;
   logic [MSHR_ENTRIES-1:0] snooped;
+  logic [MSHR_ENTRIES-1:0] snoop_inv;
 
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
@@ -476,6 +477,7 @@ module wd_mhu_mshr
         default:       settled[idx] = 1'b0;
       endcase
       snooped[idx]   = snoop_mshr_probe.valid && (snoop_mshr_probe.line == entry_q[idx].line);
+      snoop_inv[idx] = snooped[idx] && (snoop_mshr_probe.op == SNP_INV);
       line_gone[idx] = 1'b0;
       for (int port = 0; port < NUM_INVAL; port++) begin
         line_gone[idx] |= mhu_mshr_line_gone[port].valid
@@ -512,7 +514,9 @@ module wd_mhu_mshr
       begin
         entry_d[idx].waiter = WAITER_NONE;
       end
-      if (line_gone[idx]) begin
+      // The hint follows the L2's view: an S copy dropped silently as an
+      // upgrade victim is still listed there, an invalidated one is not.
+      if (snoop_inv[idx]) begin
         if (entry_q[idx].own_read == OWN_SENT) begin
           entry_d[idx].own_read = OWN_STALE;
         end
@@ -570,7 +574,7 @@ module wd_mhu_mshr
         entry_d[coh_mshr_lookup_dc_rsp.mshr].hint = coh_mshr_lookup_dc_rsp.hit
             && (coh_mshr_lookup_dc_rsp.state == MESI_S)
             && (entry_q[coh_mshr_lookup_dc_rsp.mshr].own_read == OWN_SENT)
-            && !line_gone[coh_mshr_lookup_dc_rsp.mshr];
+            && !snoop_inv[coh_mshr_lookup_dc_rsp.mshr];
       end else begin
         entry_d[coh_mshr_lookup_dc_rsp.mshr].phase = coh_mshr_lookup_dc_rsp.hit ? MS_FILL
                                                                               : MS_REQUEST;
@@ -583,7 +587,7 @@ module wd_mhu_mshr
         entry_d[coh_mshr_lookup_sc_rsp.mshr].hint = coh_mshr_lookup_sc_rsp.hit
             && (coh_mshr_lookup_sc_rsp.state == MESI_S)
             && (entry_q[coh_mshr_lookup_sc_rsp.mshr].own_read == OWN_SENT)
-            && !line_gone[coh_mshr_lookup_sc_rsp.mshr];
+            && !snoop_inv[coh_mshr_lookup_sc_rsp.mshr];
       end else begin
         entry_d[coh_mshr_lookup_sc_rsp.mshr].phase = coh_mshr_lookup_sc_rsp.hit ? MS_FILL
                                                                               : MS_REQUEST;
