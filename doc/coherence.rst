@@ -281,9 +281,16 @@ snoop bound                     every snoop is answered within 8 cycles of
                                 channel held not ready
 =============================== ==============================================
 
+The pipeline model holds an installed line until its first waiter replays
+(rule 8). With WAITER_DELAYS set, the first waiter may be delayed any number
+of cycles and a load waiter may be squashed, while the line stays held.
+
 The runs are listed below with their sizes, as run by run.sh with two
 threads on a shared machine. Each run leaves out what the last column names,
-so that it finishes within five minutes.
+so that it finishes within five minutes. The message model, pipe_data and
+pipe_stall figures come from the run before first-waiter delays were added.
+pipe_one_line and pipe_bound were rerun with them on a heavily loaded machine,
+and a full run of run.sh with the delays has not been completed.
 
 ============== ============ ======== ===================================================
 Run            States       Time (s) Left out
@@ -293,18 +300,19 @@ msg_one_line   50,058       1        victims at install, request-channel blockin
 msg_two_lines  1,681,235    116      data values, load order, reads of the second agent
                                      (downgrades), replacement evictions other than
                                      victims; one core access in flight at a time
-pipe_one_line  1,886        0        victims, two snoops in flight
+pipe_one_line  3,006        1        victims, two snoops in flight
 pipe_data      995,424      86       snoop ages; the second agent touches line 0 only;
-                                     reachability of quiescence
-pipe_bound     283,519      19       data values, channel backpressure, evictions by the
+                                     reachability of quiescence; first-waiter delays
+pipe_bound     778,852      175      data values, channel backpressure, evictions by the
                                      second agent, reachability of quiescence
 pipe_stall     437,834      27       data values, core loads, evictions by the second
                                      agent, reachability of quiescence
 ============== ============ ======== ===================================================
 
 The longest counted snoop latency was found by rerunning with a tighter
-bound. Without backpressure (pipe_bound) it is 6 cycles: the run passes with
-the bound set to 6 and fails with 5. With backpressure (pipe_stall) it is 8
+bound, before first-waiter delays were added. Without backpressure
+(pipe_bound) it is 6 cycles: the run passes with the bound set to 6 and
+fails with 5. With backpressure (pipe_stall) it is 8
 cycles, exactly the bound: the run fails with 7. Both full runs and the six
 fault runs take about six minutes together.
 

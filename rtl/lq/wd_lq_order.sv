@@ -133,12 +133,15 @@ module wd_lq_order
       performed_now[entry] = lq_order_ctrl[entry].valid && lq_order_ctrl[entry].perf;
     end
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      if (eau_order_claim[slot].valid) begin
+      if (eau_order_claim[slot].valid && lq_order_ctrl[eau_order_claim[slot].lq_idx].valid) begin
         performed_now[eau_order_claim[slot].lq_idx] = 1'b1;
       end
     end
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
+      // the same conditions that set the entry's performed bit
       if (pipe_order_update[pipe].valid
+          && lq_order_ctrl[pipe_order_update[pipe].lq_idx].valid
+          && !lq_order_ctrl[pipe_order_update[pipe].lq_idx].finish
           && (pipe_order_update[pipe].kind inside {OUT_DONE, OUT_PART})) begin
         performed_now[pipe_order_update[pipe].lq_idx] = 1'b1;
       end
