@@ -418,14 +418,16 @@ module wd_mhu_mshr
   assign mshr_snoop_probe_rsp.dirty = |probe_hit && (entry_q[probe_idx].state == MESI_M);
   assign mshr_snoop_probe_rsp.data  = buffer_q[probe_idx];
 
-  // An S victim whose MSHR is upgrading it leaves without a notice
+  // An S victim whose MSHR is upgrading it leaves without a notice, also
+  // once the grant waits in the fill buffer, since the L2 lists the line in M.
   function automatic logic upgrading(logic valid, line_addr_t line, wd_mesi_e state, logic stack);
     logic found;
     found = 1'b0;
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       if ((entry_q[idx].line == line) && entry_q[idx].want_m
           && (entry_q[idx].to_stack == stack)
-          && (entry_q[idx].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST, MS_WAIT, MS_BEAT})) begin
+          && ((entry_q[idx].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST, MS_WAIT, MS_BEAT})
+              || ((entry_q[idx].phase inside {MS_FILL, MS_FILLING}) && entry_q[idx].from_l2))) begin
         found = 1'b1;
       end
     end
