@@ -287,10 +287,10 @@ of cycles and a load waiter may be squashed, while the line stays held.
 
 The runs are listed below with their sizes, as run by run.sh with two
 threads on a shared machine. Each run leaves out what the last column names,
-so that it finishes within five minutes. The message model, pipe_data and
-pipe_stall figures come from the run before first-waiter delays were added.
-pipe_one_line and pipe_bound were rerun with them on a heavily loaded machine,
-and a full run of run.sh with the delays has not been completed.
+so that it finishes within five minutes. The message model and pipe_data
+figures come from the run before first-waiter delays were added. The other
+pipeline runs were repeated with the delays, one at a time, on a heavily
+loaded machine, and a full run of run.sh with them has not been completed.
 
 ============== ============ ======== ===================================================
 Run            States       Time (s) Left out
@@ -305,7 +305,7 @@ pipe_data      995,424      86       snoop ages; the second agent touches line 0
                                      reachability of quiescence; first-waiter delays
 pipe_bound     778,852      175      data values, channel backpressure, evictions by the
                                      second agent, reachability of quiescence
-pipe_stall     437,834      27       data values, core loads, evictions by the second
+pipe_stall     1,284,710    206      data values, core loads, evictions by the second
                                      agent, reachability of quiescence
 ============== ============ ======== ===================================================
 
