@@ -6,8 +6,7 @@ module wd_mhu_mshr
   import wd_pkg::*;
   import wd_mhu_pkg::*;
 #(
-    parameter bit          STACK_CACHE = 1'b1,
-    parameter int unsigned HOLD        = HOLD_CYCLES
+    parameter bit STACK_CACHE = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,6 +17,20 @@ module wd_mhu_mshr
     output wd_miss_rsp_t  [NUM_MISS_PORTS-1:0] mshr_cache_miss_rsp,
     output wd_mshr_wake_t                      mshr_all_wake,
     output logic                               mshr_all_free,
+
+    // First waiters: load-queue index of each load miss, loads finished or
+    // gone, and accesses performed at the store ports
+    input  lq_idx_t        [NUM_LD_PIPES+NUM_SC_PORTS-1:0] lq_mshr_miss_idx,
+    input  logic           [               LQ_ENTRIES-1:0] lq_mshr_settled,
+    input  logic                                           dc_mshr_st_from_cb,
+    input  wd_line_inval_t                                 dc_mshr_st_done,
+    input  wd_line_inval_t                                 sc_mshr_st_done,
+    input  logic                                           sq_mshr_atomic_done,
+    input  wd_line_inval_t [                NUM_INVAL-1:0] mhu_mshr_line_gone,
+    output logic           [             MSHR_ENTRIES-1:0] mshr_all_waiting,
+    output logic           [             MSHR_ENTRIES-1:0] mshr_all_release,
+    output line_addr_t     [             MSHR_ENTRIES-1:0] mshr_all_line,
+    output logic           [             MSHR_ENTRIES-1:0] mshr_all_to_stack,
 
     // Lookups of the other cache
     output mshr_lookup_t mshr_coh_lookup_dc,
@@ -71,7 +84,7 @@ module wd_mhu_mshr
 
   mshr_entry_t [ MSHR_ENTRIES-1:0]                   entry_q;
   mshr_entry_t [ MSHR_ENTRIES-1:0]                   entry_d;
-  line_data_t [MSHR_ENTRIES-1:0]                     buffer_q;
+  line_data_t  [ MSHR_ENTRIES-1:0]                   buffer_q;
 
   // ==========================================================================
   // Miss ports: merge into a live MSHR or allocate one a cycle
@@ -89,6 +102,33 @@ module wd_mhu_mshr
   logic        [        Ports-1:0]                   port_with_alloc;
   logic                                              refuse_retry;
 
+  // An entry with an own lookup in flight keeps its index until the answer
+  function automatic logic own_in_flight(own_read_e own_read);
+    return (own_read == OWN_SENT) || (own_read == OWN_STALE);
+  endfunction
+
+  // First waiter of a miss from each port. A miss at the data-cache store
+  // port without a commit-buffer answer comes from an atomic.
+  function automatic waiter_e waiter_kind(int port);
+    if (port == int'(DC_ST_MISS_PORT)) begin
+      return dc_mshr_st_from_cb ? WAITER_STORE : WAITER_ATOMIC;
+    end
+    if (port == int'(SC_WR_MISS_PORT)) begin
+      return WAITER_STORE;
+    end
+    return WAITER_LOAD;
+  endfunction
+
+  function automatic lq_idx_t waiter_index(int port);
+    if (port < int'(DC_ST_MISS_PORT)) begin
+      return lq_mshr_miss_idx[port];
+    end
+    if ((port >= int'(SC_RD_MISS_PORT)) && (port < int'(SC_WR_MISS_PORT))) begin
+      return lq_mshr_miss_idx[port-int'(SC_RD_MISS_PORT)+NUM_LD_PIPES];
+    end
+    return '0;
+  endfunction
+
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       port_match_idx[port] = '0;
@@ -99,6 +139,7 @@ module wd_mhu_mshr
           port_match_idx[port] = mshr_idx_t'(idx);
         end
       end
+      // A held line refuses every new miss until its first waiter is gone
       port_held[port]  = cache_mshr_miss[port].valid && |port_match[port]
                       && (entry_q[port_match_idx[port]].phase == MS_HOLD);
       port_merge[port] = cache_mshr_miss[port].valid && |port_match[port] && !port_held[port];
@@ -180,12 +221,22 @@ module wd_mhu_mshr
   logic      [MSHR_ENTRIES-1:0] want_ack;
   mshr_idx_t                    request_rr_q;
 
+  // The other cache is looked up for a migration and the requesting cache
+  // itself for the S hint. They are different ports, so one MSHR never has
+  // two lookups at one cache.
+  logic      [MSHR_ENTRIES-1:0] want_own;
+
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      want_lookup_dc[idx] = (entry_q[idx].phase == MS_LOOKUP) && entry_q[idx].to_stack;
-      want_lookup_sc[idx] = (entry_q[idx].phase == MS_LOOKUP) && !entry_q[idx].to_stack;
+      want_own[idx] = (entry_q[idx].own_read == OWN_DUE)
+                   && (entry_q[idx].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST});
+      want_lookup_dc[idx] = ((entry_q[idx].phase == MS_LOOKUP) && entry_q[idx].to_stack)
+                         || (want_own[idx] && !entry_q[idx].to_stack);
+      want_lookup_sc[idx] = ((entry_q[idx].phase == MS_LOOKUP) && !entry_q[idx].to_stack)
+                         || (want_own[idx] && entry_q[idx].to_stack);
       want_request[idx] = (entry_q[idx].phase == MS_REQUEST) && !wb_holds(entry_q[idx].line) &&
-          !snoop_holds(entry_q[idx].line);
+          !snoop_holds(entry_q[idx].line) && (entry_q[idx].own_read == OWN_NONE) &&
+          !entry_q[idx].ack_due;
       want_fill_dc[idx] = (entry_q[idx].phase == MS_FILL) && !entry_q[idx].to_stack;
       want_fill_sc[idx] = (entry_q[idx].phase == MS_FILL) && entry_q[idx].to_stack;
       want_wake[idx] = entry_q[idx].wake_due;
@@ -238,10 +289,12 @@ module wd_mhu_mshr
     mshr_coh_lookup_dc.valid = live_i && |want_lookup_dc;
     mshr_coh_lookup_dc.mshr  = lookup_dc_idx;
     mshr_coh_lookup_dc.line  = entry_q[lookup_dc_idx].line;
+    mshr_coh_lookup_dc.own   = !entry_q[lookup_dc_idx].to_stack;
     mshr_coh_lookup_sc       = '0;
     mshr_coh_lookup_sc.valid = live_i && STACK_CACHE && |want_lookup_sc;
     mshr_coh_lookup_sc.mshr  = lookup_sc_idx;
     mshr_coh_lookup_sc.line  = entry_q[lookup_sc_idx].line;
+    mshr_coh_lookup_sc.own   = entry_q[lookup_sc_idx].to_stack;
   end
 
   always_comb begin
@@ -250,6 +303,7 @@ module wd_mhu_mshr
     mshr_l2_get.mshr   = request_idx;
     mshr_l2_get.line   = entry_q[request_idx].line;
     mshr_l2_get.want_m = entry_q[request_idx].want_m;
+    mshr_l2_get.hint   = entry_q[request_idx].want_m && entry_q[request_idx].hint;
   end
 
   always_comb begin
@@ -364,14 +418,16 @@ module wd_mhu_mshr
   assign mshr_snoop_probe_rsp.dirty = |probe_hit && (entry_q[probe_idx].state == MESI_M);
   assign mshr_snoop_probe_rsp.data  = buffer_q[probe_idx];
 
-  // An S victim whose MSHR is upgrading it leaves without a notice
+  // An S victim whose MSHR is upgrading it leaves without a notice, also
+  // once the grant waits in the fill buffer, since the L2 lists the line in M.
   function automatic logic upgrading(logic valid, line_addr_t line, wd_mesi_e state, logic stack);
     logic found;
     found = 1'b0;
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       if ((entry_q[idx].line == line) && entry_q[idx].want_m
           && (entry_q[idx].to_stack == stack)
-          && (entry_q[idx].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST, MS_WAIT, MS_BEAT})) begin
+          && ((entry_q[idx].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST, MS_WAIT, MS_BEAT})
+              || ((entry_q[idx].phase inside {MS_FILL, MS_FILLING}) && entry_q[idx].from_l2))) begin
         found = 1'b1;
       end
     end
@@ -406,9 +462,71 @@ module wd_mhu_mshr
                     && (l2_mshr_grant.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M});
   assign grant_idx = mshr_idx_t'(l2_mshr_grant.id);
 
+  // First waiters settled, and lines that left their cache
+  logic [MSHR_ENTRIES-1:0] settled;
+  logic [MSHR_ENTRIES-1:0] line_gone;
+  logic [MSHR_ENTRIES-1:0] snooped;
+  logic [MSHR_ENTRIES-1:0] snoop_inv;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      wd_line_inval_t st_done;
+      st_done = entry_q[idx].to_stack ? sc_mshr_st_done : dc_mshr_st_done;
+      unique case (entry_q[idx].waiter)
+        WAITER_LOAD:   settled[idx] = lq_mshr_settled[entry_q[idx].waiter_idx];
+        WAITER_STORE:  settled[idx] = st_done.valid && (st_done.line == entry_q[idx].line);
+        WAITER_ATOMIC: settled[idx] = sq_mshr_atomic_done;
+        default:       settled[idx] = 1'b0;
+      endcase
+      snooped[idx]   = snoop_mshr_probe.valid && (snoop_mshr_probe.line == entry_q[idx].line);
+      snoop_inv[idx] = snooped[idx] && (snoop_mshr_probe.op == SNP_INV);
+      line_gone[idx] = 1'b0;
+      for (int port = 0; port < NUM_INVAL; port++) begin
+        line_gone[idx] |= mhu_mshr_line_gone[port].valid
+                       && (mhu_mshr_line_gone[port].line == entry_q[idx].line);
+      end
+    end
+  end
+
+  function automatic mshr_entry_t installed(mshr_entry_t entry);
+    mshr_entry_t next;
+    next         = entry;
+    next.ack_due = entry.from_l2;
+    if (entry.want_m && (entry.state == MESI_S)) begin
+      next.phase    = MS_REQUEST;
+      next.from_l2  = 1'b0;
+      next.hint     = 1'b1;
+      next.own_read = OWN_NONE;
+    end else begin
+      next.phase    = MS_HOLD;
+      next.wake_due = 1'b1;
+    end
+    return next;
+  endfunction
+
   always_comb begin
     entry_d   = entry_q;
     freed_any = 1'b0;
+
+    // A waiter that completed or was squashed is gone. A held line that left
+    // its cache keeps nothing for its waiter, which will miss again, and a
+    // held line taken to S by a snoop may no longer serve a store waiter.
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (settled[idx] || ((line_gone[idx] || snooped[idx]) && (entry_q[idx].phase == MS_HOLD)))
+      begin
+        entry_d[idx].waiter = WAITER_NONE;
+      end
+      // The hint follows the L2's view: an S copy dropped silently as an
+      // upgrade victim is still listed there, an invalidated one is not.
+      if (snoop_inv[idx]) begin
+        if (entry_q[idx].own_read == OWN_SENT) begin
+          entry_d[idx].own_read = OWN_STALE;
+        end
+        if (!(mshr_l2_get.valid && (request_idx == mshr_idx_t'(idx)))) begin
+          entry_d[idx].hint = 1'b0;
+        end
+      end
+    end
 
     // Merges raise the write intent while the request is unsent. A request
     // already on the channel keeps its opcode until the L2 takes it.
@@ -422,33 +540,61 @@ module wd_mhu_mshr
 
     // allocation
     if (alloc_valid) begin
-      entry_d[free_idx]          = '0;
-      entry_d[free_idx].phase    = STACK_CACHE ? MS_LOOKUP : MS_REQUEST;
-      entry_d[free_idx].line     = cache_mshr_miss[alloc_port].line;
-      entry_d[free_idx].to_stack = STACK_CACHE && cache_mshr_miss[alloc_port].to_stack;
+      entry_d[free_idx]            = '0;
+      entry_d[free_idx].phase      = STACK_CACHE ? MS_LOOKUP : MS_REQUEST;
+      entry_d[free_idx].line       = cache_mshr_miss[alloc_port].line;
+      entry_d[free_idx].to_stack   = STACK_CACHE && cache_mshr_miss[alloc_port].to_stack;
+      entry_d[free_idx].waiter     = waiter_kind(int'(alloc_port));
+      entry_d[free_idx].waiter_idx = waiter_index(int'(alloc_port));
       for (int port = 0; port < Ports; port++) begin
         if (port_with_alloc[port] && cache_mshr_miss[port].want_m) begin
-          entry_d[free_idx].want_m = 1'b1;
+          entry_d[free_idx].want_m   = 1'b1;
+          entry_d[free_idx].own_read = OWN_DUE;
         end
       end
     end
 
-    // lookups issued and answered
+    // Lookups issued and answered. An answer from the requesting cache itself
+    // only sets the hint, and a line that left since then gives none.
     if (mshr_coh_lookup_dc.valid && coh_mshr_lookup_dc_taken) begin
-      entry_d[lookup_dc_idx].phase = MS_PROBE;
+      if (mshr_coh_lookup_dc.own) begin
+        entry_d[lookup_dc_idx].own_read = OWN_SENT;
+      end else begin
+        entry_d[lookup_dc_idx].phase = MS_PROBE;
+      end
     end
     if (mshr_coh_lookup_sc.valid && coh_mshr_lookup_sc_taken) begin
-      entry_d[lookup_sc_idx].phase = MS_PROBE;
+      if (mshr_coh_lookup_sc.own) begin
+        entry_d[lookup_sc_idx].own_read = OWN_SENT;
+      end else begin
+        entry_d[lookup_sc_idx].phase = MS_PROBE;
+      end
     end
     if (coh_mshr_lookup_dc_rsp.valid) begin
-      entry_d[coh_mshr_lookup_dc_rsp.mshr].phase = coh_mshr_lookup_dc_rsp.hit ? MS_FILL
-                                                                            : MS_REQUEST;
-      entry_d[coh_mshr_lookup_dc_rsp.mshr].state = coh_mshr_lookup_dc_rsp.state;
+      if (!entry_q[coh_mshr_lookup_dc_rsp.mshr].to_stack) begin
+        entry_d[coh_mshr_lookup_dc_rsp.mshr].own_read = OWN_NONE;
+        entry_d[coh_mshr_lookup_dc_rsp.mshr].hint = coh_mshr_lookup_dc_rsp.hit
+            && (coh_mshr_lookup_dc_rsp.state == MESI_S)
+            && (entry_q[coh_mshr_lookup_dc_rsp.mshr].own_read == OWN_SENT)
+            && !snoop_inv[coh_mshr_lookup_dc_rsp.mshr];
+      end else begin
+        entry_d[coh_mshr_lookup_dc_rsp.mshr].phase = coh_mshr_lookup_dc_rsp.hit ? MS_FILL
+                                                                              : MS_REQUEST;
+        entry_d[coh_mshr_lookup_dc_rsp.mshr].state = coh_mshr_lookup_dc_rsp.state;
+      end
     end
     if (coh_mshr_lookup_sc_rsp.valid) begin
-      entry_d[coh_mshr_lookup_sc_rsp.mshr].phase = coh_mshr_lookup_sc_rsp.hit ? MS_FILL
-                                                                            : MS_REQUEST;
-      entry_d[coh_mshr_lookup_sc_rsp.mshr].state = coh_mshr_lookup_sc_rsp.state;
+      if (entry_q[coh_mshr_lookup_sc_rsp.mshr].to_stack) begin
+        entry_d[coh_mshr_lookup_sc_rsp.mshr].own_read = OWN_NONE;
+        entry_d[coh_mshr_lookup_sc_rsp.mshr].hint = coh_mshr_lookup_sc_rsp.hit
+            && (coh_mshr_lookup_sc_rsp.state == MESI_S)
+            && (entry_q[coh_mshr_lookup_sc_rsp.mshr].own_read == OWN_SENT)
+            && !snoop_inv[coh_mshr_lookup_sc_rsp.mshr];
+      end else begin
+        entry_d[coh_mshr_lookup_sc_rsp.mshr].phase = coh_mshr_lookup_sc_rsp.hit ? MS_FILL
+                                                                              : MS_REQUEST;
+        entry_d[coh_mshr_lookup_sc_rsp.mshr].state = coh_mshr_lookup_sc_rsp.state;
+      end
     end
 
     // request sent
@@ -463,7 +609,7 @@ module wd_mhu_mshr
     if (grant_valid && l2_mshr_grant.last) begin
       if (l2_mshr_grant.error) begin
         entry_d[grant_idx].phase      = MS_HOLD;
-        entry_d[grant_idx].hold       = '0;
+        entry_d[grant_idx].waiter     = WAITER_NONE;
         entry_d[grant_idx].wake_due   = 1'b1;
         entry_d[grant_idx].wake_error = 1'b1;
       end else begin
@@ -491,17 +637,13 @@ module wd_mhu_mshr
     if (sc_fill_start) begin
       entry_d[first_set(want_fill_sc)].phase = MS_FILLING;
     end
+    // An install in S for a write intent asks for M at once, with the hint,
+    // and wakes nobody yet, since the waiting store could not complete.
     if (dc_mhu_fill_done.valid) begin
-      entry_d[dc_mhu_fill_done.mshr].phase    = MS_HOLD;
-      entry_d[dc_mhu_fill_done.mshr].hold     = hold_t'(HOLD - 1);
-      entry_d[dc_mhu_fill_done.mshr].wake_due = 1'b1;
-      entry_d[dc_mhu_fill_done.mshr].ack_due  = entry_q[dc_mhu_fill_done.mshr].from_l2;
+      entry_d[dc_mhu_fill_done.mshr] = installed(entry_q[dc_mhu_fill_done.mshr]);
     end
     if (sc_mhu_fill_done.valid) begin
-      entry_d[sc_mhu_fill_done.mshr].phase    = MS_HOLD;
-      entry_d[sc_mhu_fill_done.mshr].hold     = hold_t'(HOLD - 1);
-      entry_d[sc_mhu_fill_done.mshr].wake_due = 1'b1;
-      entry_d[sc_mhu_fill_done.mshr].ack_due  = entry_q[sc_mhu_fill_done.mshr].from_l2;
+      entry_d[sc_mhu_fill_done.mshr] = installed(entry_q[sc_mhu_fill_done.mshr]);
     end
 
     // wake and acknowledgement sent
@@ -512,16 +654,25 @@ module wd_mhu_mshr
       entry_d[ack_idx].ack_due = 1'b0;
     end
 
-    // hold countdown and release
+    // release once the first waiter is gone
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      if (entry_q[idx].phase == MS_HOLD) begin
-        if (entry_q[idx].hold != '0) begin
-          entry_d[idx].hold = entry_q[idx].hold - 1'b1;
-        end else if (!entry_q[idx].wake_due && !entry_q[idx].ack_due) begin
-          entry_d[idx].phase = MS_FREE;
-          freed_any          = 1'b1;
-        end
+      mshr_all_release[idx] = (entry_q[idx].phase == MS_HOLD)
+                           && (entry_q[idx].waiter == WAITER_NONE)
+                           && !entry_q[idx].wake_due && !entry_q[idx].ack_due
+                           && !own_in_flight(entry_q[idx].own_read);
+      if (mshr_all_release[idx]) begin
+        entry_d[idx].phase = MS_FREE;
+        freed_any          = 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      mshr_all_waiting[idx]  = (entry_q[idx].phase == MS_HOLD)
+                            && (entry_q[idx].waiter != WAITER_NONE);
+      mshr_all_line[idx] = entry_q[idx].line;
+      mshr_all_to_stack[idx] = entry_q[idx].to_stack;
     end
   end
 
@@ -554,8 +705,8 @@ module wd_mhu_mshr
     assign take_sc   = coh_mshr_lookup_sc_rsp.valid && coh_mshr_lookup_sc_rsp.hit
                     && (coh_mshr_lookup_sc_rsp.mshr == mshr_idx_t'(idx));
     assign take_beat = grant_valid && (grant_idx == mshr_idx_t'(idx));
-    assign low_en    = take_dc || take_sc || (take_beat && !l2_mshr_grant.beat);
-    assign high_en   = take_dc || take_sc || (take_beat && l2_mshr_grant.beat);
+    assign low_en = take_dc || take_sc || (take_beat && !l2_mshr_grant.beat);
+    assign high_en = take_dc || take_sc || (take_beat && l2_mshr_grant.beat);
     assign line_d    = take_dc ? coh_mshr_lookup_dc_rsp.data
                      : take_sc ? coh_mshr_lookup_sc_rsp.data
                      : {l2_mshr_grant.data, l2_mshr_grant.data};
