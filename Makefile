@@ -1,33 +1,52 @@
 # ============================================================================
-# Makefile  Lint, test, elaboration, models, proofs, mutants and flow
+# Makefile  Lint, test, elaboration, coverage, proofs, mutants and flow
 # ============================================================================
 
 SHELL      := /bin/bash
 BUILD      ?= build
 RTL_DIR    ?= rtl
-JOBS       ?= 4
+NPROC      := $(shell nproc)
+
+# Verilator C++ jobs per build, and builds side by side
+JOBS           ?= 2
+BUILD_PARALLEL ?= $(shell echo $$(( $(NPROC) / $(JOBS) > 0 ? $(NPROC) / $(JOBS) : 1 )))
 
 # Build combinations as TRACK_ALL_GPRS, STACK_CACHE, FED
 COMBOS     := 111 110 101 100 011 010 001 000
 
+# Mutant builds differ from the test builds in one module, so the compiler
+# cache turns most of their C++ into cache hits
+export JOBS BUILD_PARALLEL
+export BUILD          := $(abspath $(BUILD))
+export OBJCACHE       := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR     ?= $(BUILD)/ccache
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := include_file_mtime,include_file_ctime,pch_defines,time_macros
 
-.PHONY: ci lint test elab model formal mutants synth pnr regs regs-check clean
+.PHONY: ci lint test elab coverage formal mutants model synth pnr regs regs-check clean
 
-ci: lint test elab mutants
+# Every stage runs even when an earlier one fails, so that one run reports all
+ci:
+	@status=0; \
+	for target in lint elab test coverage; do \
+	  $(MAKE) --no-print-directory $$target || status=1; \
+	done; \
+	$(MAKE) --no-print-directory -k -j2 --output-sync=target formal mutants || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
 
 lint: regs-check
-	@set -e; for c in $(COMBOS); do \
-	  p="-GTRACK_ALL_GPRS=$${c:0:1} -GSTACK_CACHE=$${c:1:1} -GFED=$${c:2:1}"; \
-	  echo "lint $$c verilator"; \
-	  verilator --lint-only -Wall --top-module wd_lsu $$p -F $(RTL_DIR)/wd_lsu.f; \
-	  echo "lint $$c slang"; \
-	  slang --quiet --top wd_lsu $$p -F $(RTL_DIR)/wd_lsu.f; \
-	done
+	@$(MAKE) --no-print-directory -j$(NPROC) --output-sync=target $(addprefix lint-,$(COMBOS))
 	@echo "lint: 8 builds clean"
+
+lint-%:
+	@c=$*; p="-GTRACK_ALL_GPRS=$${c:0:1} -GSTACK_CACHE=$${c:1:1} -GFED=$${c:2:1}"; \
+	verilator --lint-only -Wall --top-module wd_lsu $$p -F $(RTL_DIR)/wd_lsu.f && \
+	slang --quiet --top wd_lsu $$p -F $(RTL_DIR)/wd_lsu.f && \
+	echo "lint $$c: verilator and slang clean"
 
 regs:
 	python3 scripts/regs.py
@@ -36,18 +55,34 @@ regs-check:
 	python3 scripts/regs.py --check
 
 # ----------------------------------------------------------------------------
-# Tests
+# Tests and coverage
 # ----------------------------------------------------------------------------
 
 test:
 	bash scripts/run_tests.sh
+
+coverage:
+	python3 scripts/coverage.py
 
 # ----------------------------------------------------------------------------
 # Elaboration checks
 # ----------------------------------------------------------------------------
 
 elab:
-	@printf '%s\n' $(COMBOS) | xargs -P 4 -I{} bash scripts/elab.sh {}
+	@$(MAKE) --no-print-directory -j$(NPROC) --output-sync=target $(addprefix elab-,$(COMBOS))
+
+elab-%:
+	@bash scripts/elab.sh $*
+
+# ----------------------------------------------------------------------------
+# Proofs and mutants
+# ----------------------------------------------------------------------------
+
+formal:
+	bash dv/formal/run.sh
+
+mutants:
+	python3 scripts/mutants.py run
 
 # ----------------------------------------------------------------------------
 # Outside CI
@@ -55,12 +90,6 @@ elab:
 
 model:
 	bash dv/protocol/run.sh
-
-formal:
-	bash dv/formal/run.sh
-
-mutants:
-	python3 scripts/mutants.py run
 
 synth:
 	bash syn/run.sh synth

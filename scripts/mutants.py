@@ -4,28 +4,37 @@
 # ============================================================================
 """Usage:
   mutants.py draw UNIT COUNT TEST FILE...   add COUNT rows for UNIT to the table
-  mutants.py run [UNIT...]                  run the rows whose unit is listed in
-                                            dv/mutants/active.txt (or the units given)
+  mutants.py run [ID|UNIT...]               run every row, or the rows given
 
 Rows are drawn with shuf from the eligible lines of the files, half from lines
 of control logic and half from the rest, and each row's fault is the first
 operator of the fixed list below that applies to the line. Draws only add rows.
-A mutant is killed when its test reports a failure or its cycle watchdog
-fires; a build error or a wall-clock time-out kills nothing.
+
+A row is applied to a copy of the tree and its test runs there. The line is
+found by its old text, so a row follows its line when other edits move it. A
+mutant is killed when a test of its row reports a failure (the cycle watchdog
+included) or an assertion fires. A build error or a wall-clock time-out kills
+nothing. A row whose line is gone, or whose mutant does not build, leaves the
+table and is listed as such.
 """
+import difflib
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 root = Path(__file__).resolve().parent.parent
 table = root / "dv/mutants/table.tsv"
-active = root / "dv/mutants/active.txt"
 waivers = root / "dv/mutants/waivers.tsv"
-work = root / "build/mutants"
+known = root / "dv/tests/known_failures.txt"
+work = Path(os.environ.get("BUILD", root / "build")).resolve() / "mutants"
+
+MAX_WAIVERS = 2
+COPY_DIRS = ("rtl", "dv", "include")
 
 # Fixed operator list: (name, pattern, replacement), applied to the first match
 OPERATORS = [
@@ -49,6 +58,10 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|for|case|valid|ready|state|kill|flush|stall|hit|grant|en)\b|_valid|_ready|_en\b")
 DECL = re.compile(r"^\s*[A-Za-z_][\w:]*(\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(\s*\[[^\]]*\])*\s*(,\s*[A-Za-z_]\w*\s*)*;")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|typedef|input|output|logic\s|`)")
+
+# Verdict lines of the two runners
+VERDICT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$")
+TIMEOUT = re.compile(r"no verdict, exit (124|137)\b")
 
 
 def eligible(path):
@@ -118,71 +131,185 @@ def draw(unit, count, test, files):
     print(f"{len(picks)} rows added for {unit}")
 
 
-def run(units):
-    if not units:
-        units = active.read_text().split() if active.exists() else []
-    if not units:
-        print("no unit is active for mutants")
+# ----------------------------------------------------------------------------
+# Finding a row's line
+# ----------------------------------------------------------------------------
+
+def drawn_text(row):
+    """The file as it was when the row was drawn, from the table's history."""
+    mid, rel = row[0], row[2]
+    try:
+        commit = subprocess.run(
+            ["git", "log", "--reverse", "--format=%H", "-S", f"{mid}\t", "--",
+             "dv/mutants/table.tsv"], cwd=root, capture_output=True, text=True,
+            check=True).stdout.split()
+        if not commit:
+            return None
+        return subprocess.run(["git", "show", f"{commit[0]}:{rel}"], cwd=root,
+                              capture_output=True, text=True, check=True).stdout.splitlines()
+    except (OSError, subprocess.CalledProcessError):
+        return None
+
+
+def locate(row, lines):
+    """Index of the row's line in lines, or None when the line is gone."""
+    num, old = int(row[3]), row[6]
+    if num <= len(lines) and lines[num - 1] == old:
+        return num - 1
+    exact = [i for i, l in enumerate(lines) if l == old]
+    loose = [i for i, l in enumerate(lines) if l.strip() == old.strip()]
+    found = exact or loose
+    if not found:
+        return None
+    if len(found) == 1:
+        return found[0]
+
+    # Several lines carry the text, so map the drawn line through a diff
+    before = drawn_text(row)
+    if before and num <= len(before) and before[num - 1].strip() == old.strip():
+        matcher = difflib.SequenceMatcher(None, before, lines, autojunk=False)
+        for tag, a0, a1, b0, b1 in matcher.get_opcodes():
+            if tag == "equal" and a0 <= num - 1 < a1:
+                target = b0 + (num - 1 - a0)
+                if target in found:
+                    return target
+    return min(found, key=lambda i: abs(i - (num - 1)))
+
+
+def mutate(row, line):
+    old, new = row[6], row[7]
+    if line == old:
+        return new
+    return line.replace(old.strip(), new.strip(), 1)
+
+
+# ----------------------------------------------------------------------------
+# Running
+# ----------------------------------------------------------------------------
+
+def known_failures():
+    if not known.exists():
+        return set()
+    return {l.strip() for l in known.read_text().splitlines()
+            if l.strip() and not l.startswith("#")}
+
+
+def judge(log, expected_fail):
+    """killed, timeout, broken or survived, from the runner's output."""
+    if "BUILD ERROR" in log or re.search(r"^build \d+ failed", log, re.M) or \
+       re.search(r"FAIL build of \d+ failed", log):
+        return "broken", "build error"
+    timed_out = []
+    for line in log.splitlines():
+        m = VERDICT.match(line)
+        if not m or m.group(2) != "FAIL":
+            continue
+        name, reason = m.group(1).split(":")[-1], m.group(3).strip()
+        if name in expected_fail:
+            continue
+        if TIMEOUT.search(reason):
+            timed_out.append(name)
+            continue
+        return "killed", f"{name} {reason}"[:160]
+    if re.search(r"^RUN \S+ FAIL", log, re.M):
+        return "killed", "unit testbench run failed"
+    if timed_out:
+        return "timeout", "wall-clock time-out in " + " ".join(timed_out)
+    return "survived", ""
+
+
+def run_row(row, expected_fail, jobs):
+    mid, rel, test = row[0], row[2], row[8]
+    dest = work / mid
+    start = time.time()
+    if dest.exists():
+        shutil.rmtree(dest)
+    tree = dest / "tree"
+    for name in COPY_DIRS:
+        if (root / name).is_dir():
+            shutil.copytree(root / name, tree / name,
+                            ignore=shutil.ignore_patterns("build", "obj_dir"))
+    path = tree / rel
+    if not path.exists():
+        return "gone", f"{rel} no longer exists", None, 0.0
+    lines = path.read_text().splitlines()
+    index = locate(row, lines)
+    if index is None:
+        return "gone", f"{rel}: old text not found", None, 0.0
+    lines[index] = mutate(row, lines[index])
+    path.write_text("\n".join(lines) + "\n")
+
+    # Top-level tests run one at a time on one build, up to the first kill
+    env = {k: v for k, v in os.environ.items() if k not in ("RTL_DIR", "BUILD_DIR")}
+    env.update(JOBS=str(jobs), BUILD_PARALLEL="1")
+    command = test.replace("{build}", "build/mutant")
+    split = re.match(r"^(.*dv/tb/run\.sh build/mutant)\s+(\S.*)$", command)
+    commands = [f"{split.group(1)} {name}" for name in split.group(2).split()] if split else [command]
+    log = ""
+    verdict, detail = "survived", ""
+    for step in commands:
+        res = subprocess.run(step, shell=True, cwd=tree, env=env,
+                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        log += f"$ {step}\n{res.stdout}"
+        verdict, detail = judge(log, expected_fail)
+        if verdict in ("killed", "broken"):
+            break
+    (dest / "log.txt").write_text(log)
+    shutil.rmtree(tree / "build", ignore_errors=True)
+    return verdict, detail, index + 1, time.time() - start
+
+
+def run(selection):
+    rows = read_table()
+    if selection:
+        rows = [r for r in rows if r[0] in selection or r[1] in selection]
+    if not rows:
+        print("mutants: no row selected")
         return 1
+
     waived = {}
     if waivers.exists():
         for l in waivers.read_text().splitlines():
-            if l and not l.startswith("#"):
+            if l.strip() and not l.startswith("#"):
                 mid, reason = l.split("\t", 1)
-                waived[mid] = reason
-    rows = [r for r in read_table() if r[1] in units]
-    results = {}
+                waived[mid] = reason.strip()
+    if len(waived) > MAX_WAIVERS:
+        print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
+        return 1
 
-    def one(row):
-        mid, unit, rel, num, cls, op, old, new, test = row
-        dest = work / mid
-        if dest.exists():
-            shutil.rmtree(dest)
-        shutil.copytree(root / "rtl", dest / "rtl")
-        path = dest / rel
-        lines = path.read_text().splitlines()
-        if len(lines) < int(num) or lines[int(num) - 1] != old:
-            return "gone"
-        lines[int(num) - 1] = new
-        path.write_text("\n".join(lines) + "\n")
-        env = dict(os.environ, RTL_DIR=str(dest / "rtl"), BUILD_DIR=str(dest / "build"))
-        test_cmd = test.replace("{build}", str(dest / "build"))
-        res = subprocess.run(test_cmd, shell=True, cwd=root, env=env,
-                             capture_output=True, text=True)
-        log = res.stdout + res.stderr
-        (dest / "log.txt").write_text(log)
-        if "BUILD ERROR" in log:
-            return "broken"
-        if res.returncode != 0 and ("FAIL" in log or "WATCHDOG" in log):
-            return "killed"
-        return "survived"
+    cpus = os.cpu_count() or 2
+    jobs = int(os.environ.get("JOBS", "2"))
+    workers = int(os.environ.get("MUTANT_JOBS", str(max(1, cpus // jobs))))
+    expected_fail = known_failures()
+    work.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        verdicts = list(pool.map(lambda r: run_row(r, expected_fail, jobs), rows))
 
-    with ThreadPoolExecutor(max_workers=int(os.environ.get("MUTANT_JOBS", "3"))) as pool:
-        for row, verdict in zip(rows, pool.map(one, rows)):
-            results[row[0]] = (row, verdict)
+    counts = {}
+    failures = 0
+    report = []
+    for row, (verdict, detail, line, seconds) in zip(rows, verdicts):
+        mid, unit, rel, num = row[0], row[1], row[2], row[3]
+        where = f"{rel}:{line or num}"
+        if line and str(line) != num:
+            where += f" (drawn at line {num})"
+        if verdict == "survived" and mid in waived:
+            verdict, detail = "waived", waived[mid]
+        if verdict in ("survived", "timeout"):
+            failures += 1
+        counts[verdict] = counts.get(verdict, 0) + 1
+        text = {"killed": "killed", "survived": "SURVIVED", "waived": "survived, waived",
+                "timeout": "SURVIVED (time-out, not a kill)",
+                "broken": "does not build, leaves the table",
+                "gone": "line gone, leaves the table"}[verdict]
+        print(f"{mid} {unit:5} {text:34} {where} {seconds:5.0f} s  {detail}")
+        report.append("\t".join([mid, unit, verdict, where, f"{seconds:.0f}", detail]))
+    (work / "results.tsv").write_text("\n".join(report) + "\n")
 
-    killed = survived = broken = 0
-    failures = []
-    for mid, (row, verdict) in results.items():
-        unit, rel, num, op = row[1], row[2], row[3], row[5]
-        if verdict == "killed":
-            killed += 1
-            print(f"{mid} {unit} killed")
-        elif verdict == "gone":
-            print(f"{mid} {unit} line gone: {rel}:{num}")
-            failures.append(mid)
-        elif verdict == "broken":
-            broken += 1
-            print(f"{mid} {unit} build error (not killed)")
-            failures.append(mid)
-        elif mid in waived:
-            print(f"{mid} {unit} survived, waived: {waived[mid]}")
-        else:
-            survived += 1
-            print(f"{mid} {unit} SURVIVED: {rel}:{num} {op}")
-            failures.append(mid)
-    print(f"mutants: {killed} killed, {survived} survived, {broken} build errors, "
-          f"{len(rows)} rows for {' '.join(units)}")
+    print(f"mutants: {counts.get('killed', 0)} killed, "
+          f"{counts.get('survived', 0) + counts.get('timeout', 0)} survived, "
+          f"{counts.get('waived', 0)} waived, {counts.get('broken', 0)} not built, "
+          f"{counts.get('gone', 0)} lines gone, of {len(rows)} rows")
     return 1 if failures else 0
 
 

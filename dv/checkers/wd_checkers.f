@@ -1,3 +1,8 @@
+// Test builds carry line, branch and cover-point counters, so the test and
+// coverage targets share one build of each combination
+--coverage-line
+--coverage-user
+--output-groups 0
 wd_lsu_checker.sv
 wd_rvt_checker.sv
 wd_eau_checker.sv
@@ -9,4 +14,11 @@ wd_sc_checker.sv
 wd_dc_checker.sv
 wd_dtlb_checker.sv
 wd_mhu_checker.sv
+wd_cover_queue.sv
+wd_cover_lsu.sv
+wd_cover_regs.sv
+wd_cover_rvt.sv
+wd_cover_lq.sv
+wd_cover_mshr.sv
+wd_cover_wb.sv
 wd_binds.sv

@@ -2,31 +2,51 @@
 # ============================================================================
 # run.sh  SymbiYosys proofs at reduced size
 # ============================================================================
-# Every task must end in PASS; an undecided or failed task fails the run.
+# The proofs run side by side. Every task must end in PASS within the time
+# limit, and an undecided, failed or timed-out task fails the run.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${BUILD:-$root/build}/formal
+limit=${FORMAL_TIMEOUT:-900}
 mkdir -p "$out"
-status=0
 
-run() {
-  local dir=$1 file=$2 task=$3
-  if (cd "$root/dv/formal/$dir" && sby -f -d "$out/${dir}_$task" "$file" "$task" >"$out/${dir}_$task.log" 2>&1) &&
-     grep -q "DONE (PASS" "$out/${dir}_$task.log"; then
-    echo "FORMAL $dir $task PASS"
+command -v sby >/dev/null || { echo "FORMAL FAIL (sby not found)"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# One proof file, with every task it defines
+# ----------------------------------------------------------------------------
+
+prove() {
+  local dir=$1 file=$2
+  local log=$out/$dir.log
+  local start=$SECONDS
+  if [[ ! -f $root/dv/formal/$dir/$file ]]; then
+    echo "FORMAL $dir FAIL (no $file)"
+    return 1
+  fi
+  (cd "$root/dv/formal/$dir" && timeout "$limit" sby -f --prefix "$out/$dir" "$file") >"$log" 2>&1
+  local status=$?
+  local seconds=$((SECONDS - start))
+  local tasks
+  tasks=$(grep -oE 'DONE \([A-Z]+' "$log" | sed 's/DONE (//' | sort | uniq -c | xargs)
+  if [[ $status -eq 0 ]] && grep -q 'DONE (PASS' "$log" && ! grep -qE 'DONE \((FAIL|UNKNOWN|TIMEOUT|ERROR)' "$log"; then
+    echo "FORMAL $dir PASS ($tasks, $seconds s)"
+  elif [[ $status -eq 124 ]]; then
+    echo "FORMAL $dir FAIL (time-out after $limit s, see $log)"
+    return 1
   else
-    echo "FORMAL $dir $task FAIL (see $out/${dir}_$task.log)"
-    status=1
+    echo "FORMAL $dir FAIL (${tasks:-no result}, exit $status, see $log)"
+    return 1
   fi
 }
 
-run tracker tracker.sby reduced
-run tracker tracker.sby full
-run fed fed.sby short
-if [[ -f "$root/dv/formal/exclusivity/exclusivity.sby" ]]; then
-  run exclusivity exclusivity.sby prove
-else
-  echo "FORMAL exclusivity FAIL (no harness)"
-  status=1
-fi
+prove tracker tracker.sby >"$out/tracker.result" &
+prove fed fed.sby >"$out/fed.result" &
+prove exclusivity exclusivity.sby >"$out/exclusivity.result" &
+
+status=0
+for job in $(jobs -p); do
+  wait "$job" || status=1
+done
+cat "$out/tracker.result" "$out/fed.result" "$out/exclusivity.result"
 exit $status

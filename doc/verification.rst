@@ -1,0 +1,158 @@
+===========================
+Wodonga-LSU Verification
+===========================
+
+1. Environment
+==============
+
+The block is verified by a self-checking SystemVerilog testbench under
+Verilator, by SymbiYosys proofs of three properties at reduced sizes, by
+one-line RTL mutants, and by line, branch and cover-point coverage of the
+suite. Expected values come from the transaction-level reference model, which
+is written from the Interface Specification, and from the commit logs of the
+test programs.
+
+The top-level testbench (``wd_tb_top``) drives the decode, issue, writeback,
+commit and flush ports from a core model, answers the L2 channels from an L2
+model with a second agent that snoops, and answers walks from a page-walk
+model. The tracker also has a unit testbench of its own. Checker modules are
+bound into every unit by ``wd_binds``. They carry the concurrent assertions of
+handshakes, queues and invariants, and the cover points of section 2.2.
+
+The make targets below make up CI. Each target fails when any check in it
+fails or cannot run.
+
+============  ================================================================
+Target        Content
+============  ================================================================
+``lint``      Verilator ``-Wall`` and slang on the eight builds
+``elab``      Yosys structural checks on the eight builds
+``test``      tracker unit testbench and the top-level suite
+``coverage``  line, branch and cover-point coverage of the suite (section 4)
+``formal``    the three proofs of section 3
+``mutants``   the 30 mutants of section 5
+============  ================================================================
+
+The eight builds are the combinations of ``TRACK_ALL_GPRS``, ``STACK_CACHE``
+and ``FED``. The full build (``111``) runs the whole suite and every other
+build runs one smoke test.
+
+2. Test plan
+============
+
+2.1 Tests
+---------
+
+The suite of the top-level testbench is listed below. Every test checks every
+load result and store effect against the reference model, and the bound
+assertions are enabled in every run.
+
+=================================  ===========================================
+Test                               Stimulus
+=================================  ===========================================
+``programs``                       commit logs of the test programs
+``programs_measure``               the same, with resolution and claim rates
+``random_stream``                  random programs, busy ports
+``random_quiet``                   random programs, idle ports
+``csrrw_sp_trap``                  csrrw sp, addi sp and an sp load in one
+                                   group, writeback in the flush cycle
+``recover_sp_unknown``             recovery to a checkpoint with sp PENDING on
+                                   a squashed producer
+``four_sp_updates``                four dependent sp updates in one group
+``reset_traffic``                  reset under traffic, access in the first
+                                   cycle after reset
+``early_stack_d6``                 every early stack-cache hit checked at D+6
+``snoop_stress``                   snoops in most cycles during migrations
+``sfence_remap``                   PTE store, sfence.vma, then the new mapping
+``l2_error_fill``                  L2 errors on early, back-end and commit
+                                   buffer fills
+``fed_overflow_recover``           disambiguator overflow with a mispredict
+``snoop_burst``                    snoop bursts to M lines with PutM in flight
+``throughput``                     same-cycle early and back-end traffic
+``lrsc_migration``                 LR, migrations of the line, then SC
+``amo_after_store``                AMO behind a store in the commit buffer
+``amo_start_grant``                ordered start with interrupts before grant
+``evict_then_miss``                miss behind the eviction of its line
+``forward_bytes``                  byte forwarding from several stores
+``misaligned_cross``               line- and page-crossing accesses
+``page_faults``                    page and access faults with tval
+``store_load_replay``              store-load order violation
+``snoop_replay``                   invalidation of a performed load
+``early_over_misaligned_store``    early load over a line-crossing store
+``dcache_hit_latency``             four-cycle data-cache hits
+``snoop_migrating_early``          invalidation between an early read and
+                                   commit during a migration
+=================================  ===========================================
+
+2.2 Cover points
+----------------
+
+The cover points below are cover properties in the bound checkers. Each must
+be hit at least once over the suite, and ``make coverage`` prints the hit count
+of every point from the coverage database. The counts of the last run are in
+section 4.3.
+
+====================  ========================================================
+Group                 Points
+====================  ========================================================
+Queue full, drained   load queue, store queue, commit buffer, early-issue
+                      queue, disambiguator, MSHRs, writeback buffer
+Resolution            early, base UNKNOWN, base PENDING, untracked base
+Claim and drop        claim, and a drop for each of the ten drop causes
+Replay                invalidation of a performed load, store-order
+                      violation, hit in flight, E3 wait, two replays held,
+                      replay sent to the core
+Snoop                 invalidation and downgrade against each MSHR phase
+                      (lookup, probe, request, wait, beat, fill, filling,
+                      hold), a migration buffer and each writeback buffer
+                      phase (pending, sending, waiting for acknowledgement),
+                      snoop held not ready
+Migration             data cache to stack cache, stack cache to data cache,
+                      migration of an M line
+Recovery              sp, gp, tp and s0 each KNOWN, PENDING and UNKNOWN in the
+                      checkpoint read at recovery
+Fault                 load page, load access, load misaligned, store page,
+                      store access, store misaligned, bus-error interrupt,
+                      L2 error response
+====================  ========================================================
+
+The unit checkers add further points (``c_claim_port``, ``c_claim_eiq``,
+``c_dc_offer``, ``c_overlap_seen``, ``c_high_part``, ``cover_full``,
+``cover_replay``, ``cover_dual_backend``, ``cover_dual_early``), which are
+reported with the same rule.
+
+3. Formal proofs
+================
+
+RESULTS_FORMAL
+
+4. Code coverage
+================
+
+4.1 Method
+----------
+
+The test builds are compiled with Verilator line coverage and user coverage,
+so ``make test`` and ``make coverage`` share one build of each combination.
+``make coverage`` runs every test of the suite once more with its own coverage
+file, and merges the files of all tests and all eight builds. A line is a
+source line of ``rtl/`` that holds a statement, and it is covered when any
+instance executed it. A branch is one arm of an ``if``, ``else`` or ``case``
+item. Both are counted per unit (one directory of ``rtl/``), and every unit
+must reach 90 % of its lines and 90 % of its branches.
+
+An exclusion is allowed only for code that cannot be reached, and each one is
+listed in ``dv/coverage/exclusions.tsv`` with its reason. The tracker unit
+testbench is not instrumented, so its runs do not count.
+
+RESULTS_COVERAGE
+
+5. Mutants
+==========
+
+RESULTS_MUTANTS
+
+6. CI time
+==========
+
+RESULTS_TIME
