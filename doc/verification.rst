@@ -89,8 +89,7 @@ Test                               Stimulus
 
 The cover points below are cover properties in the bound checkers. Each must
 be hit at least once over the suite, and ``make coverage`` prints the hit count
-of every point from the coverage database. The counts of the last run are in
-section 4.3.
+of every point from the coverage database.
 
 ====================  ========================================================
 Group                 Points
@@ -124,7 +123,44 @@ reported with the same rule.
 3. Formal proofs
 ================
 
-RESULTS_FORMAL
+Each proof is a SymbiYosys harness around the unit at reduced size, with free
+inputs legalized by the harness. Each property is written as one expression,
+and the same property is a concurrent assertion in the bound checker of the
+unit, so it also runs in every simulation. The proofs and their sizes are
+listed below.
+
+============  =======================  ====================  =======  ==============
+Proof         Property                 Reduced size          Depth    SVA in
+============  =======================  ====================  =======  ==============
+tracker       a register marked KNOWN  one uop a group,      9        ``wd_rvt_checker``
+              equals the in-order      4-bit values, 8 tags,
+              shadow register file     2 checkpoints
+fed           no load is cleared past  at most 4 stores in   8        ``wd_eau_checker``,
+              an older store that is   flight, one load a             ``wd_fed_checker``
+              unresolved or overlaps   group, two lines
+              it
+exclusivity   no line is valid in      two lines, one-line   22       ``wd_lsu_checker``,
+              both caches              caches, full MSHR              ``wd_mhu_checker``
+                                       and writeback counts
+============  =======================  ====================  =======  ==============
+
+All three are bounded proofs from reset. ``make formal`` runs them side by
+side, with a limit of 900 s on each, and fails on a failed, undecided or
+timed-out task.
+
+The disambiguator depth reaches a load checked at D+4 behind stores decoded
+in the cycles before it, but not a wrap of the 32-entry ring, so an overlap
+that needs the ring to wrap is not covered by the proof. A PDR run of the same
+harness did not decide within 15 minutes, so the proof stays bounded.
+
+The exclusivity depth is set by the first migration. From reset a line must
+first be filled from the L2 before it can move, and no migration is reached
+within 18 cycles. Both caches holding lines at once is first reached at cycle
+14. At depth 22 the proof did not finish within the 900 s limit on a loaded
+machine (cycle 19 was reached after 930 s), so ``make formal`` does not yet
+pass. A shorter proof needs a warm start, in which both caches leave reset
+holding any exclusive placement of the two lines, so that a migration starts
+within a few cycles.
 
 4. Code coverage
 ================
@@ -145,14 +181,48 @@ An exclusion is allowed only for code that cannot be reached, and each one is
 listed in ``dv/coverage/exclusions.tsv`` with its reason. The tracker unit
 testbench is not instrumented, so its runs do not count.
 
-RESULTS_COVERAGE
+4.2 Results
+-----------
+
+No complete run of ``make coverage`` over the eight builds has been made yet,
+so no figures per unit are given here. A run of two tests on the full build
+showed that the database counts the lines and branches of ``rtl/`` and every
+cover point, and that it merged the queue points of the five queues, which
+were then given lines of their own. That change has not been run yet.
+
+4.3 Cover point counts
+----------------------
+
+The counts are printed by ``make coverage`` and will be entered here from its
+first complete run.
 
 5. Mutants
 ==========
 
-RESULTS_MUTANTS
+The 30 rows of ``dv/mutants/table.tsv`` were drawn with shuf across the units
+before any run, half of them in control logic. Each row holds the file, the
+line, the fault operator, the old and new text and the tests that must catch
+it. ``make mutants`` applies every row to a copy of the tree and runs its tests
+there, one at a time, until one of them kills the mutant.
+
+A row finds its line by the old text, so it follows the line when other edits
+move it. When the text occurs more than once in the file, the line is mapped
+from the file as it was when the row was drawn. A mutant is killed by a test
+failure, the testbench cycle watchdog or a failed assertion. A build error or
+a wall-clock time-out kills nothing. A row whose line is gone, or whose mutant
+does not build, leaves the table. At most two survivors may be waived, each
+with its reason in ``dv/mutants/waivers.tsv``.
+
+No complete run of the 30 rows has been made yet, so no kill count is given.
 
 6. CI time
 ==========
 
-RESULTS_TIME
+Lint and elaboration run the eight builds side by side, with one job for
+each core. Test builds run ``nproc / 2`` at a time with two compile jobs each,
+and mutant builds share a compiler cache (ccache) with the test builds, so a
+mutant recompiles only the generated files that its fault changes. The proofs
+and the mutants run side by side at the end.
+
+The time of a complete ``make ci`` with these stages has not been measured
+yet.

@@ -37,31 +37,41 @@ module wd_binds;
   bind wd_mhu_mshr wd_cover_mshr u_cover (.*);
   bind wd_mhu_wb wd_cover_wb u_cover (.*);
 
-  bind wd_lq wd_cover_queue u_cover_queue (
+  bind wd_lq wd_cover_queue #(
+    .QUEUE ("LQ")
+  ) u_cover_queue (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .full   (occupancy == lq_ptr_t'(LQ_ENTRIES)),
     .empty  (occupancy == '0)
   );
-  bind wd_sq wd_cover_queue u_cover_queue (
+  bind wd_sq wd_cover_queue #(
+    .QUEUE ("SQ")
+  ) u_cover_queue (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .full   (occupancy == (SQ_IDX_W + 1)'(SQ_ENTRIES)),
     .empty  (occupancy == '0)
   );
-  bind wd_fed wd_cover_queue u_cover_queue (
+  bind wd_fed wd_cover_queue #(
+    .QUEUE ("FED")
+  ) u_cover_queue (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .full   (occupancy == fed_ptr_t'(FED_ENTRIES)),
     .empty  (occupancy == '0)
   );
-  bind wd_eau_eiq wd_cover_queue u_cover_queue (
+  bind wd_eau_eiq wd_cover_queue #(
+    .QUEUE ("EIQ")
+  ) u_cover_queue (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .full   (&valid_q),
     .empty  (valid_q == '0)
   );
-  bind wd_cb wd_cover_queue u_cover_queue (
+  bind wd_cb wd_cover_queue #(
+    .QUEUE ("CB")
+  ) u_cover_queue (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .full   (&live),

@@ -13,18 +13,19 @@ mkdir -p "$out"
 command -v sby >/dev/null || { echo "FORMAL FAIL (sby not found)"; exit 1; }
 
 # ----------------------------------------------------------------------------
-# One proof file, with every task it defines
+# One proof file, with the tasks given or every task it defines
 # ----------------------------------------------------------------------------
 
 prove() {
   local dir=$1 file=$2
+  shift 2
   local log=$out/$dir.log
   local start=$SECONDS
   if [[ ! -f $root/dv/formal/$dir/$file ]]; then
     echo "FORMAL $dir FAIL (no $file)"
     return 1
   fi
-  (cd "$root/dv/formal/$dir" && timeout "$limit" sby -f --prefix "$out/$dir" "$file") >"$log" 2>&1
+  (cd "$root/dv/formal/$dir" && timeout "$limit" sby -f --prefix "$out/$dir" "$file" "$@") >"$log" 2>&1
   local status=$?
   local seconds=$((SECONDS - start))
   local tasks
@@ -41,8 +42,8 @@ prove() {
 }
 
 prove tracker tracker.sby >"$out/tracker.result" &
-prove fed fed.sby >"$out/fed.result" &
-prove exclusivity exclusivity.sby >"$out/exclusivity.result" &
+prove fed fed.sby short >"$out/fed.result" &
+prove exclusivity exclusivity.sby prove >"$out/exclusivity.result" &
 
 status=0
 for job in $(jobs -p); do
