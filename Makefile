@@ -11,6 +11,9 @@ NPROC      := $(shell nproc)
 JOBS           ?= 2
 BUILD_PARALLEL ?= $(shell echo $$(( $(NPROC) / $(JOBS) > 0 ? $(NPROC) / $(JOBS) : 1 )))
 
+# Yosys reads the whole design in each elaboration, so at most four run at once
+ELAB_JOBS      ?= $(shell n=$(NPROC); echo $$(( n < 4 ? n : 4 )))
+
 # Build combinations as TRACK_ALL_GPRS, STACK_CACHE, FED
 COMBOS     := 111 110 101 100 011 010 001 000
 
@@ -69,7 +72,7 @@ coverage:
 # ----------------------------------------------------------------------------
 
 elab:
-	@$(MAKE) --no-print-directory -j$(NPROC) --output-sync=target $(addprefix elab-,$(COMBOS))
+	@$(MAKE) --no-print-directory -j$(ELAB_JOBS) --output-sync=target $(addprefix elab-,$(COMBOS))
 
 elab-%:
 	@bash scripts/elab.sh $*
