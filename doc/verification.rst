@@ -146,7 +146,8 @@ exclusivity   no line is valid in      two lines, one-line   22       ``wd_lsu_c
 
 All three are bounded proofs from reset. ``make formal`` runs them side by
 side, with a limit of 900 s on each, and fails on a failed, undecided or
-timed-out task.
+timed-out task. The disambiguator proof passes in 51 s (``make formal``, run
+alone).
 
 The disambiguator depth reaches a load checked at D+4 behind stores decoded
 in the cycles before it, but not a wrap of the 32-entry ring, so an overlap
@@ -184,17 +185,79 @@ testbench is not instrumented, so its runs do not count.
 4.2 Results
 -----------
 
-No complete run of ``make coverage`` over the eight builds has been made yet,
-so no figures per unit are given here. A run of two tests on the full build
-showed that the database counts the lines and branches of ``rtl/`` and every
-cover point, and that it merged the queue points of the five queues, which
-were then given lines of their own. That change has not been run yet.
+No complete run of ``make coverage`` over the eight builds has been made yet.
+The figures below come from the 27 tests of the full build alone, run with
+the test binary of ``make test`` and counted by the functions of
+``make coverage``. The reduced builds would add the untracked-base and
+no-disambiguator paths. Units below 90 % are marked.
+
+========  =============  ========  ============  ========
+Unit      Lines          %         Branches      %
+========  =============  ========  ============  ========
+ckpt      25 / 25        100.0     4 / 4         100.0
+common    4 / 4          100.0     0 / 0         none
+dc        253 / 271      93.4      36 / 50       72.0 (below)
+dtlb      127 / 129      98.4      21 / 23       91.3
+eau       302 / 308      98.1      19 / 22       86.4 (below)
+fed       75 / 75        100.0     8 / 8         100.0
+lq        417 / 420      99.3      43 / 46       93.5
+mhu       301 / 304      99.0      25 / 28       89.3 (below)
+regs      31 / 33        93.9      9 / 10        90.0
+rvt       296 / 312      94.9      38 / 53       71.7 (below)
+sc        92 / 92        100.0     7 / 7         100.0
+sq        353 / 370      95.4      44 / 51       86.3 (below)
+top       15 / 15        100.0     0 / 0         none
+========  =============  ========  ============  ========
+
+The largest holes and the stimulus that would reach them are listed below.
+
+===============================  ==========================  ===========================
+File                             Lines                       Stimulus
+===============================  ==========================  ===========================
+``rtl/dc/wd_dc_amo.sv``          93-100, 106, 179, 269       AMO xor, and, or, min, max,
+                                                             minu and maxu, each on a
+                                                             held line
+``rtl/rvt/wd_rvt_lvt.sv``        46-50, 56-59                full flush and recovery
+                                                             that restore gp, tp and s0
+``rtl/rvt/wd_rvt.sv``            158, 537-547                loads on an untracked base
+                                                             (reduced tracking build)
+``rtl/sq/wd_sq_atomic.sv``       136, 204-208, 250           AMO and SC failure paths
+``rtl/mhu/wd_mhu_mshr.sv``       396-398                     grants in S and E
+``rtl/sq/wd_cb.sv``              350-355                     commit-buffer merge cases
+``rtl/eau/wd_eau_utlb.sv``       246-250                     micro-TLB refill corner
+===============================  ==========================  ===========================
 
 4.3 Cover point counts
 ----------------------
 
-The counts are printed by ``make coverage`` and will be entered here from its
-first complete run.
+In the same run 20 cover points were never hit. They are listed below. The
+queue points of that run were merged across the five queues (a full count of
+26,955 and a drain count of 16,199), which the present checker keeps apart.
+
+==========================================  ======================================
+Never hit                                   Stimulus
+==========================================  ======================================
+``c_load_misaligned``,                      misaligned AMO, LR and SC
+``c_store_misaligned``
+``c_res_untracked``                         reduced tracking build
+``c_drop_noncache``                         early load to non-cacheable memory
+``c_drop_disabled``                         early issue disabled by register write
+``c_recover_{sp,gp,tp,s0}_unknown``         branch decoded after reset before the
+                                            base is written, then recovery to it
+``c_recover_{gp,tp}_pending``               gp or tp written by a load, then a
+                                            recovery to a branch behind it
+``c_{inv,down}_beat``                       snoop during grant beats (the L2 does
+                                            not snoop between grant and
+                                            acknowledgement, so likely unreachable)
+``c_{inv,down}_filling``                    snoop while a fill is written
+``c_{inv,down}_pending``,                   snoop of a line waiting in the
+``c_{inv,down}_sending``,                   writeback buffer
+``c_down_wait_ack``
+==========================================  ======================================
+
+Every other point was hit, among them every replay cause, both migration
+directions, migration of an M line, a full MSHR file and writeback buffer, and
+all other drop and fault kinds.
 
 5. Mutants
 ==========
@@ -214,6 +277,14 @@ does not build, leaves the table. At most two survivors may be waived, each
 with its reason in ``dv/mutants/waivers.tsv``.
 
 No complete run of the 30 rows has been made yet, so no kill count is given.
+The rows run so far are listed below (``make mutants`` with the rows named).
+
+=====  =====  ===========================  =========  ========================
+Row    Unit   Line                         Verdict    Caught by
+=====  =====  ===========================  =========  ========================
+M05    ckpt   ``rtl/ckpt/wd_ckpt.sv:60``   killed     tracker unit testbench
+M06    ckpt   ``rtl/ckpt/wd_ckpt.sv:39``   killed     ``r1_wrong_path_result``
+=====  =====  ===========================  =========  ========================
 
 6. CI time
 ==========
