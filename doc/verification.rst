@@ -222,7 +222,7 @@ File                             Lines                       Stimulus
 ``rtl/rvt/wd_rvt.sv``            158, 537-547                loads on an untracked base
                                                              (reduced tracking build)
 ``rtl/sq/wd_sq_atomic.sv``       136, 204-208, 250           AMO and SC failure paths
-``rtl/mhu/wd_mhu_mshr.sv``       396-398                     grants in S and E
+``rtl/mhu/wd_mhu_mshr.sv``       396-398                     every arm of grant_state 
 ``rtl/sq/wd_cb.sv``              350-355                     commit-buffer merge cases
 ``rtl/eau/wd_eau_utlb.sv``       246-250                     micro-TLB refill corner
 ===============================  ==========================  ===========================
