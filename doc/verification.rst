@@ -129,20 +129,19 @@ and the same property is a concurrent assertion in the bound checker of the
 unit, so it also runs in every simulation. The proofs and their sizes are
 listed below.
 
-============  =======================  ====================  =======  ==============
-Proof         Property                 Reduced size          Depth    SVA in
-============  =======================  ====================  =======  ==============
-tracker       a register marked KNOWN  one uop a group,      9        ``wd_rvt_checker``
-              equals the in-order      4-bit values, 8 tags,
-              shadow register file     2 checkpoints
-fed           no load is cleared past  at most 4 stores in   8        ``wd_eau_checker``,
-              an older store that is   flight, one load a             ``wd_fed_checker``
-              unresolved or overlaps   group, two lines
-              it
-exclusivity   no line is valid in      two lines, one-line   22       ``wd_lsu_checker``,
-              both caches              caches, full MSHR              ``wd_mhu_checker``
-                                       and writeback counts
-============  =======================  ====================  =======  ==============
+============  =========================  ======================  =====  ======================
+Proof         Property                   Reduced size            Depth  SVA in
+============  =========================  ======================  =====  ======================
+tracker       a register marked KNOWN    one uop a group, 4-bit  9      ``wd_rvt_checker``
+              equals the in-order        values, 8 tags, 2
+              shadow register file       checkpoints
+fed           no load is cleared past    at most 4 stores in     8      ``wd_eau_checker``,
+              an older store that is     flight, one load a             ``wd_fed_checker``
+              unresolved or overlaps it  group, two lines
+exclusivity   no line is valid in both   two lines, one-line     22     ``wd_lsu_checker``,
+              caches                     caches, full MSHR and          ``wd_mhu_checker``
+                                         writeback counts
+============  =========================  ======================  =====  ======================
 
 All three are bounded proofs from reset. ``make formal`` runs them side by
 side, with a limit of 900 s on each, and fails on a failed, undecided or
