@@ -17,8 +17,7 @@ ELAB_JOBS      ?= $(shell n=$(NPROC); echo $$(( n < 4 ? n : 4 )))
 # Build combinations as TRACK_ALL_GPRS, STACK_CACHE, FED
 COMBOS     := 111 110 101 100 011 010 001 000
 
-# Mutant builds differ from the test builds in one module, so the compiler
-# cache turns most of their C++ into cache hits
+# Every Verilator build goes through the compiler cache
 export JOBS BUILD_PARALLEL
 export BUILD          := $(abspath $(BUILD))
 export OBJCACHE       := $(if $(shell command -v ccache),ccache)

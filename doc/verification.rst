@@ -288,11 +288,10 @@ M06    ckpt   ``rtl/ckpt/wd_ckpt.sv:39``   killed     ``r1_wrong_path_result``
 6. CI time
 ==========
 
-Lint and elaboration run the eight builds side by side, with one job for
-each core. Test builds run ``nproc / 2`` at a time with two compile jobs each,
-and mutant builds share a compiler cache (ccache) with the test builds, so a
-mutant recompiles only the generated files that its fault changes. The proofs
-and the mutants run side by side at the end.
+Lint runs the eight builds side by side with one job for each core, and
+elaboration runs at most four at once. Test builds run ``nproc / 2`` at a
+time with two compile jobs each, and every build goes through a compiler
+cache (ccache). The proofs and the mutants run side by side at the end.
 
 The time of a complete ``make ci`` with these stages has not been measured
 yet.

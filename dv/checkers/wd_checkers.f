@@ -2,7 +2,6 @@
 // coverage targets share one build of each combination
 --coverage-line
 --coverage-user
---output-groups 0
 wd_lsu_checker.sv
 wd_rvt_checker.sv
 wd_eau_checker.sv
