@@ -132,9 +132,10 @@ listed below.
 ============  =========================  ======================  =====  ======================
 Proof         Property                   Reduced size            Depth  SVA in
 ============  =========================  ======================  =====  ======================
-tracker       a register marked KNOWN    one uop a group, 4-bit  9      ``wd_rvt_checker``
-              equals the in-order        values, 8 tags, 2
-              shadow register file       checkpoints
+tracker       a register marked KNOWN    sp and s0 tracked, one  7      ``wd_rvt_checker``
+              equals the in-order        uop a group, 4-bit
+              shadow register file       values, 8 tags, 2
+                                         checkpoints
 fed           no load is cleared past    at most 4 stores in     8      ``wd_eau_checker``,
               an older store that is     flight, one load a             ``wd_fed_checker``
               unresolved or overlaps it  group, two lines
@@ -143,10 +144,17 @@ exclusivity   no line is valid in both   two lines, one-line     22     ``wd_lsu
                                          writeback counts
 ============  =========================  ======================  =====  ======================
 
-All three are bounded proofs from reset. ``make formal`` runs them side by
-side, with a limit of 900 s on each, and fails on a failed, undecided or
+All three are bounded proofs from reset. ``make formal`` runs the tracker
+task ``ci``, the disambiguator task ``short`` and the exclusivity task
+``prove`` side by side, with a limit of 900 s on each, and fails on a failed, undecided or
 timed-out task. The disambiguator proof passes in 51 s (``make formal``, run
 alone).
+
+The tracker depth is a reset cycle and six cycles of traffic, which covers a
+producer, a branch that checkpoints it, the producer's learn and a recovery to
+the branch, with the learn in any of those cycles. Version wrap, ROB tag reuse
+and two live checkpoints need longer runs, which are the deeper tasks kept
+outside CI.
 
 The disambiguator depth reaches a load checked at D+4 behind stores decoded
 in the cycles before it, but not a wrap of the 32-entry ring, so an overlap

@@ -41,7 +41,7 @@ prove() {
   fi
 }
 
-prove tracker tracker.sby >"$out/tracker.result" &
+prove tracker tracker.sby ci >"$out/tracker.result" &
 prove fed fed.sby short >"$out/fed.result" &
 prove exclusivity exclusivity.sby prove >"$out/exclusivity.result" &
 
