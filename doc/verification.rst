@@ -291,7 +291,13 @@ Row    Unit   Line                         Verdict    Caught by
 =====  =====  ===========================  =========  ========================
 M05    ckpt   ``rtl/ckpt/wd_ckpt.sv:60``   killed     tracker unit testbench
 M06    ckpt   ``rtl/ckpt/wd_ckpt.sv:39``   killed     ``r1_wrong_path_result``
+M13    lq     ``rtl/lq/wd_lq.sv:111``      survived   none of its six tests
 =====  =====  ===========================  =========  ========================
+
+Row M13 turns the load-queue kill on a recovery or a full flush into a kill on
+both at once. None of its six tests recovers or flushes while loads are in the
+load queue, so it needs a test that does, with the squashed loads checked to
+leave the queue and to return no result.
 
 6. CI time
 ==========
