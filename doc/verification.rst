@@ -295,9 +295,11 @@ M13    lq     ``rtl/lq/wd_lq.sv:111``      survived   none of its six tests
 =====  =====  ===========================  =========  ========================
 
 Row M13 turns the load-queue kill on a recovery or a full flush into a kill on
-both at once. None of its six tests recovers or flushes while loads are in the
-load queue, so it needs a test that does, with the squashed loads checked to
-leave the queue and to return no result.
+both at once, and that signal only blocks allocation in the kill cycle. The
+mutant also survived ``fed_overflow_recover``, ``recover_sp_unknown`` and
+``random_stream``, run by hand on a mutated copy. It needs a test in which a
+decode group with loads is accepted in the cycle of a recovery or a full
+flush, or, if the interface rules out that case, an equivalence proof.
 
 6. CI time
 ==========
