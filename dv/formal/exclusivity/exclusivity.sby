@@ -11,7 +11,7 @@ depth 22
 abc bmc3
 
 [script]
-read_slang --top wd_mhu_formal wd_pkg.sv wd_mhu_pkg.sv wd_mhu_wb.sv wd_mhu_snoop.sv wd_mhu_mshr.sv wd_mhu.sv wd_mhu_formal.sv
+read_slang --top wd_mhu_formal wd_pkg.sv wd_mhu_pkg.sv wd_mhu_wb.sv wd_mhu_snoop.sv wd_mhu_mshr.sv wd_mhu_wrtrack.sv wd_mhu.sv wd_mhu_formal.sv
 prep -top wd_mhu_formal
 
 [files]
@@ -20,5 +20,6 @@ prep -top wd_mhu_formal
 ../../../rtl/mhu/wd_mhu_wb.sv
 ../../../rtl/mhu/wd_mhu_snoop.sv
 ../../../rtl/mhu/wd_mhu_mshr.sv
+../../../rtl/mhu/wd_mhu_wrtrack.sv
 ../../../rtl/mhu/wd_mhu.sv
 wd_mhu_formal.sv

@@ -28,7 +28,12 @@ module wd_mhu_formal
     input logic          [2:0] any_evict_id,
     input logic                any_snoop,
     input logic                any_snoop_line,
-    input wd_l2_snp_op_e       any_snoop_op
+    input wd_l2_snp_op_e       any_snoop_op,
+
+    // First-waiter reports, free
+    input lq_idx_t       [NUM_LD_PIPES+NUM_SC_PORTS-1:0] any_miss_idx,
+    input logic          [              LQ_ENTRIES-1:0] any_settled,
+    input logic                                         any_atomic_done
 );
 
   // ==========================================================================
@@ -36,12 +41,11 @@ module wd_mhu_formal
   // ==========================================================================
 
   // Two lines and one-line caches, so every fill of the other line evicts.
-  // The MHU keeps its full MSHR and writeback-buffer counts, and its install
-  // hold window is cut to two cycles so that a line can migrate within the
-  // depth. Line data is left out, since exclusivity does not depend on it.
+  // The MHU keeps its full MSHR and writeback-buffer counts. First-waiter
+  // reports are free inputs, so an installed line is released at any time.
+  // Line data is left out, since exclusivity does not depend on it.
   localparam int unsigned Entries = MSHR_ENTRIES;
   localparam int unsigned WbSlots = 8;
-  localparam int unsigned Hold = 2;
 
   function automatic line_addr_t line_of(logic which);
     return line_addr_t'(which);
@@ -93,8 +97,7 @@ module wd_mhu_formal
   wd_l2_ack_t                          l2_ack;
 
   wd_mhu #(
-      .STACK_CACHE(1'b1),
-      .HOLD       (Hold)
+      .STACK_CACHE(1'b1)
   ) u_mhu (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -103,6 +106,13 @@ module wd_mhu_formal
       .mhu_all_wake      (wake),
       .mhu_all_mshr_free (mshr_free),
       .mhu_all_inval     (inval),
+      .lq_mhu_miss_idx   (any_miss_idx),
+      .lq_mhu_settled    (any_settled),
+      .cb_mhu_dc_write   ('0),
+      .dc_cb_wr_rsp      ('0),
+      .cb_mhu_sc_write   ('0),
+      .sc_cb_wr_rsp      ('0),
+      .sq_mhu_atomic_done(any_atomic_done),
       .lq_mhu_nc_req     ('0),
       .mhu_lq_nc_ready   (lq_nc_ready),
       .sq_mhu_nc_req     ('0),
