@@ -11,7 +11,8 @@ build=${BUILD:-$root/build/dv}/programs
 spike=${SPIKE:-spike}
 programs=$root/dv/tests/cases/programs
 traces=$root/dv/tests/cases/traces
-variants=${VARIANTS:-"recurse:O2 structs:O2 spills:O2 frames:O2 globals:O2 arrays:O2 frames:O0"}
+variants=${VARIANTS:-"recurse:O2 structs:O2 spills:O2 frames:O2 globals:O2 arrays:O2 frames:O0
+  streams:O2 deep:O2"}
 
 mkdir -p "$build"
 
@@ -25,6 +26,8 @@ for variant in $variants; do
   log=$build/${name}_$level.log
   flags="-march=rv64gc -mabi=lp64d -mcmodel=medany -$level -ffreestanding"
   [ "$name" = wd_frames ] && flags="$flags -fno-omit-frame-pointer"
+  # About 30 KB of frames, past the default 16 KB stack
+  [ "$name" = wd_deep ] && flags="$flags -Wl,--defsym=__stack_size=0x10000"
 
   riscv64-unknown-elf-gcc $flags -nostartfiles --specs=picolibc.specs \
     -T "$programs/wd_link.ld" -Wl,--no-warn-rwx-segments \

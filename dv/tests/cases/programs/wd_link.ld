@@ -51,7 +51,7 @@ SECTIONS
   } > ram
 
   .stack (NOLOAD) : ALIGN(4096) {
-    . += 16K;
+    . += DEFINED(__stack_size) ? __stack_size : 16K;
     __stack_top = .;
   } > ram
 }

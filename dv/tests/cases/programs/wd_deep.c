@@ -1,0 +1,45 @@
+// ============================================================================
+// wd_deep.c  Deep recursion with frames larger than a line
+// ============================================================================
+
+#include <stdint.h>
+
+#define FRAME_WORDS 72
+#define DEPTH       48
+
+volatile long result_sink;
+
+// Reads a caller's frame through an argument register, not sp
+__attribute__((noinline)) static long frame_sum(const long *frame, int stride) {
+  long sum = 0;
+  for (int i = 0; i < FRAME_WORDS; i += stride) sum += frame[i];
+  return sum;
+}
+
+// Each level keeps about 600 bytes of locals, one word written a line
+__attribute__((noinline)) static long descend(int depth, long seed) {
+  long frame[FRAME_WORDS];
+  for (int i = 0; i < FRAME_WORDS; i += 8) frame[i] = seed + i * depth;
+  frame[FRAME_WORDS - 1] = depth;
+  frame[1] = (depth & 7) == 3 ? frame_sum(frame, 8) : seed;
+
+  long below = depth < DEPTH ? descend(depth + 1, seed * 5 + depth) : 0;
+
+  long sum = below;
+  for (int i = 0; i < FRAME_WORDS; i += 8) sum += frame[i] ^ i;
+  return sum + frame[FRAME_WORDS - 1] + frame[1];
+}
+
+__attribute__((noinline)) static long ackermann(long m, long n) {
+  if (m == 0) return n + 1;
+  if (n == 0) return ackermann(m - 1, 1);
+  return ackermann(m - 1, ackermann(m, n - 1));
+}
+
+int main(void) {
+  long total = 0;
+  for (int pass = 0; pass < 3; pass++) total += descend(0, 17 + pass);
+  total += ackermann(2, 2);
+  result_sink = total;
+  return 0;
+}
