@@ -4,9 +4,12 @@
 # ============================================================================
 # Usage: dv/tb/run.sh [build-dir] [test[@combo]...]
 # A combo is TRACK_ALL_GPRS, STACK_CACHE and FED as three digits (default
-# 111). Without tests the default suite runs. RTL_DIR selects another rtl/
-# tree (mutant runs) and BUILD_DIR the build folder. Each test prints one
-# verdict line, and the script exits non-zero on any failure.
+# 111). Without tests every test of the suite runs on all eight builds.
+# RTL_DIR selects another rtl/ tree (mutant runs) and BUILD_DIR the build
+# folder. BUILD_PARALLEL builds run at once, and each runs its tests
+# TEST_JOBS at a time (by default the cores shared out between the builds).
+# Each test prints one verdict line, and the script exits non-zero on any
+# failure.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -32,13 +35,21 @@ full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
   sfence_remap l2_error_fill fed_overflow_recover snoop_burst throughput
   lrsc_migration amo_after_store amo_start_grant evict_then_miss forward_bytes
   misaligned_cross page_faults store_load_replay snoop_replay
-  early_over_misaligned_store dcache_hit_latency snoop_migrating_early"
-smoke_tests="random_quiet@110 early_stack_d6@101 random_quiet@100
-  four_sp_updates@011 random_quiet@010 csrrw_sp_trap@001 random_quiet@000"
+  early_over_misaligned_store dcache_hit_latency snoop_migrating_early
+  sustained_throughput"
+all_combos="111 110 101 100 011 010 001 000"
 
 if [[ $# -eq 0 ]]; then
-  set -- $full_tests $smoke_tests
+  for combo in $all_combos; do
+    for name in $full_tests; do
+      if [[ $combo == 111 ]]; then set -- "$@" "$name"; else set -- "$@" "$name@$combo"; fi
+    done
+  done
 fi
+
+build_parallel=${BUILD_PARALLEL:-4}
+test_jobs=${TEST_JOBS:-$(( $(nproc) / build_parallel ))}
+[[ $test_jobs -lt 1 ]] && test_jobs=1
 
 # ----------------------------------------------------------------------------
 # Build one combination
@@ -73,66 +84,93 @@ build_combo() {
 }
 
 # ----------------------------------------------------------------------------
-# Run
+# Run one test
 # ----------------------------------------------------------------------------
-failed=0
-declare -A built
-
-# Build every combination the tests need, BUILD_PARALLEL at a time
-mkdir -p "$build_dir"
-combos=$(for spec in "$@"; do [[ $spec == *@* ]] && echo "${spec#*@}" || echo 111; done | sort -u)
-running=0
-for combo in $combos; do
-  ( build_combo "$combo" >"$build_dir/build_$combo.out" 2>&1; echo $? >"$build_dir/build_$combo.rc" ) &
-  running=$((running + 1))
-  if [[ $running -ge ${BUILD_PARALLEL:-4} ]]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done
-wait
-for combo in $combos; do
-  cat "$build_dir/build_$combo.out"
-  if [[ "$(cat "$build_dir/build_$combo.rc")" == 0 ]]; then built[$combo]=ok; else built[$combo]=bad; fi
-done
-
-for spec in "$@"; do
-  name=${spec%@*}
-  combo=111
-  [[ $spec == *@* ]] && combo=${spec#*@}
-  label=$name
-  [[ $combo != 111 ]] && label=$name@$combo
-  if [[ -z ${built[$combo]:-} ]]; then
-    if build_combo "$combo"; then built[$combo]=ok; else built[$combo]=bad; fi
-  fi
-  if [[ ${built[$combo]} != ok ]]; then
-    echo "TEST $label FAIL build of $combo failed"
-    failed=1
-    continue
-  fi
-  log=$build_dir/tb_$combo/$name.log
+# Writes the test's MEASURE and verdict lines to its own result file
+run_test() {
+  local name=$1 combo=$2 label=$3 out=$4
+  local log=$build_dir/tb_$combo/$name.log
+  local start status seconds verdict reason
   start=$(date +%s.%N)
   timeout "$test_timeout" "$build_dir/tb_$combo/tb" +TEST="$name" >"$log" 2>&1
   status=$?
   seconds=$(echo "$(date +%s.%N) - $start" | bc)
   verdict=$(grep -E "^TEST $name (PASS|FAIL)" "$log" | tail -1)
-  if [[ $combo == 111 ]]; then
-    grep -E '^MEASURE ' "$log"
-  else
-    grep -E '^MEASURE ' "$log" | sed "s/^MEASURE \([^ ]*\)/MEASURE \1@$combo/"
+  {
+    if [[ $combo == 111 ]]; then
+      grep -E '^MEASURE ' "$log"
+    else
+      grep -E '^MEASURE ' "$log" | sed "s/^MEASURE \([^ ]*\)/MEASURE \1@$combo/"
+    fi
+    if [[ -z $verdict ]]; then
+      reason=$(grep -m1 -E '^%Error|Assertion failed' "$log" | cut -c1-200)
+      [[ $status -eq 124 ]] && reason="timed out after $test_timeout s"
+      echo "TEST $label FAIL no verdict, exit $status ${reason:-} (see $log)"
+    elif [[ $verdict == *" PASS"* && $status -eq 0 ]]; then
+      printf 'TEST %s PASS (%.1f s)\n' "$label" "$seconds"
+    elif [[ $verdict == *" PASS"* ]]; then
+      echo "TEST $label FAIL exit $status after a pass verdict (see $log)"
+    else
+      echo "TEST $label FAIL ${verdict#TEST $name FAIL }"
+    fi
+  } >"$out"
+}
+
+# ----------------------------------------------------------------------------
+# Build one combination and run its tests
+# ----------------------------------------------------------------------------
+run_combo() {
+  local combo=$1 spec name label index=0 running=0
+  local results=$build_dir/results_$combo
+  rm -rf "$results"
+  mkdir -p "$results"
+  build_combo "$combo" >"$results/build.out" 2>&1
+  local built=$?
+  for spec in "${specs[@]}"; do
+    index=$((index + 1))
+    name=${spec%@*}
+    [[ $spec == *@* ]] && [[ ${spec#*@} != "$combo" ]] && continue
+    [[ $spec != *@* && $combo != 111 ]] && continue
+    label=$name
+    [[ $combo != 111 ]] && label=$name@$combo
+    if [[ $built -ne 0 ]]; then
+      echo "TEST $label FAIL build of $combo failed" >"$results/$(printf %04d $index)"
+      continue
+    fi
+    run_test "$name" "$combo" "$label" "$results/$(printf %04d $index)" &
+    running=$((running + 1))
+    if [[ $running -ge $test_jobs ]]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  done
+  wait
+}
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+mkdir -p "$build_dir"
+specs=("$@")
+combos=$(for spec in "$@"; do [[ $spec == *@* ]] && echo "${spec#*@}" || echo 111; done | sort -ru)
+running=0
+for combo in $combos; do
+  run_combo "$combo" &
+  running=$((running + 1))
+  if [[ $running -ge $build_parallel ]]; then
+    wait -n
+    running=$((running - 1))
   fi
-  if [[ -z $verdict ]]; then
-    reason=$(grep -m1 -E '^%Error|Assertion failed' "$log" | cut -c1-200)
-    echo "TEST $label FAIL no verdict, exit $status ${reason:-} (see $log)"
-    failed=1
-  elif [[ $verdict == *" PASS"* && $status -eq 0 ]]; then
-    printf 'TEST %s PASS (%.1f s)\n' "$label" "$seconds"
-  elif [[ $verdict == *" PASS"* ]]; then
-    echo "TEST $label FAIL exit $status after a pass verdict (see $log)"
-    failed=1
-  else
-    echo "TEST $label FAIL ${verdict#TEST $name FAIL }"
-    failed=1
-  fi
+done
+wait
+
+failed=0
+for combo in $combos; do
+  cat "$build_dir/results_$combo/build.out"
+  for result in "$build_dir/results_$combo"/[0-9]*; do
+    [[ -f $result ]] || continue
+    cat "$result"
+    grep -q '^TEST .* FAIL' "$result" && failed=1
+  done
 done
 exit $failed

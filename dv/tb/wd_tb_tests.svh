@@ -5,8 +5,21 @@
 class wd_tb_tests extends wd_tb_env;
 
   string trace_dir = "dv/tests/cases/traces";
-  string programs[7] = '{"wd_recurse_O2", "wd_structs_O2", "wd_spills_O2", "wd_frames_O2",
-                         "wd_globals_O2", "wd_arrays_O2", "wd_frames_O0"};
+  string programs[9] = '{"wd_recurse_O2", "wd_structs_O2", "wd_spills_O2", "wd_frames_O2",
+                         "wd_globals_O2", "wd_arrays_O2", "wd_frames_O0", "wd_streams_O2",
+                         "wd_deep_O2"};
+
+  // L2-port view of a run
+  int          port_gets;
+  int          port_getm;
+  int          port_putm;
+  int          port_clean;
+  int          port_open_hits;
+  int          port_migrations;
+  bit          port_open[logic [37:0]];
+  logic [37:0] port_id_line[int];
+  bit          port_side[logic [37:0]];
+  wd_tb_uop    port_offer[3];
 
   function new(virtual wd_tb_if vif, bit track_all, bit stack_cache, bit fed);
     super.new(vif, track_all, stack_cache, fed);
@@ -56,6 +69,93 @@ class wd_tb_tests extends wd_tb_env;
   endfunction
 
   // --------------------------------------------------------------------------
+  // L2-port monitor
+  // --------------------------------------------------------------------------
+
+  function void clear_port_counts();
+    port_gets = 0;
+    port_getm = 0;
+    port_putm = 0;
+    port_clean = 0;
+    port_open_hits = 0;
+    port_migrations = 0;
+    port_open.delete();
+    port_id_line.delete();
+    port_side.delete();
+  endfunction
+
+  // Merges and migrations are not seen at the ports, so they are inferred.
+  // An access to a line with a GetS or GetM still open at the L2 port counts
+  // as a secondary miss. An access steered to the other cache than the last
+  // access of a line the L1 still holds counts as a migration.
+  function void port_access(wd_tb_uop uop, bit is_load);
+    logic [63:0] paddr;
+    logic [37:0] line;
+    bit          side;
+    if (uop == null || uop.wrong_path) return;
+    if (!wd_tb_ptw::translate(uop.insn.address, paddr) || !wd_tb_ptw::cacheable(paddr)) return;
+    line = paddr[43:6];
+    side = stack_cache && uop.dec.rs1 inside {5'd2, 5'd8};
+    if (is_load && port_open.exists(line)) port_open_hits++;
+    if (!l2.holds.exists(line) && !port_open.exists(line)) port_side.delete(line);
+    if (port_side.exists(line) && port_side[line] != side) port_migrations++;
+    port_side[line] = side;
+  endfunction
+
+  task watch_l2_port();
+    forever begin
+      @(posedge vif.clk_i);
+      #2;
+      foreach (core.load_port[p]) port_offer[p] = core.load_port[p];
+      port_offer[2] = core.store_port;
+      #6;
+      if (in_reset || !vif.rst_ni) continue;
+
+      // Requests, grants and evictions
+      if (vif.lsu_l2_req.valid && vif.l2_lsu_req_ready) begin
+        if (vif.lsu_l2_req.op == L2_GETS) port_gets++;
+        if (vif.lsu_l2_req.op == L2_GETM) port_getm++;
+        if (vif.lsu_l2_req.op inside {L2_GETS, L2_GETM}) begin
+          port_open[vif.lsu_l2_req.addr[43:6]] = 1;
+          port_id_line[int'(vif.lsu_l2_req.id)] = vif.lsu_l2_req.addr[43:6];
+        end
+      end
+      if (vif.l2_lsu_rsp.valid && vif.lsu_l2_rsp_ready && vif.l2_lsu_rsp.last &&
+          vif.l2_lsu_rsp.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} &&
+          port_id_line.exists(int'(vif.l2_lsu_rsp.id))) begin
+        port_open.delete(port_id_line[int'(vif.l2_lsu_rsp.id)]);
+        port_id_line.delete(int'(vif.l2_lsu_rsp.id));
+      end
+      if (vif.lsu_l2_srsp.valid && vif.l2_lsu_srsp_ready && !vif.lsu_l2_srsp.beat) begin
+        if (vif.lsu_l2_srsp.op == SRSP_PUTM) port_putm++;
+        if (vif.lsu_l2_srsp.op == SRSP_EVICT) port_clean++;
+        if (vif.lsu_l2_srsp.op inside {SRSP_PUTM, SRSP_EVICT}) port_side.delete(vif.lsu_l2_srsp.line);
+      end
+
+      // Accesses: issued loads and stores, claimed loads
+      foreach (port_offer[p])
+        if (p < 2 && vif.core_lsu_ld_issue[p].valid && vif.lsu_core_ld_issue_ready[p])
+          port_access(port_offer[p], 1);
+      if (vif.core_lsu_st_issue.valid && vif.lsu_core_st_issue_ready) port_access(port_offer[2], 0);
+      foreach (vif.lsu_core_claim_d4[i])
+        if (vif.lsu_core_claim_d4[i].valid && vif.lsu_core_claim_d4[i].claimed) begin
+          bit       late;
+          wd_tb_uop uop = core.find_in_group(core.cycle - 4, int'(vif.lsu_core_claim_d4[i].rob_tag), late);
+          if (!late) port_access(uop, 1);
+        end
+    end
+  endtask
+
+  function void report_port(string name, bit measured);
+    string names[6] = '{"gets", "getm", "putm", "clean_evictions", "secondary_misses", "migrations"};
+    int    values[6] = '{port_gets, port_getm, port_putm, port_clean, port_open_hits, port_migrations};
+    $display("measure: L2 port: GetS %0d, GetM %0d, PutM %0d, clean evictions %0d, accesses to an open miss %0d, migrations implied by steering %0d",
+             port_gets, port_getm, port_putm, port_clean, port_open_hits, port_migrations);
+    if (measured)
+      foreach (names[i]) $display("MEASURE %s_%s %0d", name, names[i], values[i]);
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Program traces
   // --------------------------------------------------------------------------
 
@@ -65,6 +165,9 @@ class wd_tb_tests extends wd_tb_env;
     watchdog = 2000000;
     foreach (keys[k]) totals[keys[k]] = 0;
     start_block();
+    fork
+      watch_l2_port();
+    join_none
     foreach (programs[p]) begin
       wd_tb_trace trace = new(programs[p]);
       int errors = log.errors;
@@ -76,10 +179,13 @@ class wd_tb_tests extends wd_tb_env;
       core = new(vif, log, track_all, fed);
       busy_system(busy);
       load_program(trace);
+      clear_port_counts();
       run_program(400000);
       read_counters();
       $display("measure: --- %s (%0d instructions) ---", programs[p], trace.insns.size());
       report_counters();
+      report_port(programs[p], !busy && programs[p] inside {"wd_streams_O2", "wd_deep_O2"});
+      check_cache_program(programs[p]);
       foreach (keys[k]) totals[keys[k]] += longint'(counters[keys[k]]);
       if (log.errors != errors) $display("trace %s: %0d errors", programs[p], log.errors - errors);
     end
@@ -93,6 +199,7 @@ class wd_tb_tests extends wd_tb_env;
       $display("MEASURE all_loads_resolved_pct %0.1f", percent(totals["LD_ALL_EARLY"], totals["LD_ALL"]));
       $display("MEASURE loads_claimed_pct %0.1f", percent(totals["CLAIM"], totals["LD_ALL_EARLY"]));
     end
+    disable fork;
     if (!busy && track_all && stack_cache && fed) begin
       if (percent(totals["LD_SP_EARLY"], totals["LD_SP"]) < 90.0)
         log.error("target", "sp-based loads resolved early below 90%");
@@ -100,6 +207,25 @@ class wd_tb_tests extends wd_tb_env;
         log.error("target", "loads resolved early below 55%");
     end
   endtask
+
+  // The two large programs exist to leave the caches, so a run in which
+  // nothing was evicted has lost its point
+  function void check_cache_program(string name);
+    if (name == "wd_streams_O2") begin
+      if (port_putm < 64)
+        log.error("program", $sformatf("%s: %0d PutM, expected at least 64", name, port_putm));
+      if (port_gets + port_getm < 800)
+        log.error("program", $sformatf("%s: %0d misses, expected at least 800", name,
+                                       port_gets + port_getm));
+    end
+    if (name == "wd_deep_O2" && stack_cache) begin
+      if (port_putm + port_clean < 64)
+        log.error("program", $sformatf("%s: %0d evictions, expected at least 64", name,
+                                       port_putm + port_clean));
+      if (port_migrations == 0)
+        log.error("program", $sformatf("%s: no migration implied", name));
+    end
+  endfunction
 
   // --------------------------------------------------------------------------
   // Random programs

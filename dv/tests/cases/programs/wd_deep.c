@@ -38,7 +38,7 @@ __attribute__((noinline)) static long ackermann(long m, long n) {
 
 int main(void) {
   long total = 0;
-  for (int pass = 0; pass < 3; pass++) total += descend(0, 17 + pass);
+  for (int pass = 0; pass < 2; pass++) total += descend(0, 17 + pass);
   total += ackermann(2, 2);
   result_sink = total;
   return 0;

@@ -56,7 +56,7 @@ __attribute__((noinline)) static void insertion_sort(long *values, int count) {
 }
 
 int main(void) {
-  long buffer[32];
+  long buffer[16];
   long total = 0;
 
   fill(source_a, 11u);
@@ -66,11 +66,11 @@ int main(void) {
   total += checksum(target, LINE_WORDS * 2);
   combine(source_b, target, source_a);
 
-  for (int round = 0; round < 3; round++) {
-    gather(buffer, round == 1 ? target : source_b, 32);
-    total += buffer[0] + buffer[7] - buffer[13] + buffer[31];
-    insertion_sort(buffer, 32);
-    total ^= buffer[round] + buffer[16 + round];
+  for (int round = 0; round < 2; round++) {
+    gather(buffer, round == 1 ? target : source_b, 16);
+    total += buffer[0] + buffer[7] - buffer[13] + buffer[15];
+    insertion_sort(buffer, 16);
+    total ^= buffer[round] + buffer[8 + round];
   }
 
   total += checksum(source_b, LINE_WORDS);
