@@ -20,6 +20,7 @@ class wd_tb_core;
   int              flush_per_10k    = 0;
   int              issue_delay_pct  = 10;
   int              commit_max       = 4;
+  int              commit_min       = 0;
   int              alu_latency_max  = 3;
   int              grant_delay_max  = 3;
   int              interrupt_before_grant_pct = 0;
@@ -646,7 +647,7 @@ class wd_tb_core;
     int loads = 0;
     int stores = 0;
     int count = 0;
-    int limit = $urandom_range(commit_max, 0);
+    int limit = $urandom_range(commit_max, commit_min);
     if (limit == 0 && rob.size() > 0 && rob[0].flush_at_commit) limit = 1;
     while (rob.size() > 0 && count < limit) begin
       wd_tb_uop uop = rob[0];

@@ -103,6 +103,15 @@ class wd_tb_directed extends wd_tb_tests;
     report_counters();
   endtask
 
+  // A test whose subject is not built still runs, and the core model checks
+  // the rule that replaces it on every claim and result
+  function void note_absent(string subject);
+    string rule = subject == "FED" ? "no claim with an older store in flight" :
+                  "sp and s0 loads go to the data cache, no early-port result";
+    $display("measure: %s not built, checked instead: %s (%0d claims, %0d results)", subject, rule,
+             core.claims, core.results);
+  endfunction
+
   function void expect_at_least(string what, int value, int low);
     if (value < low) log.error("test", $sformatf("%s: %0d, expected at least %0d", what, value, low));
   endfunction
@@ -262,6 +271,7 @@ class wd_tb_directed extends wd_tb_tests;
     run_gen(gen);
     expect_at_least("recoveries", core.recoveries, 4);
     expect_at_least("loads checked for a claim after the overflow", core.must_claim_checked, 40);
+    if (!fed) note_absent("FED");
     finish_counters();
   endtask
 
@@ -424,6 +434,7 @@ class wd_tb_directed extends wd_tb_tests;
       void'(gen.load(15, 2, offset + 8 * (round % 4)));
     end
     run_gen(gen);
+    if (!stack_cache) note_absent("STACK_CACHE");
     finish_counters();
   endtask
 
@@ -722,6 +733,7 @@ class wd_tb_directed extends wd_tb_tests;
     end
     run_gen(gen);
     expect_at_least("loads checked", core.loads_checked, 250);
+    if (!fed) note_absent("FED");
     finish_counters();
   endtask
 
@@ -810,6 +822,7 @@ class wd_tb_directed extends wd_tb_tests;
     $display("measure: loads marked by an invalidation %0d, replays %0d", core.lost_line_loads,
              core.replays);
     expect_at_least("loads performed before an invalidation", core.lost_line_loads, 16);
+    if (!stack_cache) note_absent("STACK_CACHE");
     finish_counters();
   endtask
 

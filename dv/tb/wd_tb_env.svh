@@ -115,11 +115,16 @@ class wd_tb_env;
       if (first_after_reset && !vif.lsu_core_dec_ready_d && vif.core_lsu_dec_valid_d)
         log.error("reset", "decode not ready in the first cycle after reset");
       first_after_reset = 0;
+      observe();
       core.sample(cycle);
       l2.sample(cycle);
       ptw.sample(cycle);
     end
   endtask
+
+  // Port monitors of a test class, called with the cycle's transfers settled
+  virtual function void observe();
+  endfunction
 
   // Asserted asynchronously mid-cycle, released just after a clock edge
   task reset_block(int cycles);

@@ -108,6 +108,7 @@ class wd_tb_streams extends wd_tb_translation;
     core.issue_delay_pct = 0;
     core.bubble_pct = 0;
     core.commit_max = 4;
+    core.commit_min = 4;
     l2.req_ready_pct = 100;
     load_program(gen.trace);
     core.last_commit_cycle = cycle;

@@ -19,7 +19,7 @@ class wd_tb_tests extends wd_tb_env;
   bit          port_open[logic [37:0]];
   logic [37:0] port_id_line[int];
   bit          port_side[logic [37:0]];
-  wd_tb_uop    port_offer[3];
+  bit          port_watch;
 
   function new(virtual wd_tb_if vif, bit track_all, bit stack_cache, bit fed);
     super.new(vif, track_all, stack_cache, fed);
@@ -102,49 +102,44 @@ class wd_tb_tests extends wd_tb_env;
     port_side[line] = side;
   endfunction
 
-  task watch_l2_port();
-    forever begin
-      @(posedge vif.clk_i);
-      #2;
-      foreach (core.load_port[p]) port_offer[p] = core.load_port[p];
-      port_offer[2] = core.store_port;
-      #6;
-      if (in_reset || !vif.rst_ni) continue;
+  virtual function void observe();
+    wd_tb_uop offer[3];
+    if (!port_watch) return;
+    foreach (core.load_port[p]) offer[p] = core.load_port[p];
+    offer[2] = core.store_port;
 
-      // Requests, grants and evictions
-      if (vif.lsu_l2_req.valid && vif.l2_lsu_req_ready) begin
-        if (vif.lsu_l2_req.op == L2_GETS) port_gets++;
-        if (vif.lsu_l2_req.op == L2_GETM) port_getm++;
-        if (vif.lsu_l2_req.op inside {L2_GETS, L2_GETM}) begin
-          port_open[vif.lsu_l2_req.addr[43:6]] = 1;
-          port_id_line[int'(vif.lsu_l2_req.id)] = vif.lsu_l2_req.addr[43:6];
-        end
+    // Requests, grants and evictions
+    if (vif.lsu_l2_req.valid && vif.l2_lsu_req_ready) begin
+      if (vif.lsu_l2_req.op == L2_GETS) port_gets++;
+      if (vif.lsu_l2_req.op == L2_GETM) port_getm++;
+      if (vif.lsu_l2_req.op inside {L2_GETS, L2_GETM}) begin
+        port_open[vif.lsu_l2_req.addr[43:6]] = 1;
+        port_id_line[int'(vif.lsu_l2_req.id)] = vif.lsu_l2_req.addr[43:6];
       end
-      if (vif.l2_lsu_rsp.valid && vif.lsu_l2_rsp_ready && vif.l2_lsu_rsp.last &&
-          vif.l2_lsu_rsp.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} &&
-          port_id_line.exists(int'(vif.l2_lsu_rsp.id))) begin
-        port_open.delete(port_id_line[int'(vif.l2_lsu_rsp.id)]);
-        port_id_line.delete(int'(vif.l2_lsu_rsp.id));
-      end
-      if (vif.lsu_l2_srsp.valid && vif.l2_lsu_srsp_ready && !vif.lsu_l2_srsp.beat) begin
-        if (vif.lsu_l2_srsp.op == SRSP_PUTM) port_putm++;
-        if (vif.lsu_l2_srsp.op == SRSP_EVICT) port_clean++;
-        if (vif.lsu_l2_srsp.op inside {SRSP_PUTM, SRSP_EVICT}) port_side.delete(vif.lsu_l2_srsp.line);
-      end
-
-      // Accesses: issued loads and stores, claimed loads
-      foreach (port_offer[p])
-        if (p < 2 && vif.core_lsu_ld_issue[p].valid && vif.lsu_core_ld_issue_ready[p])
-          port_access(port_offer[p], 1);
-      if (vif.core_lsu_st_issue.valid && vif.lsu_core_st_issue_ready) port_access(port_offer[2], 0);
-      foreach (vif.lsu_core_claim_d4[i])
-        if (vif.lsu_core_claim_d4[i].valid && vif.lsu_core_claim_d4[i].claimed) begin
-          bit       late;
-          wd_tb_uop uop = core.find_in_group(core.cycle - 4, int'(vif.lsu_core_claim_d4[i].rob_tag), late);
-          if (!late) port_access(uop, 1);
-        end
     end
-  endtask
+    if (vif.l2_lsu_rsp.valid && vif.lsu_l2_rsp_ready && vif.l2_lsu_rsp.last &&
+        vif.l2_lsu_rsp.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} &&
+        port_id_line.exists(int'(vif.l2_lsu_rsp.id))) begin
+      port_open.delete(port_id_line[int'(vif.l2_lsu_rsp.id)]);
+      port_id_line.delete(int'(vif.l2_lsu_rsp.id));
+    end
+    if (vif.lsu_l2_srsp.valid && vif.l2_lsu_srsp_ready && !vif.lsu_l2_srsp.beat) begin
+      if (vif.lsu_l2_srsp.op == SRSP_PUTM) port_putm++;
+      if (vif.lsu_l2_srsp.op == SRSP_EVICT) port_clean++;
+      if (vif.lsu_l2_srsp.op inside {SRSP_PUTM, SRSP_EVICT}) port_side.delete(vif.lsu_l2_srsp.line);
+    end
+
+    // Accesses: issued loads and stores, claimed loads
+    for (int p = 0; p < 2; p++)
+      if (vif.core_lsu_ld_issue[p].valid && vif.lsu_core_ld_issue_ready[p]) port_access(offer[p], 1);
+    if (vif.core_lsu_st_issue.valid && vif.lsu_core_st_issue_ready) port_access(offer[2], 0);
+    foreach (vif.lsu_core_claim_d4[i])
+      if (vif.lsu_core_claim_d4[i].valid && vif.lsu_core_claim_d4[i].claimed) begin
+        bit       late;
+        wd_tb_uop uop = core.find_in_group(cycle - 4, int'(vif.lsu_core_claim_d4[i].rob_tag), late);
+        if (!late) port_access(uop, 1);
+      end
+  endfunction
 
   function void report_port(string name, bit measured);
     string names[6] = '{"gets", "getm", "putm", "clean_evictions", "secondary_misses", "migrations"};
@@ -165,9 +160,7 @@ class wd_tb_tests extends wd_tb_env;
     watchdog = 2000000;
     foreach (keys[k]) totals[keys[k]] = 0;
     start_block();
-    fork
-      watch_l2_port();
-    join_none
+    port_watch = 1;
     foreach (programs[p]) begin
       wd_tb_trace trace = new(programs[p]);
       int errors = log.errors;
@@ -199,7 +192,7 @@ class wd_tb_tests extends wd_tb_env;
       $display("MEASURE all_loads_resolved_pct %0.1f", percent(totals["LD_ALL_EARLY"], totals["LD_ALL"]));
       $display("MEASURE loads_claimed_pct %0.1f", percent(totals["CLAIM"], totals["LD_ALL_EARLY"]));
     end
-    disable fork;
+    port_watch = 0;
     if (!busy && track_all && stack_cache && fed) begin
       if (percent(totals["LD_SP_EARLY"], totals["LD_SP"]) < 90.0)
         log.error("target", "sp-based loads resolved early below 90%");
@@ -218,11 +211,11 @@ class wd_tb_tests extends wd_tb_env;
         log.error("program", $sformatf("%s: %0d misses, expected at least 800", name,
                                        port_gets + port_getm));
     end
-    if (name == "wd_deep_O2" && stack_cache) begin
+    if (name == "wd_deep_O2") begin
       if (port_putm + port_clean < 64)
         log.error("program", $sformatf("%s: %0d evictions, expected at least 64", name,
                                        port_putm + port_clean));
-      if (port_migrations == 0)
+      if (stack_cache && port_migrations == 0)
         log.error("program", $sformatf("%s: no migration implied", name));
     end
   endfunction

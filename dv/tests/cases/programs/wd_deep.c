@@ -4,8 +4,8 @@
 
 #include <stdint.h>
 
-#define FRAME_WORDS 72
-#define DEPTH       48
+#define FRAME_WORDS 96
+#define DEPTH       64
 
 volatile long result_sink;
 
@@ -16,9 +16,11 @@ __attribute__((noinline)) static long frame_sum(const long *frame, int stride) {
   return sum;
 }
 
-// Each level keeps about 600 bytes of locals, one word written a line
+// Each level keeps 768 bytes of locals, one word written a line. The loops
+// are unrolled so that the words are reached through sp, not a pointer.
 __attribute__((noinline)) static long descend(int depth, long seed) {
   long frame[FRAME_WORDS];
+#pragma GCC unroll 12
   for (int i = 0; i < FRAME_WORDS; i += 8) frame[i] = seed + i * depth;
   frame[FRAME_WORDS - 1] = depth;
   frame[1] = (depth & 7) == 3 ? frame_sum(frame, 8) : seed;
@@ -26,6 +28,7 @@ __attribute__((noinline)) static long descend(int depth, long seed) {
   long below = depth < DEPTH ? descend(depth + 1, seed * 5 + depth) : 0;
 
   long sum = below;
+#pragma GCC unroll 12
   for (int i = 0; i < FRAME_WORDS; i += 8) sum += frame[i] ^ i;
   return sum + frame[FRAME_WORDS - 1] + frame[1];
 }
