@@ -10,9 +10,9 @@
 volatile long result_sink;
 
 // Reads a caller's frame through an argument register, not sp
-__attribute__((noinline)) static long frame_sum(const long *frame, int stride) {
+__attribute__((noinline)) static long frame_sum(const long *frame, int count, int stride) {
   long sum = 0;
-  for (int i = 0; i < FRAME_WORDS; i += stride) sum += frame[i];
+  for (int i = 0; i < count; i += stride) sum += frame[i];
   return sum;
 }
 
@@ -23,7 +23,7 @@ __attribute__((noinline)) static long descend(int depth, long seed) {
 #pragma GCC unroll 12
   for (int i = 0; i < FRAME_WORDS; i += 8) frame[i] = seed + i * depth;
   frame[FRAME_WORDS - 1] = depth;
-  frame[1] = (depth & 7) == 3 ? frame_sum(frame, 8) : seed;
+  frame[1] = (depth & 7) == 3 ? frame_sum(frame, FRAME_WORDS, 8) : seed;
 
   long below = depth < DEPTH ? descend(depth + 1, seed * 5 + depth) : 0;
 
@@ -40,9 +40,16 @@ __attribute__((noinline)) static long ackermann(long m, long n) {
 }
 
 int main(void) {
-  long total = 0;
+  long local[16];
+#pragma GCC unroll 16
+  for (int i = 0; i < 16; i++) local[i] = 3 * i + 1;
+
+  // The stores must reach the stack cache before the pointer reads them
+  __asm__ volatile("" ::: "memory");
+  long total = ackermann(2, 2);
+  total += frame_sum(local, 16, 1);
+
   for (int pass = 0; pass < 2; pass++) total += descend(0, 17 + pass);
-  total += ackermann(2, 2);
   result_sink = total;
   return 0;
 }
