@@ -19,23 +19,30 @@ model. The tracker also has a unit testbench of its own. Checker modules are
 bound into every unit by ``wd_binds``. They carry the concurrent assertions of
 handshakes, queues and invariants, and the cover points of section 2.2.
 
-The make targets below make up CI. Each target fails when any check in it
-fails or cannot run.
+The make targets below make up the verification. Each target fails when any
+check in it fails or cannot run. CI runs ``lint``, ``elab``, ``test`` and
+``mutants-gate``. ``coverage``, ``formal`` and the full ``mutants`` run are
+not yet in CI, for the reasons given in the README's known issues.
 
-============  ================================================================
-Target        Content
-============  ================================================================
-``lint``      Verilator ``-Wall`` and slang on the eight builds
-``elab``      Yosys structural checks on the eight builds
-``test``      tracker unit testbench and the top-level suite
-``coverage``  line, branch and cover-point coverage of the suite (section 4)
-``formal``    the three proofs of section 3
-``mutants``   the 30 mutants of section 5
-============  ================================================================
+================  ============================================================
+Target            Content
+================  ============================================================
+``lint``          Verilator ``-Wall`` and slang on the eight builds
+``elab``          Yosys structural checks on the eight builds
+``test``          tracker unit testbench and the top-level suite on the eight
+                  builds
+``mutants-gate``  the mutants of the tracker and checkpoint units (section 5)
+``coverage``      line, branch and cover-point coverage of the suite
+                  (section 4)
+``formal``        the three proofs of section 3
+``mutants``       the 30 mutants of section 5
+``regress``       random tests and the tracker unit testbench over 200 seeds
+================  ============================================================
 
 The eight builds are the combinations of ``TRACK_ALL_GPRS``, ``STACK_CACHE``
-and ``FED``. The full build (``111``) runs the whole suite and every other
-build runs one smoke test.
+and ``FED``. Every build runs the whole top-level suite. A test whose subject
+is absent from a build checks the rule that the build follows instead, and
+prints its resolution figures without a pass mark.
 
 2. Test plan
 ============
@@ -82,6 +89,33 @@ Test                               Stimulus
 ``dcache_hit_latency``             four-cycle data-cache hits
 ``snoop_migrating_early``          invalidation between an early read and
                                    commit during a migration
+``lq_order_four``                  four performed loads of one line, an
+                                   invalidation, one or two commits a cycle
+``lq_order_eight``                 the same with eight loads
+``upgrade_race``                   invalidation racing a GetM with the S hint
+``p2_upgrade_victim``              counterexample P2 of the coherence
+                                   specification
+``p3_store_victim``                counterexample P3
+``p6_downgrade_putm``              counterexample P6
+``migration_progress``             sp and non-sp accesses to one line
+                                   alternating, bound on cycles checked
+``wrong_side_snoops``              wrong-side accesses under snoops and
+                                   second-agent writes
+``snoop_migrating_claimed``        invalidation between a claimed early read
+                                   and commit during a migration
+``forward_window``                 every store and load placement in a 16-byte
+                                   window, one and two stores, data early and
+                                   late
+``tlb_regimes``                    Sv39 and Sv48, four page sizes, global
+                                   pages, satp writes, PPN beyond PALEN
+``sfence_forms``                   the four forms of sfence.vma
+``page_fault_kinds``               each page-fault cause with its tval
+``amo_misaligned``                 misaligned AMO, LR and SC
+``nc_errors``                      non-cacheable accesses with L2 errors
+``replay_stale_base``              eliminated and claimed uses of a load that
+                                   passed an overlapping store, then replay
+``va_canonical``                   non-canonical virtual addresses
+``sustained_throughput``           2,000 cycles offering the full mix
 =================================  ===========================================
 
 2.2 Cover points
