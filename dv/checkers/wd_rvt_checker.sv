@@ -165,9 +165,22 @@ module wd_rvt_checker
   logic                                      pipe_valid_q   [2];
   wd_dec_uop_t [DEC_WIDTH-1:0]               pipe_uop_q     [2];
 
+  // The commit port gives the oldest tag after this cycle's commits, so a
+  // learn is aged against the oldest tag at the start of its cycle. A uop can
+  // write back and commit in the same cycle.
+  rob_tag_t oldest_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_start_q <= '0;
+    end else if (core_rvt_commit.oldest_valid) begin
+      oldest_start_q <= core_rvt_commit.oldest_tag;
+    end
+  end
+
   function automatic logic squashed(rob_tag_t tag);
-    return core_rvt_flush.valid || (core_rvt_recover.valid && is_younger(
-                                    tag, core_rvt_recover.rob_tag, core_rvt_commit.oldest_tag));
+    return core_rvt_flush.valid ||
+        (core_rvt_recover.valid && is_younger(tag, core_rvt_recover.rob_tag, oldest_start_q));
   endfunction
 
   function automatic sh_entry_t resolve(sh_entry_t entry, rob_tag_t tag, xlen_t value);
@@ -378,6 +391,57 @@ module wd_rvt_checker
                      (rvt_core_elim_t2[slot].valid &&
                       (t2_shadow_result[slot].state == SH_KNOWN)) |->
                      (rvt_core_elim_t2[slot].value == t2_shadow_result[slot].value));
+  end
+
+  // ==========================================================================
+  // Learn completeness
+  // ==========================================================================
+
+  // A learn that survives its cycle leaves no register waiting on its tag two
+  // cycles later. No uop can reuse the tag and reach T2 within that window.
+  logic     [NUM_LEARN-1:0] learn_taken;
+  logic     [NUM_LEARN-1:0] learn_taken_q    [2];
+  rob_tag_t [NUM_LEARN-1:0] learn_taken_tag_q[2];
+
+  always_comb begin
+    for (int port = 0; port < NUM_LEARN; port++) begin
+      learn_taken[port] = all_rvt_learn[port].valid && (all_rvt_learn[port].rd != '0) &&
+                          !squashed(all_rvt_learn[port].rob_tag);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      learn_taken_q[0] <= '0;
+      learn_taken_q[1] <= '0;
+    end else begin
+      learn_taken_q[0] <= learn_taken;
+      learn_taken_q[1] <= learn_taken_q[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < NUM_LEARN; port++) begin
+      learn_taken_tag_q[0][port] <= all_rvt_learn[port].rob_tag;
+    end
+    learn_taken_tag_q[1] <= learn_taken_tag_q[0];
+  end
+
+  function automatic logic waits_on(rob_tag_t tag);
+    logic result;
+    result = 1'b0;
+    for (int r = 1; r < NUM_GPRS; r++) begin
+      if ((lvt_rvt_entry[r].state == RS_PENDING) && (lvt_rvt_entry[r].tag == tag)) begin
+        result = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  for (genvar port = 0; port < NUM_LEARN; port++) begin : g_taken
+    assert_learn_applied :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     learn_taken_q[1][port] |-> !waits_on(learn_taken_tag_q[1][port]));
   end
 
   for (genvar reg_idx = 1; reg_idx < NUM_GPRS; reg_idx++) begin : g_sound

@@ -61,28 +61,44 @@ module wd_rvt
   assign rvt_all_kill.tails   = ckpt_rvt_rd_row.tails;
 
   // A learn from a uop younger than the recovering branch is dropped
-  function automatic logic learn_squashed(rob_tag_t tag);
-    return flush_valid ||
-        (recover_valid && is_younger(tag, core_rvt_recover.rob_tag, core_rvt_commit.oldest_tag));
+  function automatic logic learn_squashed(rob_tag_t tag, rob_tag_t oldest);
+    return flush_valid || (recover_valid && is_younger(tag, core_rvt_recover.rob_tag, oldest));
   endfunction
 
   // ==========================================================================
   // Learn ports
   // ==========================================================================
 
+  // Learns are aged against the oldest tag at the start of their cycle. The
+  // commit port gives the oldest tag after this cycle's commits, and a uop
+  // that writes back and commits at once would otherwise look younger than
+  // every branch and lose its learn in a recovery cycle.
+  rob_tag_t oldest_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_start_q <= '0;
+    end else if (core_rvt_commit.oldest_valid) begin
+      oldest_start_q <= core_rvt_commit.oldest_tag;
+    end
+  end
+
   logic          [NUM_LEARN-1:0] learn_valid_q;
   rob_tag_t      [NUM_LEARN-1:0] learn_tag_q;
   xlen_t         [NUM_LEARN-1:0] learn_value_q;
+  rob_tag_t                      learn_oldest_q;
   wd_rvt_learn_t [NUM_LEARN-1:0] learn;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      learn_valid_q <= '0;
+      learn_valid_q  <= '0;
+      learn_oldest_q <= '0;
     end else begin
       for (int port = 0; port < NUM_LEARN; port++) begin
         learn_valid_q[port] <= all_rvt_learn[port].valid && (all_rvt_learn[port].rd != '0) &&
-                               !learn_squashed(all_rvt_learn[port].rob_tag);
+                               !learn_squashed(all_rvt_learn[port].rob_tag, oldest_start_q);
       end
+      learn_oldest_q <= oldest_start_q;
     end
   end
 
@@ -97,9 +113,9 @@ module wd_rvt
 
   always_comb begin
     for (int port = 0; port < NUM_LEARN; port++) begin
-      learn[port].valid   = learn_valid_q[port] && !learn_squashed(learn_tag_q[port]);
+      learn[port].valid = learn_valid_q[port] && !learn_squashed(learn_tag_q[port], learn_oldest_q);
       learn[port].rob_tag = learn_tag_q[port];
-      learn[port].value   = learn_value_q[port];
+      learn[port].value = learn_value_q[port];
     end
   end
 

@@ -556,6 +556,7 @@ package wd_rvt_env_pkg;
     int          plan_wb      [$];
     int          plan_inject  [$];
     int          plan_force   [$];
+    bit          plan_commit;
     int          plan_recover;
     bit          plan_flush;
     bit          plan_elim_en;
@@ -706,12 +707,7 @@ package wd_rvt_env_pkg;
       rec_seq = plan_recover;
       fl_v    = plan_flush;
 
-      // vif.commit and oldest tag
-      vif.commit = '0;
-      if (inflight.size() > 0) begin
-        vif.commit.oldest_valid = 1'b1;
-        vif.commit.oldest_tag   = rec[inflight[0]].u.rob_tag;
-      end
+      // commits, then the oldest tag still uncommitted after them
       begin
         int n;
         n = 0;
@@ -719,15 +715,20 @@ package wd_rvt_env_pkg;
           int o;
           o = inflight[0];
           if (!rec[o].t2_done || (rec[o].needs_wb && !rec[o].wb_done) ||
-              (rec[o].u.branch && !rec[o].resolved) || ($urandom_range(
+              (rec[o].u.branch && !rec[o].resolved) || (!plan_commit && ($urandom_range(
                   3
-              ) == 0))
+              ) == 0)))
             break;
           void'(inflight.pop_front());
           rec[o].committed = 1'b1;
           if (rec[o].gpr_write) arch_rf[rec[o].u.rd] = rec[o].value;
           n++;
         end
+      end
+      vif.commit = '0;
+      if (inflight.size() > 0) begin
+        vif.commit.oldest_valid = 1'b1;
+        vif.commit.oldest_tag   = rec[inflight[0]].u.rob_tag;
       end
 
       // recovery and vif.flush
@@ -880,6 +881,7 @@ package wd_rvt_env_pkg;
       plan_force.delete();
       plan_recover = -1;
       plan_flush   = 1'b0;
+      plan_commit  = 1'b0;
 
       @(posedge vif.clk);
       #1;
@@ -937,6 +939,7 @@ package wd_rvt_env_pkg;
       gen_tails    = '0;
       plan_recover = -1;
       plan_flush   = 1'b0;
+      plan_commit  = 1'b0;
       plan_elim_en = 1'b1;
       plan_uop.delete();
       plan_value.delete();
@@ -1266,6 +1269,44 @@ package wd_rvt_env_pkg;
       end
       expect_known(SP, STACK_TOP - 24, "sp after recovery");
       end_test($sformatf("r9_recover_add_%0d", when));
+    endtask
+
+    // ==========================================================================
+    // Learn of a committed load in a recovery cycle
+    // ==========================================================================
+
+    // sp is reloaded from the slot it was just stored to, a branch follows,
+    // and a wrong-path addi moves sp again. The load writes back one cycle
+    // before the recovery and commits in the recovery cycle itself.
+    task test_learn_committed_load(int variant);
+      int g;
+      int n;
+      u64 reload;
+      reload = STACK_TOP - 64'h80;
+      begin_test();
+      set_flush_values(STACK_TOP, FRAME_TOP);
+      idle(1);
+      add(mk(OP_STORE, 0, GP, SP, 16));
+      add(mk(OP_LOAD, SP, GP, 0, 16), reload);
+      add(branch_uop());
+      dec_now(g);
+      if (variant == 1) begin
+        add(mk(OP_ADDI, SP, SP, 0, -64));
+        run_cycle();
+      end
+      idle_until(rec[g].dec_cycle + 8);
+      plan_wb.push_back(g + 1);
+      run_cycle();
+      plan_commit  = 1'b1;
+      plan_recover = g + 2;
+      run_cycle();
+      if (!rec[g+1].committed) fail("load not committed in the recovery cycle");
+      expect_known(SP, reload, "sp after the recovery");
+      add(mk(OP_ADDI, SP, SP, 0, -64));
+      dec_now(n);
+      idle(3);
+      if (!rec[n].elim) fail("sp update after the recovery not eliminated");
+      end_test($sformatf("learn_committed_load_%0d", variant));
     endtask
 
     // ==========================================================================
@@ -1618,6 +1659,9 @@ package wd_rvt_env_pkg;
         test_squashed_producer_pending();
       end
       if (name == "all" || name == "copied_pending") test_copied_pending();
+      if (name == "all" || name == "learn_committed_load") begin
+        for (int variant = 0; variant < 2; variant++) test_learn_committed_load(variant);
+      end
       if (name == "all" || name == "random") begin
         test_random("random_plain", 4000, 0, 0);
         test_random("random_recover_flush", 6000, 200, 40);
