@@ -302,8 +302,9 @@ module wd_rvt_formal
 
   always_comb begin
     commit              = '0;
-    commit.oldest_valid = tail_q != head_q;
-    commit.oldest_tag   = rob_tag_t'(oldest);
+    // The port gives the oldest tag after this cycle's commit
+    commit.oldest_valid = tail_q != (head_q + (TAG_W + 1)'(commit_v));
+    commit.oldest_tag   = rob_tag_t'(oldest + TAG_W'(commit_v));
     recover             = '0;
     recover.valid       = recover_v;
     recover.ckpt_id     = ckpt_id_t'(any_recover_ckpt);
