@@ -34,10 +34,15 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
-# The whole block is mapped module by module, so that repeated units (slots,
+# Every top is mapped module by module, so that repeated units (slots,
 # entries, ports) are mapped once and ABC runs on pieces of a tractable size.
-ifeq ($(WD_TOP),wd_lsu)
-export SYNTH_HIERARCHICAL = 1
+# The block shell keeps its units as black boxes, filled in by syn/run.sh with
+# the netlists of the unit runs.
+ifeq ($(WD_BLACKBOX_UNITS),)
+export SYNTH_HIERARCHICAL ?= 1
+else
+export SYNTH_HIERARCHICAL = 0
+export SYNTH_BLACKBOXES   = $(WD_BLACKBOX_UNITS)
 endif
 
 # ----------------------------------------------------------------------------

@@ -2,12 +2,12 @@
 # ============================================================================
 # run.sh  Synthesis, timing and layout on ASAP7
 # ============================================================================
-# Usage: run.sh synth [top]     synthesize and time at WC and BC, no placement
-#        run.sh sta [top]       time the last synthesis again
-#        run.sh pnr [unit ...]  full flow per unit, one flow at a time
-#        run.sh signoff unit    routed checks of the last layout of a unit
-#        run.sh gate [top]      gate-level reset check of the last synthesis
-# synth runs the timing and the gate-level check after synthesis.
+# Usage: run.sh synth            every unit, then the block, timed at WC and BC
+#        run.sh unit top         synthesize and time one unit alone
+#        run.sh sta              time the last block netlist again
+#        run.sh pnr [unit ...]   full flow per unit, one flow at a time
+#        run.sh signoff unit     routed checks of the last layout of a unit
+#        run.sh gate [top]       gate-level reset check of the last synthesis
 set -euo pipefail
 
 mode=${1:?usage: run.sh synth|sta|pnr|signoff|gate [top or units]}
@@ -54,40 +54,131 @@ results() {
 # Synthesis and static timing
 # ----------------------------------------------------------------------------
 
-synth() {
-  local top=${1:-wd_lsu}
+# The block is synthesized unit by unit, each unit as its own top from the
+# same config and SDC, in parallel jobs. A single run of wd_lsu spends hours
+# in ABC on the tracker and the stack cache alone. The units are then joined
+# under a wd_lsu netlist, synthesized with the units as black boxes, and the
+# block is timed as a whole. Largest units first, so the slowest start early.
+UNITS=(wd_rvt wd_sc wd_lq wd_sq wd_mhu wd_dc wd_eau wd_dtlb wd_regs)
+
+netlist_of() {
+  echo "$(results "$1" "$2")/1_2_yosys.v"
+}
+
+synth_top() {
+  local top=$1
   local run=$out/synth-$top
   local begin=$SECONDS
   rm -rf "$run"
   snapshot "$run"
-  flow "$run" "$top" synth
-  echo "synth $top: yosys done in $((SECONDS - begin)) s"
-
-  timing "$top"
-  if [ -f "$root/syn/$(bench_of "$top").sv" ]; then
-    gate "$top"
+  if flow "$run" "$top" "$(netlist_of "$run" "$top")" "${@:2}" >"$run/flow.log" 2>&1; then
+    echo "synth $top: yosys done in $((SECONDS - begin)) s"
   else
-    echo "synth $top: gate-level check not run, no bench for this unit"
+    echo "synth $top: FAILED after $((SECONDS - begin)) s, see $run/flow.log"
+    return 1
   fi
-  echo "synth $top: done in $((SECONDS - begin)) s"
+}
+
+synth() {
+  local begin=$SECONDS
+  local jobs=${SYNTH_JOBS:-$(($(nproc) / 2))}
+  local block=$out/synth-wd_lsu
+  local failed=0
+  [ "$jobs" -ge 1 ] || jobs=1
+  mkdir -p "$out"
+
+  # Units, each job writes its own status so that a failure is never lost
+  echo "synth: ${#UNITS[@]} units, $jobs jobs, NUM_CORES $NUM_CORES"
+  for unit in "${UNITS[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n || true
+    done
+    (
+      if synth_top "$unit"; then
+        echo ok >"$out/synth-$unit.status"
+      else
+        echo failed >"$out/synth-$unit.status"
+      fi
+    ) &
+  done
+  wait
+  for unit in "${UNITS[@]}"; do
+    if [ "$(cat "$out/synth-$unit.status" 2>/dev/null)" != ok ]; then
+      echo "synth $unit: FAILED"
+      failed=1
+    fi
+  done
+  [ $failed = 0 ] || exit 1
+
+  # Block shell with the units as black boxes, then the joined netlist
+  # OpenSTA reads no parameter overrides, so the shell's are dropped. The
+  # unit netlists were built with the same parameter values as defaults.
+  synth_top wd_lsu WD_BLACKBOX_UNITS="${UNITS[*]}" || exit 1
+  perl -0pe 's/ #\(\s*(?:\.\w+\([^()]*\),?\s*)*\)//g' \
+    "$(netlist_of "$block" wd_lsu)" >"$block/wd_lsu_block.v"
+  for unit in "${UNITS[@]}"; do
+    cat "$(netlist_of "$out/synth-$unit" "$unit")" >>"$block/wd_lsu_block.v"
+  done
+
+  echo "=== units (cells, area in um2)"
+  for unit in "${UNITS[@]}"; do
+    unit_stat "$unit"
+  done
+  macro_table
+
+  timing wd_lsu
+  echo "synth wd_lsu: done in $((SECONDS - begin)) s"
+}
+
+# Cell count and area of a unit from the synthesis report. The last cell
+# count in the report is the total over the kept hierarchy.
+unit_stat() {
+  local unit=$1
+  local report=$out/synth-$unit/reports/asap7/$unit/base/synth_stat.txt
+  local cells area
+  cells=$(grep -E "^ +[0-9]+ +cells$" "$report" | tail -1 | awk '{print $1}')
+  area=$(grep -E "Chip area for (top )?module" "$report" | tail -1 | awk '{print $NF}')
+  if [ -z "$cells" ] || [ -z "$area" ]; then
+    echo "synth $unit: FAILED, no cell count or area in $report"
+    exit 1
+  fi
+  printf "%-9s %8s cells %12s um2\n" "$unit" "$cells" "$area"
+}
+
+# Every RAM macro instance in the joined netlist, by hierarchical name
+macro_table() {
+  echo "=== RAM macros (instance, macro)"
+  awk '
+    /^module / { module = $2; sub(/\(.*/, "", module) }
+    $1 ~ /^fake(ram|regfile)/ { print module, $1, $2 }
+  ' "$out/synth-wd_lsu/wd_lsu_block.v" | sort | uniq -c | sort -k2
 }
 
 timing() {
   local top=${1:-wd_lsu}
   local run=$out/synth-$top
   local report=$run/timing.rpt
-  WD_PRE_PLACEMENT=1 WD_TOP="$top" \
-    WD_NETLIST="$(results "$run" "$top")/1_2_yosys.v" \
+  local netlist
+  netlist=$(netlist_of "$run" "$top")
+  [ "$top" != wd_lsu ] || netlist=$run/wd_lsu_block.v
+  WD_PRE_PLACEMENT=1 WD_TOP="$top" WD_NETLIST="$netlist" \
     WD_SDC="$run/src/syn/constraint.sdc" \
     sta -no_splash -exit "$root/syn/sta.tcl" >"$report" 2>&1 || true
-  grep -hE "^ +[0-9]+ .* cells$|Chip area for (top )?module '.$top'" \
-    "$run/reports/asap7/$top/base/synth_stat.txt" 2>/dev/null | tail -2 || true
   sed -n '/^=== summary/,$p' "$report"
-  if grep -qE "^Error|^=== FAILED" "$report" || ! grep -q "^=== summary" "$report"; then
+  if grep -qE "^Error|^=== FAILED|Creating black box" "$report" ||
+    ! grep -q "^=== end" "$report"; then
     echo "timing $top: FAILED, see $report"
     exit 1
   fi
   echo "timing $top: report $report"
+}
+
+# One unit alone, timed with the port budgets of the SDC
+unit() {
+  local top=${1:?unit name}
+  synth_top "$top" || exit 1
+  unit_stat "$top"
+  timing "$top"
 }
 
 # ----------------------------------------------------------------------------
@@ -150,7 +241,8 @@ gate() {
   local top=${1:-wd_lsu}
   local run=$out/synth-$top
   local netlist
-  netlist=$(results "$run" "$top")/1_2_yosys.v
+  netlist=$(netlist_of "$run" "$top")
+  [ "$top" != wd_lsu ] || netlist=$run/wd_lsu_block.v
   local cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
   local bench
   bench=$(bench_of "$top")
@@ -177,7 +269,8 @@ gate() {
 # run do not change what the running copy does
 {
   case $mode in
-    synth) synth "$@" ;;
+    synth) synth ;;
+    unit)  unit "$@" ;;
     sta)   timing "$@" ;;
     pnr)   pnr "$@" ;;
     signoff)

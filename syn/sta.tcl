@@ -123,21 +123,29 @@ foreach corner {WC BC} {
 }
 puts [format "leaf instances %d" [sta::network_leaf_instance_count]]
 
-puts "=== worst 10 setup paths WC (slack ps, depth, start unit, end unit)"
+puts "=== worst 20 setup paths WC (slack ps, depth, start unit, end unit)"
 set ends [find_timing_paths -path_delay max -corner WC \
-  -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+  -group_path_count 20 -endpoint_path_count 1 -sort_by_slack]
 foreach path_end $ends {
   puts [path_line $path_end]
 }
 
-puts "=== worst setup path per end unit WC"
-set ends [find_timing_paths -path_delay max -corner WC \
-  -group_path_count 20000 -endpoint_path_count 1 -sort_by_slack]
-set seen {}
-foreach path_end $ends {
-  set unit [unit_of [lindex [launch_pins $path_end] end]]
-  if {[lsearch -exact $seen $unit] < 0} {
-    lappend seen $unit
-    puts [path_line $path_end]
+# Worst path into each unit, one line per unit
+proc per_unit {delay corner} {
+  set ends [find_timing_paths -path_delay $delay -corner $corner \
+    -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack]
+  set seen {}
+  foreach path_end $ends {
+    set unit [unit_of [lindex [launch_pins $path_end] end]]
+    if {[lsearch -exact $seen $unit] < 0} {
+      lappend seen $unit
+      puts [path_line $path_end]
+    }
   }
 }
+
+puts "=== worst setup path per end unit WC"
+per_unit max WC
+puts "=== worst hold path per end unit BC"
+per_unit min BC
+puts "=== end"
