@@ -2,7 +2,8 @@
 # ============================================================================
 # run.sh  Synthesis, timing and layout on ASAP7
 # ============================================================================
-# Usage: run.sh synth            every unit, then the block, timed at WC and BC
+# Usage: run.sh synth            every unit, then the block, timed at WC and BC,
+#                                and the gate-level reset check of the block
 #        run.sh unit top         synthesize and time one unit alone
 #        run.sh sta              time the last block netlist again
 #        run.sh pnr [unit ...]   full flow per unit, one flow at a time
@@ -127,6 +128,7 @@ synth() {
   macro_table
 
   timing wd_lsu
+  gate wd_lsu
   echo "synth wd_lsu: done in $((SECONDS - begin)) s"
 }
 
