@@ -138,7 +138,7 @@ unit_stat() {
   local unit=$1
   local report=$out/synth-$unit/reports/asap7/$unit/base/synth_stat.txt
   local cells area
-  cells=$(grep -E "^ +[0-9]+ +cells$" "$report" | tail -1 | awk '{print $1}')
+  cells=$(grep -E "^ +[0-9]+ .*cells$" "$report" | tail -1 | awk '{print $1}')
   area=$(grep -E "Chip area for (top )?module" "$report" | tail -1 | awk '{print $NF}')
   if [ -z "$cells" ] || [ -z "$area" ]; then
     echo "synth $unit: FAILED, no cell count or area in $report"
