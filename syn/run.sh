@@ -19,8 +19,9 @@ out=$(realpath -m "${BUILD:-$root/build}/syn")
 export NUM_CORES=${NUM_CORES:-3}
 
 # Units laid out one by one, since the full block is far past 40,000 cells.
-# Only units under 40,000 cells after synthesis are listed. The stack cache
-# (about 63,000 cells) and the tracker are too large to be laid out whole.
+# Only units under 40,000 cells after synthesis are listed. The early address
+# unit (84,172 cells), the data cache (43,085), the stack cache (about 63,000)
+# and the tracker are too large to be laid out whole.
 PNR_UNITS=(wd_regs)
 
 # ----------------------------------------------------------------------------
@@ -56,8 +57,9 @@ results() {
 # ----------------------------------------------------------------------------
 
 # The block is synthesized unit by unit, each unit as its own top from the
-# same config and SDC, in parallel jobs. A single run of wd_lsu spends hours
-# in ABC on the tracker and the stack cache alone. The units are then joined
+# same config and SDC, in parallel jobs. A single run of wd_lsu maps every
+# module in one ABC process after another, and a flat run of the tracker
+# alone did not finish ABC in 85 minutes. The units are then joined
 # under a wd_lsu netlist, synthesized with the units as black boxes, and the
 # block is timed as a whole. Largest units first, so the slowest start early.
 UNITS=(wd_rvt wd_sc wd_lq wd_sq wd_mhu wd_dc wd_eau wd_dtlb wd_regs)
