@@ -19,9 +19,10 @@ out=$(realpath -m "${BUILD:-$root/build}/syn")
 export NUM_CORES=${NUM_CORES:-3}
 
 # Units laid out one by one, since the full block is far past 40,000 cells.
-# Only units under 40,000 cells after synthesis are listed. The early address
-# unit (84,172 cells), the data cache (43,085), the stack cache (about 63,000)
-# and the tracker are too large to be laid out whole.
+# Only units under 40,000 cells after synthesis are listed. The store queue
+# (199,182 cells), the early address unit (84,172), the data cache (43,085),
+# the stack cache (about 63,000) and the tracker are too large to be laid
+# out whole.
 PNR_UNITS=(wd_regs)
 
 # ----------------------------------------------------------------------------
