@@ -32,22 +32,27 @@ module wd_sq_checker
     input wd_commit_t                  core_sq_commit,
 
     // Internal state
-    input sq_ptr_t                       head_q,
-    input sq_ptr_t                       cmt_q,
-    input sq_ptr_t                       tail_q,
-    input logic         [    SQ_IDX_W:0] occupancy,
-    input logic         [    SQ_IDX_W:0] committed_count,
-    input logic         [    SQ_IDX_W:0] group_count,
-    input logic         [SQ_ENTRIES-1:0] live,
-    input wd_sq_entry_t                  entry_q        [SQ_ENTRIES],
-    input wd_sq_move_t                   move_q,
-    input logic                          merge_accept,
-    input logic                          cb_empty,
-    input logic                          fence_done_q,
-    input logic                          kill_any,
-    input logic                          alloc_fire,
-    input logic         [ DEC_WIDTH-1:0] slot_is_sq,
-    input sq_ptr_t      [ DEC_WIDTH-1:0] slot_ptr
+    input sq_ptr_t                          head_q,
+    input sq_ptr_t                          cmt_q,
+    input sq_ptr_t                          tail_q,
+    input logic            [    SQ_IDX_W:0] occupancy,
+    input logic            [    SQ_IDX_W:0] committed_count,
+    input logic            [    SQ_IDX_W:0] group_count,
+    input logic            [SQ_ENTRIES-1:0] live,
+    input logic            [SQ_ENTRIES-1:0] keep,
+    input wd_sq_pipe_res_t                  res_e3,
+    input logic                             res_keep,
+    input wd_sq_cmpl_t                      cmpl_stage2_q,
+    input logic                             cmpl_keep,
+    input wd_sq_entry_t                     entry_q        [SQ_ENTRIES],
+    input wd_sq_move_t                      move_q,
+    input logic                             merge_accept,
+    input logic                             cb_empty,
+    input logic                             fence_done_q,
+    input logic                             kill_any,
+    input logic                             alloc_fire,
+    input logic            [ DEC_WIDTH-1:0] slot_is_sq,
+    input sq_ptr_t         [ DEC_WIDTH-1:0] slot_ptr
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -105,6 +110,58 @@ module wd_sq_checker
   a_free_committed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (sq_eau_to_cb != 2'd0) |-> (committed_count != '0));
+
+  // ==========================================================================
+  // Kill survivors
+  // ==========================================================================
+
+  // The design finds survivors from the registered commit pointer and per-index
+  // range checks. Check them against the plain form, which counts survivors
+  // from the head after this cycle's commits.
+  sq_ptr_t                  survivor_end;
+  logic    [    SQ_IDX_W:0] survivor_count;
+  logic    [SQ_ENTRIES-1:0] live_expected;
+  logic    [SQ_ENTRIES-1:0] keep_expected;
+
+  always_comb begin
+    if (rvt_sq_kill.flush) begin
+      survivor_end = sq_ptr_add(cmt_q, (SQ_IDX_W + 1)'(core_sq_commit.st_count));
+    end else begin
+      survivor_end = rvt_sq_kill.tails.sq;
+    end
+    survivor_count = sq_ptr_diff(survivor_end, head_q);
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      logic [SQ_IDX_W:0] offset;
+      offset               = {1'b0, sq_idx_offset(SQ_IDX_W'(entry), head_idx)};
+      live_expected[entry] = offset < occupancy;
+      keep_expected[entry] = live_expected[entry] & (~kill_any | (offset < survivor_count));
+    end
+  end
+
+  a_live_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live == live_expected);
+
+  a_kill_survivors :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keep == keep_expected);
+
+  a_commit_count_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (SQ_IDX_W + 1)'(core_sq_commit.st_count) <= occupancy - committed_count);
+
+  a_recover_tail_in_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rvt_sq_kill.recover && !rvt_sq_kill.flush) |-> (sq_ptr_diff(
+      rvt_sq_kill.tails.sq, head_q
+  ) <= occupancy));
+
+  a_res_keep_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_keep == keep[res_e3.idx]);
+
+  a_cmpl_keep_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_keep == keep[cmpl_stage2_q.idx]);
 
   // ==========================================================================
   // Commit and completion

@@ -113,25 +113,43 @@ module wd_sq
   logic    [    SQ_IDX_W:0] committed_count;
   logic                     kill_any;
   sq_ptr_t                  kill_tail;
-  logic    [    SQ_IDX_W:0] keep_count;
   logic    [SQ_ENTRIES-1:0] live;
   logic    [SQ_ENTRIES-1:0] keep;
 
   assign occupancy       = sq_ptr_diff(tail_q, head_q);
   assign committed_count = sq_ptr_diff(cmt_q, head_q);
   assign kill_any        = rvt_sq_kill.recover | rvt_sq_kill.flush;
-
-  // Commits in the flush cycle are applied first
   assign cmt_d           = sq_ptr_add(cmt_q, {{(SQ_IDX_W - 2) {1'b0}}, core_sq_commit.st_count});
   assign kill_tail       = rvt_sq_kill.flush ? cmt_d : rvt_sq_kill.tails.sq;
-  assign keep_count      = sq_ptr_diff(kill_tail, head_q);
+
+  // Commits in the flush cycle are applied first. A flush keeps the entries
+  // before the registered commit pointer plus this cycle's commits counted
+  // from it, which keeps the commit count out of a pointer add and the 48
+  // range compares.
+  function automatic logic kill_survives(sq_idx_t idx, sq_ptr_t head, sq_ptr_t cmt,
+                                         logic [2:0] commit_count, logic flush,
+                                         sq_ptr_t recover_tail);
+    logic committed_before;
+    logic committed_now;
+    committed_before = sq_idx_in_range(idx, head, cmt);
+    committed_now    = sq_idx_offset(idx, cmt[SQ_IDX_W-1:0]) < SQ_IDX_W'(commit_count);
+    if (flush) begin
+      return committed_before | committed_now;
+    end
+    return sq_idx_in_range(idx, head, recover_tail);
+  endfunction
 
   always_comb begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-      logic [SQ_IDX_W:0] offset;
-      offset      = {1'b0, sq_idx_offset(SQ_IDX_W'(entry), head_q[SQ_IDX_W-1:0])};
-      live[entry] = offset < occupancy;
-      keep[entry] = live[entry] & (~kill_any | (offset < keep_count));
+      live[entry] = sq_idx_in_range(SQ_IDX_W'(entry), head_q, tail_q);
+      keep[entry] = live[entry] & (~kill_any | kill_survives(
+        SQ_IDX_W'(entry),
+        head_q,
+        cmt_q,
+        core_sq_commit.st_count,
+        rvt_sq_kill.flush,
+        rvt_sq_kill.tails.sq
+      ));
     end
   end
 
@@ -240,6 +258,7 @@ module wd_sq
   /* verilator lint_off UNUSEDSIGNAL */
   wd_sq_entry_t       res_entry;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic               res_keep;
   logic               res_live;
   logic               res_ok;
   logic         [1:0] res_parts_needed;
@@ -248,8 +267,14 @@ module wd_sq
   logic               pipe_done;
   logic               res_first_data;
 
+  // The kill of the E3 result is evaluated for its own index instead of being
+  // selected from the survivor vector. This keeps the kill and commit inputs
+  // off a 48-way select in front of the data wake to the load queue.
   assign res_entry = entry_q[res_e3.idx];
-  assign res_live = res_e3.valid & ~res_entry.done;
+  assign res_keep = live[res_e3.idx] & (~kill_any | kill_survives(
+      res_e3.idx, head_q, cmt_q, core_sq_commit.st_count, rvt_sq_kill.flush, rvt_sq_kill.tails.sq
+  ));
+  assign res_live = res_e3.valid & res_keep & ~res_entry.done;
   assign res_ok = res_live & ~res_e3.miss & ~res_e3.fault;
   assign res_parts_needed = res_entry.split ? 2'b11 : 2'b01;
   assign res_parts_after = res_entry.pa_valid | (res_e3.part ? 2'b10 : 2'b01);
@@ -316,11 +341,12 @@ module wd_sq
   // A store-pipe completion leaves two cycles after the resolve pulse of the
   // store's last part. The load queue shows the replay of an overlapping
   // younger load by then, so the core cannot commit that load first.
-  wd_sq_cmpl_t cmpl_e3;
-  wd_sq_cmpl_t cmpl_stage1_q;
-  wd_sq_cmpl_t cmpl_stage2_q;
-  wd_sq_cmpl_t cmpl_stage2_d;
-  logic        cmpl_out;
+  wd_sq_cmpl_t  cmpl_e3;
+  wd_sq_cmpl_t  cmpl_stage1_q;
+  wd_sq_cmpl_t  cmpl_stage2_q;
+  wd_sq_cmpl_t  cmpl_stage2_d;
+  logic         cmpl_keep;
+  logic         cmpl_out;
 
   always_comb begin
     cmpl_e3         = '0;
@@ -353,10 +379,19 @@ module wd_sq
     end
   end
 
-  assign cmpl_out = cmpl_stage2_q.valid & keep[cmpl_stage2_q.idx];
+  // Completion kill, as at E3
+  assign cmpl_keep = live[cmpl_stage2_q.idx] & (~kill_any | kill_survives(
+      cmpl_stage2_q.idx,
+      head_q,
+      cmt_q,
+      core_sq_commit.st_count,
+      rvt_sq_kill.flush,
+      rvt_sq_kill.tails.sq
+  ));
+  assign cmpl_out = cmpl_stage2_q.valid & cmpl_keep;
 
   // The store pipe owns the completion port; the sequencer waits for a gap
-  assign atom_done_accept      = atom_done.valid & ~cmpl_out;
+  assign atom_done_accept = atom_done.valid & ~cmpl_out;
   assign atom_data_wake_accept = atom_data_wake.valid & ~res_first_data;
 
   // A fence completes at the head once every older store is in a cache, and

@@ -198,7 +198,8 @@ module wd_sq_pipe
 
   always_comb begin
     pipe_ent_res_e3       = '0;
-    pipe_ent_res_e3.valid = e3_q.valid & ent_pipe_keep[e3_q.idx];
+    // The store queue applies this cycle's kill to the result
+    pipe_ent_res_e3.valid = e3_q.valid;
     pipe_ent_res_e3.idx   = e3_q.idx;
     pipe_ent_res_e3.part  = e3_q.part;
     pipe_ent_res_e3.vaddr = e3_q.vaddr;

@@ -232,6 +232,20 @@ package wd_sq_pkg;
     return diff[SQ_IDX_W-1:0];
   endfunction
 
+  // Index lies in [first, last) of the window that starts at first. Each bound
+  // is compared against the index alone, so a constant index reduces to a
+  // thermometer decode.
+  function automatic logic sq_idx_in_range(sq_idx_t idx, sq_ptr_t first, sq_ptr_t last);
+    logic at_or_after_first;
+    logic idx_wrap;
+    at_or_after_first = idx >= first[SQ_IDX_W-1:0];
+    idx_wrap = at_or_after_first ? first[SQ_IDX_W] : ~first[SQ_IDX_W];
+    if (idx_wrap == last[SQ_IDX_W]) begin
+      return idx < last[SQ_IDX_W-1:0];
+    end
+    return at_or_after_first;
+  endfunction
+
   function automatic sq_idx_t sq_idx_next(sq_idx_t idx);
     return (idx == SQ_IDX_W'(SQ_ENTRIES - 1)) ? '0 : idx + 1'b1;
   endfunction
