@@ -71,11 +71,18 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs `make lint` (Verilator -Wall and slang on the eight builds), `make test`
-(the tracker unit testbench and the top-level suite), `make elab` (Yosys
-structural checks on the eight builds) and `make mutants`. Outside CI,
-`make model` runs the Rumur protocol models, `make formal` the SymbiYosys
-proofs, and `make synth` and `make pnr` the ASAP7 flow.
+It runs `make lint` (Verilator -Wall and slang on the eight builds),
+`make elab` (Yosys structural checks on the eight builds), `make test` (the
+tracker unit testbench in both tracking builds and the whole top-level suite
+on every one of the eight builds) and `make mutants-gate` (the mutant rows of
+the tracker and checkpoints). Parallel jobs are sized from `nproc`.
+
+Outside CI, `make coverage` reports line, branch and cover-point coverage,
+`make formal` runs the SymbiYosys proofs, `make mutants` runs all 30 mutant
+rows, `make regress` runs the random tests and the tracker unit testbench over
+200 seeds, `make model` runs the Rumur protocol models, and `make synth` and
+`make pnr` run the ASAP7 flow. The verification plan, cover points, proofs
+and mutants are described in `doc/verification.rst`.
 
 The test programs in `dv/tests/cases/programs` are built with
 gcc-riscv64-unknown-elf and picolibc and run on Spike with `--log-commits`.
