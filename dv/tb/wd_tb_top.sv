@@ -68,8 +68,11 @@ module wd_tb_top;
   wd_tb_streams tests;
 
   initial begin
-    string name;
+    string       name;
+    int unsigned seed;
     if (!$value$plusargs("TEST=%s", name)) name = "programs";
+    // Seeds the test process, from which every testbench object draws
+    if ($value$plusargs("SEED=%d", seed)) process::self().srandom(seed);
     tests = new(tb_if, TRACK_ALL_GPRS, STACK_CACHE, FED);
     tests.run(name);
     $finish;
