@@ -88,20 +88,24 @@ model run found a counterexample without them (section 4).
    and every eviction of a line, is reported to the load queue.
 #. An installed line stays with its MSHR until the first access that waited
    on it has completed or is gone. The first waiter is the access whose miss
-   allocated the MSHR. A load completes when it has its data or fault, or
-   its first part when it crosses a line, and a squashed or committed load
-   is gone. A commit-buffer write completes when a
-   write of the line is performed at the store port of the cache that holds
-   it, and an atomic when it reports its completion. Neither can be squashed.
-   While the line is held, every new miss on it is refused and retried after
-   an MSHR is freed, so the line cannot migrate back. A line installed in S
-   for an MSHR with write intent is not held: the MSHR sends a GetM with the
-   hint at once and wakes its waiters only after that grant, because a store
-   could not complete on the S copy. A snoop of the held line, or its
-   eviction, ends the hold, since the line is gone or may no longer serve a
-   store. No access waits on a held line for ever, because every first waiter
-   completes or is squashed without needing the other cache, and two sides
-   that share a line take turns, each completing at least one access a turn.
+   allocated the MSHR. A load completes when it has its data or fault, or its
+   first part when it crosses a line, or when it is sent to wait for the data
+   of an older store, and a squashed or committed load is gone. A load
+   waiting for store data reads the line again once the data arrives, and
+   that data can depend on the other cache (an AMO starts only after the
+   commit buffer has drained), so the load must not keep the line. A
+   commit-buffer write completes when a write of the line is performed at the
+   store port of the cache that holds it, and an atomic when it reports its
+   completion. Neither can be squashed. While the line is held, every new
+   miss on it is refused and retried after an MSHR is freed, so the line
+   cannot migrate back. A line installed in S for an MSHR with write intent
+   is not held: the MSHR sends a GetM with the hint at once and wakes its
+   waiters only after that grant, because a store could not complete on the S
+   copy. A snoop of the held line, or its eviction, ends the hold, since the
+   line is gone or may no longer serve a store. No access waits on a held
+   line for ever, because every first waiter completes or is squashed without
+   needing the other cache, and two sides that share a line take turns, each
+   completing at least one access a turn.
 #. A GetS or GetM is not offered while the L2 has not yet taken the answer
    to a snoop of the same line. An L2 that checks a request against the
    answers it has taken then never sees a request from an L1 it still

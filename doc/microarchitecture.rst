@@ -190,7 +190,7 @@ Signal                 Dir  Meaning
 lq_mhu_miss_idx[4]     in   load-queue index behind load miss ports 0, 1, 3 and 4, in
                             the cycle of the miss
 lq_mhu_settled[64]     in   entry has its data or fault or the first part of a
-                            line-crossing load, or is free
+                            line-crossing load, waits for store data, or is free
 cb_mhu_dc_write        in   line of a commit-buffer write taken by the data cache
 cb_mhu_sc_write        in   line of a commit-buffer write taken by the stack cache
 dc_cb_wr_rsp           in   answer to each data-cache write, in order

@@ -646,6 +646,9 @@ module wd_lq
   // have finished or are free, so that a held line can be released. A load
   // that crosses a line counts as finished once its first part is in, so
   // that two such loads from the two caches cannot hold each other's line.
+  // A load sent to wait for an older store's data also counts, because that
+  // data can depend on the other cache (an AMO waits for the commit buffer
+  // to drain), and the load reads the line afresh once the data arrives.
   always_comb begin
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
       lq_mhu_miss_idx[pipe] = pipe_update[pipe].lq_idx;
@@ -655,7 +658,9 @@ module wd_lq
     end
     for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
       lq_mhu_settled[entry] = !entry_ctrl_q[entry].valid || entry_ctrl_q[entry].part
-                           || (entry_ctrl_q[entry].state == ST_DONE);
+                           || (entry_ctrl_q[entry].state == ST_DONE)
+                           || ((entry_ctrl_q[entry].state == ST_WAIT)
+                               && (entry_ctrl_q[entry].cause == WAIT_DATA));
     end
   end
 
