@@ -160,8 +160,6 @@ failing it.
   explained, so that change is not in the tree.
 - `snoop_migrating_early` hangs on the six builds other than 111 and 110 (no
   commit for 5,000 cycles). The cause has not been found.
-- `lrsc_migration@010` hangs on an SC that never completes; the cause has not
-  been found.
 - `wrong_side_snoops@110` fails: a load owed a replay by an invalidation was
   committed with its data three cycles later (same-address load-load order).
   The full build passes the same test, and the cause has not been found.
