@@ -122,9 +122,10 @@ programs are estimates made by the testbench from the L2 port and the steering
 of each access, since the block has no counters for them.
 
 In `make formal` the tracker-soundness proof runs task `ci` at depth 7 (one
-uop a group, 4-bit values, 8 tags, 2 checkpoints) and passes, the
-disambiguator proof task `short` passes at depth 8, and the exclusivity proof
-task `prove` runs at depth 22. All three are bounded proofs, and the
+uop a group, 4-bit values, 8 tags, 2 checkpoints) and passes in 50 s, the
+disambiguator proof task `short` passes at depth 8 in 18 s, and the
+exclusivity proof task `prove` at depth 22 times out at its 900 s limit, so
+the target fails. All three are bounded proofs, and the
 verification document gives the reason for each depth. The protocol models
 last passed in `make model` with the first-waiter delays in the pipeline
 model for the cuts `msg_one_line`, `msg_two_lines`, `pipe_one_line`,
@@ -208,5 +209,7 @@ failing it.
   been seen to fire on a planted fault.
 - A full `make model` run with the first-waiter delays has not completed, and
   the `pipe_data` cut has not been rerun since the delays were added.
-- CI takes longer than half an hour on 8 cores (see the time printed by
-  `.ci/run`), mostly the eight coverage-instrumented testbench builds.
+- CI took 2,095 s on 8 cores (`.ci/run`), above the half-hour aim, mostly
+  the eight coverage-instrumented testbench builds and the Yosys
+  elaborations. It has not been run on a 2-core machine, where by the same
+  work it would take about two hours, at the limit.
