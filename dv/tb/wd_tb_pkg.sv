@@ -23,5 +23,7 @@ package wd_tb_pkg;
 `include "wd_tb_coherence.svh"
 `include "wd_tb_translation.svh"
 `include "wd_tb_streams.svh"
+`include "wd_tb_closure.svh"
+`include "wd_tb_kill.svh"
 
 endpackage
