@@ -4,6 +4,7 @@
 
 module wd_mhu_formal
   import wd_pkg::*;
+  import wd_mhu_pkg::*;
 (
     input logic clk_i,
 
@@ -25,7 +26,7 @@ module wd_mhu_formal
     input logic                any_grant_e,
     input mshr_idx_t           any_grant_id,
     input logic                any_evict_ack,
-    input logic          [2:0] any_evict_id,
+    input wb_idx_t             any_evict_id,
     input logic                any_snoop,
     input logic                any_snoop_line,
     input wd_l2_snp_op_e       any_snoop_op,
@@ -41,11 +42,17 @@ module wd_mhu_formal
   // ==========================================================================
 
   // Two lines and one-line caches, so every fill of the other line evicts.
-  // The MHU keeps its full MSHR and writeback-buffer counts. First-waiter
-  // reports are free inputs, so an installed line is released at any time.
-  // Line data is left out, since exclusivity does not depend on it.
+  // The packages are read with one line-address bit, two MSHRs and four
+  // writeback entries, which is every MSHR and writeback entry that two
+  // lines can occupy. First-waiter reports are free inputs, so an installed
+  // line is released at any time. Line data is left out, since exclusivity
+  // does not depend on it.
   localparam int unsigned Entries = MSHR_ENTRIES;
-  localparam int unsigned WbSlots = 8;
+  localparam int unsigned WbSlots = WB_ENTRIES;
+
+  if ((LINE_ADDR_W != 1) || (MSHR_ENTRIES != 2) || (WB_ENTRIES != 4)) begin : g_size_check
+    $error("exclusivity harness needs the reduced package sizes");
+  end
 
   function automatic line_addr_t line_of(logic which);
     return line_addr_t'(which);
@@ -366,9 +373,9 @@ module wd_mhu_formal
       snp_open_q[1] <= 2'd0;
     end else begin
       if (req_take) begin
-        out_q[l2_req.id[3:0]]      <= 1'b1;
-        out_line_q[l2_req.id[3:0]] <= l2_req.addr[LINE_OFF_W];
-        out_m_q[l2_req.id[3:0]]    <= l2_req.op == L2_GETM;
+        out_q[mshr_idx_t'(l2_req.id)]      <= 1'b1;
+        out_line_q[mshr_idx_t'(l2_req.id)] <= l2_req.addr[LINE_OFF_W];
+        out_m_q[mshr_idx_t'(l2_req.id)]    <= l2_req.op == L2_GETM;
       end
 
       if (grant_start) begin
@@ -381,12 +388,12 @@ module wd_mhu_formal
         open_q[beat_id_q] <= 1'b1;
       end
       if (l2_ack.valid && any_ack_ready) begin
-        open_q[l2_ack.id[3:0]] <= 1'b0;
+        open_q[mshr_idx_t'(l2_ack.id)] <= 1'b0;
       end
 
       if (l2_srsp.valid && any_srsp_ready && l2_srsp.last
           && (l2_srsp.op inside {SRSP_PUTM, SRSP_EVICT})) begin
-        evict_q[l2_srsp.id[2:0]] <= 1'b1;
+        evict_q[wb_idx_t'(l2_srsp.id)] <= 1'b1;
       end
       if (evict_start) begin
         evict_q[any_evict_id] <= 1'b0;
@@ -433,12 +440,107 @@ module wd_mhu_formal
   cover property (@(posedge clk_i) (reset_count >= 2'd2) && answer_done && (l2_srsp.op == SRSP_ACK_DATA));
 
   // ==========================================================================
+  // Helper invariants for induction
+  // ==========================================================================
+
+  // Read from the MHU by hierarchical reference. Each holds in every state
+  // reachable from reset, and together they make exclusivity inductive.
+  mshr_entry_t [Entries-1:0] entry;
+  logic                      live;
+  logic                      dc_filling;
+  mshr_idx_t                 dc_filling_idx;
+  logic                      sc_filling;
+  mshr_idx_t                 sc_filling_idx;
+
+  assign entry          = u_mhu.u_mshr.entry_q;
+  assign live           = reset_count != 2'd0;
+  assign dc_filling     = u_mhu.u_mshr.dc_fill_active_q;
+  assign dc_filling_idx = u_mhu.u_mshr.dc_fill_idx_q;
+  assign sc_filling     = u_mhu.u_mshr.sc_fill_active_q;
+  assign sc_filling_idx = u_mhu.u_mshr.sc_fill_idx_q;
+
+  function automatic logic side_holds(logic stack, line_addr_t line);
+    return stack ? (sc_valid_q && (line_of(sc_line_q) == line))
+                 : (dc_valid_q && (line_of(dc_line_q) == line));
+  endfunction
+
+  always_comb begin
+    if (live) begin
+      for (int idx = 0; idx < Entries; idx++) begin
+        // only the two lines of the harness
+        if (entry[idx].phase != MS_FREE) begin
+          assert (entry[idx].line == line_of(entry[idx].line[0]));
+        end
+
+        // one MSHR a line
+        for (int other = idx + 1; other < Entries; other++) begin
+          assert (!((entry[idx].phase != MS_FREE) && (entry[other].phase != MS_FREE)
+                    && (entry[idx].line == entry[other].line)));
+        end
+
+        // Once the other cache has been looked up, the line stays out of it
+        // until the MSHR is freed.
+        if (!(entry[idx].phase inside {MS_FREE, MS_LOOKUP})) begin
+          assert (!side_holds(!entry[idx].to_stack, entry[idx].line));
+        end
+
+        // fill ports
+        assert (((entry[idx].phase == MS_FILLING) && !entry[idx].to_stack)
+                == (dc_filling && (dc_filling_idx == mshr_idx_t'(idx))));
+        assert (((entry[idx].phase == MS_FILLING) && entry[idx].to_stack)
+                == (sc_filling && (sc_filling_idx == mshr_idx_t'(idx))));
+
+        // L2 requests and grants
+        assert (out_q[idx] == (entry[idx].phase inside {MS_WAIT, MS_BEAT}));
+        if (out_q[idx]) begin
+          assert (line_of(out_line_q[idx]) == entry[idx].line);
+        end
+      end
+
+      a_beat :
+      assert (!beat_q || (entry[beat_id_q].phase == MS_BEAT));
+      a_request_held :
+      assert (!u_mhu.u_mshr.get_held_q
+              || (entry[u_mhu.u_mshr.get_held_idx_q].phase == MS_REQUEST));
+
+      // stack-cache fill in the cache
+      a_sc_fill_pending :
+      assert (sc_fill_pending_q == u_mhu.u_mshr.sc_fill_taken_q);
+      a_sc_fill_taken :
+      assert (!u_mhu.u_mshr.sc_fill_taken_q || sc_filling);
+      if (sc_fill_pending_q) begin
+        a_sc_fill_line :
+        assert ((sc_fill_mshr_q == sc_filling_idx)
+                && (line_of(sc_fill_line_q) == entry[sc_fill_mshr_q].line));
+      end
+
+      // coherence answers in flight, one a cycle at most
+      a_dc_answer_count :
+      assert ((u_mhu.u_snoop.dc_tail_q - u_mhu.u_snoop.dc_head_q) == COH_PTR_W'(dc_rsp_q));
+      a_sc_answer_count :
+      assert ((u_mhu.u_snoop.sc_tail_q - u_mhu.u_snoop.sc_head_q) == COH_PTR_W'(sc_rsp_q));
+      if (dc_rsp_q && !u_mhu.u_snoop.dc_head.snoop) begin
+        a_dc_answer_owner :
+        assert (entry[u_mhu.u_snoop.dc_head.mshr].to_stack
+                ? (entry[u_mhu.u_snoop.dc_head.mshr].phase == MS_PROBE)
+                : (entry[u_mhu.u_snoop.dc_head.mshr].own_read inside {OWN_SENT, OWN_STALE}));
+      end
+      if (sc_rsp_q && !u_mhu.u_snoop.sc_head.snoop) begin
+        a_sc_answer_owner :
+        assert (!entry[u_mhu.u_snoop.sc_head.mshr].to_stack
+                ? (entry[u_mhu.u_snoop.sc_head.mshr].phase == MS_PROBE)
+                : (entry[u_mhu.u_snoop.sc_head.mshr].own_read inside {OWN_SENT, OWN_STALE}));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Property
   // ==========================================================================
 
   // No line is valid in both caches once reset has been applied
   a_exclusive :
   assert property (@(posedge clk_i)
-    !((reset_count >= 2'd2) && dc_valid_q && sc_valid_q && (dc_line_q == sc_line_q)));
+    !(live && dc_valid_q && sc_valid_q && (dc_line_q == sc_line_q)));
 
 endmodule
