@@ -2,52 +2,87 @@
 # ============================================================================
 # run.sh  SymbiYosys proofs at reduced size
 # ============================================================================
-# The proofs run side by side. Every task must end in PASS within the time
-# limit, and an undecided, failed or timed-out task fails the run.
+# Every task must end in PASS before the shared deadline. A failed, undecided
+# or timed-out task fails the run.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${BUILD:-$root/build}/formal
-limit=${FORMAL_TIMEOUT:-900}
+limit=${FORMAL_TIMEOUT:-600}
+jobs=${FORMAL_JOBS:-$(nproc)}
 mkdir -p "$out"
 
 command -v sby >/dev/null || { echo "FORMAL FAIL (sby not found)"; exit 1; }
 
 # ----------------------------------------------------------------------------
-# One proof file, with the tasks given or every task it defines
+# Proofs as directory, file and task, with the cores each one keeps busy
 # ----------------------------------------------------------------------------
 
+# k-induction runs its base case and its step side by side
+proofs=(
+  "tracker tracker.sby ci 1"
+  "fed fed.sby short 1"
+  "exclusivity exclusivity.sby prove 2"
+  "exclusivity exclusivity.sby reach 1"
+)
+deadline=$((SECONDS + limit))
+
 prove() {
-  local dir=$1 file=$2
-  shift 2
-  local log=$out/$dir.log
+  local dir=$1 file=$2 task=$3
+  local log=$out/$dir.$task.log
   local start=$SECONDS
+  local left=$((deadline - SECONDS))
   if [[ ! -f $root/dv/formal/$dir/$file ]]; then
-    echo "FORMAL $dir FAIL (no $file)"
+    echo "FORMAL $dir $task FAIL (no $file)"
     return 1
   fi
-  (cd "$root/dv/formal/$dir" && timeout "$limit" sby -f --prefix "$out/$dir" "$file" "$@") >"$log" 2>&1
+  (cd "$root/dv/formal/$dir" &&
+    timeout --kill-after=10 "$left" sby -f --prefix "$out/$dir" "$file" "$task") >"$log" 2>&1
   local status=$?
   local seconds=$((SECONDS - start))
-  local tasks
-  tasks=$(grep -oE 'DONE \([A-Z]+' "$log" | sed 's/DONE (//' | sort | uniq -c | xargs)
-  if [[ $status -eq 0 ]] && grep -q 'DONE (PASS' "$log" && ! grep -qE 'DONE \((FAIL|UNKNOWN|TIMEOUT|ERROR)' "$log"; then
-    echo "FORMAL $dir PASS ($tasks, $seconds s)"
-  elif [[ $status -eq 124 ]]; then
-    echo "FORMAL $dir FAIL (time-out after $limit s, see $log)"
+  local result
+  result=$(grep -oE 'DONE \([A-Z]+' "$log" | tail -1 | sed 's/DONE (//')
+  if [[ $status -eq 0 && $result == PASS ]]; then
+    echo "FORMAL $dir $task PASS ($seconds s)"
+  elif [[ $status -eq 124 || $status -eq 137 ]]; then
+    echo "FORMAL $dir $task FAIL (time-out after $seconds s, see $log)"
     return 1
   else
-    echo "FORMAL $dir FAIL (${tasks:-no result}, exit $status, see $log)"
+    echo "FORMAL $dir $task FAIL (${result:-no result}, exit $status, see $log)"
     return 1
   fi
 }
 
-prove tracker tracker.sby ci >"$out/tracker.result" &
-prove fed fed.sby short >"$out/fed.result" &
-prove exclusivity exclusivity.sby prove >"$out/exclusivity.result" &
+# ----------------------------------------------------------------------------
+# Side by side, within the cores given
+# ----------------------------------------------------------------------------
+
+declare -A cores_of
+pids=()
+
+running_cores() {
+  local pid total=0
+  for pid in "${pids[@]}"; do
+    kill -0 "$pid" 2>/dev/null && total=$((total + ${cores_of[$pid]}))
+  done
+  echo "$total"
+}
+
+for proof in "${proofs[@]}"; do
+  read -r dir file task cores <<<"$proof"
+  rm -f "$out/$dir.$task.result"
+  while busy=$(running_cores) && ((busy > 0 && busy + cores > jobs)); do
+    sleep 1
+  done
+  prove "$dir" "$file" "$task" >"$out/$dir.$task.result" &
+  pids+=($!)
+  cores_of[$!]=$cores
+done
+wait
 
 status=0
-for job in $(jobs -p); do
-  wait "$job" || status=1
+for proof in "${proofs[@]}"; do
+  read -r dir file task cores <<<"$proof"
+  cat "$out/$dir.$task.result" 2>/dev/null || echo "FORMAL $dir $task FAIL (no result)"
+  grep -q ' PASS (' "$out/$dir.$task.result" 2>/dev/null || status=1
 done
-cat "$out/tracker.result" "$out/fed.result" "$out/exclusivity.result"
 exit $status

@@ -17,7 +17,7 @@ reach: mode cover
 reach: depth 20
 
 [engines]
-smtbmc yices
+smtbmc boolector
 
 [script]
 exec -expect-return 0 -- sed -E -f sizes.sed wd_pkg.sv > wd_pkg_reduced.sv
