@@ -17,12 +17,12 @@ command -v sby >/dev/null || { echo "FORMAL FAIL (sby not found)"; exit 1; }
 # Proofs as directory, file and task, with the cores each one keeps busy
 # ----------------------------------------------------------------------------
 
-# k-induction runs its base case and its step side by side
+# Longest first. k-induction runs its base case and its step side by side.
 proofs=(
   "tracker tracker.sby ci 1"
+  "exclusivity exclusivity.sby reach 1"
   "fed fed.sby short 1"
   "exclusivity exclusivity.sby prove 2"
-  "exclusivity exclusivity.sby reach 1"
 )
 deadline=$((SECONDS + limit))
 
@@ -33,6 +33,10 @@ prove() {
   local left=$((deadline - SECONDS))
   if [[ ! -f $root/dv/formal/$dir/$file ]]; then
     echo "FORMAL $dir $task FAIL (no $file)"
+    return 1
+  fi
+  if ((left <= 0)); then
+    echo "FORMAL $dir $task FAIL (not started, $limit s limit reached)"
     return 1
   fi
   (cd "$root/dv/formal/$dir" &&
