@@ -160,49 +160,132 @@ reported with the same rule.
 Each proof is a SymbiYosys harness around the unit at reduced size, with free
 inputs legalized by the harness. Each property is written as one expression,
 and the same property is a concurrent assertion in the bound checker of the
-unit, so it also runs in every simulation. The proofs and their sizes are
-listed below.
+unit, so it also runs in every simulation. The proofs, their sizes and their
+method are listed below.
 
-============  =========================  ======================  =====  ======================
-Proof         Property                   Reduced size            Depth  SVA in
-============  =========================  ======================  =====  ======================
-tracker       a register marked KNOWN    sp and s0 tracked, one  7      ``wd_rvt_checker``
-              equals the in-order        uop a group, 4-bit
+============  =========================  ======================  ===============  ======================
+Proof         Property                   Reduced size            Method           SVA in
+============  =========================  ======================  ===============  ======================
+tracker       a register marked KNOWN    sp and s0 tracked, one  bounded, depth   ``wd_rvt_checker``
+              equals the in-order        uop a group, 4-bit      7 (abc bmc3)
               shadow register file       values, 8 tags, 2
                                          checkpoints
-fed           no load is cleared past    at most 4 stores in     8      ``wd_eau_checker``,
-              an older store that is     flight, one load a             ``wd_fed_checker``
+fed           no load is cleared past    at most 4 stores in     bounded, depth   ``wd_eau_checker``,
+              an older store that is     flight, one load a      8 (abc bmc3)     ``wd_fed_checker``
               unresolved or overlaps it  group, two lines
-exclusivity   no line is valid in both   two lines, one-line     22     ``wd_lsu_checker``,
-              caches                     caches, full MSHR and          ``wd_mhu_checker``
-                                         writeback counts
-============  =========================  ======================  =====  ======================
+exclusivity   no line is valid in both   two lines, one-line     unbounded,       ``wd_lsu_checker``,
+              caches                     caches, 2 MSHRs, 4      k-induction at   ``wd_mhu_checker``
+                                         writeback entries       depth 2
+                                                                 (smtbmc
+                                                                 boolector)
+============  =========================  ======================  ===============  ======================
 
-All three are bounded proofs from reset. ``make formal`` runs the tracker
-task ``ci``, the disambiguator task ``short`` and the exclusivity task
-``prove`` side by side, with a limit of 900 s on each, and fails on a failed, undecided or
-timed-out task. The disambiguator proof passes in 51 s (``make formal``, run
-alone).
+``make formal`` runs the tracker task ``ci``, the disambiguator task
+``short`` and the exclusivity tasks ``prove`` and ``reach`` side by side,
+longest first, with as many at once as the machine has cores
+(``FORMAL_JOBS``, default the output of ``nproc``). All of them share one
+limit of 600 s (``FORMAL_TIMEOUT``). A task that fails, ends undecided, runs
+past the limit or cannot start before it fails the target, and the script
+names it and exits non-zero. The times measured by ``make formal`` are given
+below, on a machine that other jobs kept at a load of about 20 on its 8 cores,
+with ``FORMAL_JOBS=3``.
+
+===========================  ==========  ======
+Task                         Result      Time
+===========================  ==========  ======
+tracker ``ci``               pass        134 s
+fed ``short``                pass        51 s
+exclusivity ``prove``        pass        14 s
+exclusivity ``reach``        pass        91 s
+whole target                 pass        157 s
+===========================  ==========  ======
+
+3.1 Exclusivity
+---------------
+
+The harness surrounds the MHU with two one-line caches and an L2 that keeps
+the rules of the Coherence Specification. Two lines are in play, so every
+fill of the other line evicts. Each cache answers its coherence port a cycle
+after taking a request and takes a fill only in a cycle without one, and the
+stack cache installs a fill a cycle after taking it. Misses come from one
+data-cache port and one stack-cache port, and a side may miss on a line it
+holds in S to upgrade it. The first-waiter reports are free inputs, so an
+installed line may be released in any cycle after its install. Line data,
+non-cacheable accesses, commit-buffer writes and L2 errors are left out.
+
+The MHU sizes are package constants, so the proof reads the two packages
+through the substitutions in ``dv/formal/exclusivity/sizes.sed``. Line
+addresses keep one bit, the MHU gets two MSHRs and four writeback entries,
+and the load-queue index and L2 id are narrowed to match. The harness stops
+elaboration if the sizes do not match. With two lines this loses no state of
+the full MHU. A line has at most one MSHR, and allocation takes the lowest
+free one, so only two are ever busy. A line has at most one eviction waiting
+for its acknowledgement, since its request is held until then and the other
+cache cannot hold it, and each fill port reserves one more entry, so at most
+four writeback entries are in use. The run with the full sizes passed the
+base case, but the solver did not finish the first induction step within
+nine minutes.
+
+The assertion is that no line is valid in both caches in any cycle after
+reset. Task ``prove`` proves it without a bound by k-induction. The helper
+invariants below make it inductive at depth 2, that is, every state that
+meets all of them leads only to states that meet them again. Each is asserted
+as well, so each is proved to hold from reset.
+
+====================================  ====================================================
+Invariant                             Content
+====================================  ====================================================
+two lines                             a busy MSHR holds one of the two harness lines
+one MSHR a line                       no two busy MSHRs hold the same line
+other side clear                      once its lookup of the other cache is taken, and
+                                      until it is freed, an MSHR's line is not valid in
+                                      the other cache
+fill ports                            an MSHR is in ``MS_FILLING`` exactly when it owns
+                                      the fill port of its side
+requests out                          the L2 holds a request of an MSHR exactly when the
+                                      MSHR waits for its grant, for the same line, and a
+                                      second grant beat goes to an MSHR in ``MS_BEAT``
+request held                          a request offered and not taken belongs to an MSHR
+                                      in ``MS_REQUEST``
+stack-cache fill                      a fill taken by the stack cache is the one that
+                                      MHU's fill port holds, for the same MSHR and line
+coherence answers                     at most one answer is in flight at each cache, and
+                                      an answer for an MSHR finds it waiting for a
+                                      migration lookup or for its own-side lookup
+====================================  ====================================================
+
+The helper invariants read the MHU by hierarchical reference, so they are not
+repeated as SVA. Task ``reach`` covers a migration from the data cache to the
+stack cache (step 18), both caches full (step 13) and a snoop answered with
+data (step 17), which shows that the proof is not vacuous. With the
+allocation changed to skip the lookup of the other cache, on a copy of the
+MSHR file, the induction fails.
+
+The proof passes with boolector, bitwuzla and yices alike. It runs on
+boolector because yices reports a failure of the tracker proof at step 4
+(``smtbmc yices``, bounded to depth 5) that does not replay: Yosys ``sim`` of
+its witness gives sp the shadow's value, and boolector proves the same run.
+
+3.2 Bounded proofs
+------------------
 
 The tracker depth is a reset cycle and six cycles of traffic, which covers a
 producer, a branch that checkpoints it, the producer's learn and a recovery to
 the branch, with the learn in any of those cycles. Version wrap, ROB tag reuse
 and two live checkpoints need longer runs, which are the deeper tasks kept
-outside CI.
+outside CI. k-induction of task ``ci`` (smtbmc boolector, depth 7) fails in
+the step: a state with LVT and checkpoint contents that the shadow does not
+describe breaks soundness. Making it inductive needs invariants that tie each
+PENDING register's tag and delta, each checkpoint row and each learn in flight
+to the shadow, and these are not written.
 
 The disambiguator depth reaches a load checked at D+4 behind stores decoded
 in the cycles before it, but not a wrap of the 32-entry ring, so an overlap
 that needs the ring to wrap is not covered by the proof. A PDR run of the same
-harness did not decide within 15 minutes, so the proof stays bounded.
-
-The exclusivity depth is set by the first migration. From reset a line must
-first be filled from the L2 before it can move, and no migration is reached
-within 18 cycles. Both caches holding lines at once is first reached at cycle
-14. At depth 22 the proof did not finish within the 900 s limit on a loaded
-machine (cycle 19 was reached after 930 s), so ``make formal`` does not yet
-pass. A shorter proof needs a warm start, in which both caches leave reset
-holding any exclusive placement of the two lines, so that a migration starts
-within a few cycles.
+harness did not decide within 15 minutes. k-induction of task ``short``
+(smtbmc yices, depth 8) fails in the step, because the ring may hold entries
+that no shadow store describes. The invariants that would tie each shadow
+store to its ring entry are not written, so the proof stays bounded.
 
 4. Code coverage
 ================

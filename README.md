@@ -121,12 +121,15 @@ The secondary-miss and migration counts that `programs` prints for the large
 programs are estimates made by the testbench from the L2 port and the steering
 of each access, since the block has no counters for them.
 
-In `make formal` the tracker-soundness proof runs task `ci` at depth 7 (one
-uop a group, 4-bit values, 8 tags, 2 checkpoints) and passes in 50 s, the
-disambiguator proof task `short` passes at depth 8 in 18 s, and the
-exclusivity proof task `prove` at depth 22 times out at its 900 s limit, so
-the target fails. All three are bounded proofs, and the
-verification document gives the reason for each depth. The protocol models
+`make formal` passes in 157 s with three proofs at once (`FORMAL_JOBS=3`,
+on a machine loaded by other jobs). Cache exclusivity (task `prove`, two
+lines, two MSHRs, four writeback entries) is proved without a bound by
+k-induction at depth 2 in 14 s, and its cover task `reach` reaches a
+migration at step 18 in 91 s. Tracker soundness (task `ci`, one uop a group,
+4-bit values, 8 tags, 2 checkpoints) passes bounded at depth 7 in 134 s, and
+the disambiguator proof (task `short`) passes bounded at depth 8 in 51 s.
+k-induction does not go through for these two, and the verification document
+gives the reason for each depth. The protocol models
 last passed in `make model` with the first-waiter delays in the pipeline
 model for the cuts `msg_one_line`, `msg_two_lines`, `pipe_one_line`,
 `pipe_bound` and `pipe_stall`.
