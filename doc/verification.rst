@@ -254,8 +254,9 @@ coherence answers                     at most one answer is in flight at each ca
                                       migration lookup or for its own-side lookup
 ====================================  ====================================================
 
-The helper invariants read the MHU by hierarchical reference, so they are not
-repeated as SVA. Task ``reach`` covers a migration from the data cache to the
+The helper invariants read the MHU by hierarchical reference. Of them, one
+MSHR a line is also an assertion of ``wd_mhu_checker`` (``a_one_mshr_a_line``)
+in simulation; the others name harness state. Task ``reach`` covers a migration from the data cache to the
 stack cache (step 18), both caches full (step 13) and a snoop answered with
 data (step 17), which shows that the proof is not vacuous. With the
 allocation changed to skip the lookup of the other cache, on a copy of the
@@ -283,9 +284,13 @@ The disambiguator depth reaches a load checked at D+4 behind stores decoded
 in the cycles before it, but not a wrap of the 32-entry ring, so an overlap
 that needs the ring to wrap is not covered by the proof. A PDR run of the same
 harness did not decide within 15 minutes. k-induction of task ``short``
-(smtbmc yices, depth 8) fails in the step, because the ring may hold entries
-that no shadow store describes. The invariants that would tie each shadow
-store to its ring entry are not written, so the proof stays bounded.
+(smtbmc, depth 8) fails in the step, because the ring may hold entries that no
+shadow store describes. With invariants that tie each shadow store to its
+ring entry (pointers, store-queue index, resolution, byte counts and spans)
+and each load in flight to its older stores, the base case passed at depth 3,
+but none of yices, boolector and bitwuzla finished the induction step within
+4 minutes (yices within 10), so the proof stays bounded and those invariants
+are not part of the harness.
 
 4. Code coverage
 ================

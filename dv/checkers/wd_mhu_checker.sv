@@ -294,6 +294,23 @@ module wd_mhu_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mhu_dc_fill.valid && mhu_sc_fill.valid |-> mhu_dc_fill.line != mhu_sc_fill.line);
 
+  // No two busy MSHRs hold one line, which the exclusivity proof relies on
+  logic line_in_two_mshrs;
+
+  always_comb begin
+    line_in_two_mshrs = 1'b0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      for (int other = idx + 1; other < MSHR_ENTRIES; other++) begin
+        line_in_two_mshrs |= (u_mshr.entry_q[idx].phase != MS_FREE)
+            && (u_mshr.entry_q[other].phase != MS_FREE)
+            && (u_mshr.entry_q[idx].line == u_mshr.entry_q[other].line);
+      end
+    end
+  end
+
+  a_one_mshr_a_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !line_in_two_mshrs);
+
   // ==========================================================================
   // Held lines and first waiters
   // ==========================================================================
