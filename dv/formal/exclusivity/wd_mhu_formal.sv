@@ -50,7 +50,9 @@ module wd_mhu_formal
   localparam int unsigned Entries = MSHR_ENTRIES;
   localparam int unsigned WbSlots = WB_ENTRIES;
 
-  if ((LINE_ADDR_W != 1) || (MSHR_ENTRIES != 2) || (WB_ENTRIES != 4)) begin : g_size_check
+  if ((LINE_ADDR_W != 1) || (MSHR_ENTRIES != 2) || (MSHR_W != 1) || (L2_ID_W != 2)
+      || (WB_ENTRIES != 4) || (WB_W != 2) || (LQ_ENTRIES != 4) || (LQ_IDX_W != 2))
+  begin : g_size_check
     $error("exclusivity harness needs the reduced package sizes");
   end
 
