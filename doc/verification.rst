@@ -222,9 +222,9 @@ the full MHU. A line has at most one MSHR, and allocation takes the lowest
 free one, so only two are ever busy. A line has at most one eviction waiting
 for its acknowledgement, since its request is held until then and the other
 cache cannot hold it, and each fill port reserves one more entry, so at most
-four writeback entries are in use. The run with the full sizes passed the
-base case, but the solver did not finish the first induction step within
-nine minutes.
+four writeback entries are in use. A run at the full sizes (smtbmc yices)
+passed the base case, but the solver did not finish the first induction step
+within nine minutes.
 
 The assertion is that no line is valid in both caches in any cycle after
 reset. Task ``prove`` proves it without a bound by k-induction. The helper
