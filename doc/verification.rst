@@ -187,17 +187,17 @@ longest first, with as many at once as the machine has cores
 limit of 600 s (``FORMAL_TIMEOUT``). A task that fails, ends undecided, runs
 past the limit or cannot start before it fails the target, and the script
 names it and exits non-zero. The times measured by ``make formal`` are given
-below, on a machine that other jobs kept at a load of about 20 on its 8 cores,
+below, on a machine that other jobs kept at a load of about 25 on its 8 cores,
 with ``FORMAL_JOBS=3``.
 
 ===========================  ==========  ======
 Task                         Result      Time
 ===========================  ==========  ======
-tracker ``ci``               pass        134 s
-fed ``short``                pass        51 s
-exclusivity ``prove``        pass        14 s
-exclusivity ``reach``        pass        91 s
-whole target                 pass        157 s
+tracker ``ci``               pass        178 s
+fed ``short``                pass        85 s
+exclusivity ``prove``        pass        10 s
+exclusivity ``reach``        pass        170 s
+whole target                 pass        181 s
 ===========================  ==========  ======
 
 3.1 Exclusivity

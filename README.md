@@ -121,13 +121,13 @@ The secondary-miss and migration counts that `programs` prints for the large
 programs are estimates made by the testbench from the L2 port and the steering
 of each access, since the block has no counters for them.
 
-`make formal` passes in 157 s with three proofs at once (`FORMAL_JOBS=3`,
+`make formal` passes in 181 s with three proofs at once (`FORMAL_JOBS=3`,
 on a machine loaded by other jobs). Cache exclusivity (task `prove`, two
 lines, two MSHRs, four writeback entries) is proved without a bound by
-k-induction at depth 2 in 14 s, and its cover task `reach` reaches a
-migration at step 18 in 91 s. Tracker soundness (task `ci`, one uop a group,
-4-bit values, 8 tags, 2 checkpoints) passes bounded at depth 7 in 134 s, and
-the disambiguator proof (task `short`) passes bounded at depth 8 in 51 s.
+k-induction at depth 2 in 10 s, and its cover task `reach` reaches a
+migration at step 18 in 170 s. Tracker soundness (task `ci`, one uop a group,
+4-bit values, 8 tags, 2 checkpoints) passes bounded at depth 7 in 178 s, and
+the disambiguator proof (task `short`) passes bounded at depth 8 in 85 s.
 k-induction does not go through for these two, and the verification document
 gives the reason for each depth. The protocol models
 last passed in `make model` with the first-waiter delays in the pipeline
