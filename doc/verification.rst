@@ -217,8 +217,8 @@ The MHU sizes are package constants, so the proof reads the two packages
 through the substitutions in ``dv/formal/exclusivity/sizes.sed``. Line
 addresses keep one bit, the MHU gets two MSHRs and four writeback entries,
 and the load-queue index and L2 id are narrowed to match. The harness stops
-elaboration if the sizes do not match. With two lines this loses no state of
-the full MHU. A line has at most one MSHR, and allocation takes the lowest
+elaboration if the sizes do not match. With two lines in play the reduced
+counts are never the limit. A line has at most one MSHR, and allocation takes the lowest
 free one, so only two are ever busy. A line has at most one eviction waiting
 for its acknowledgement, since its request is held until then and the other
 cache cannot hold it, and each fill port reserves one more entry, so at most
@@ -248,17 +248,18 @@ requests out                          the L2 holds a request of an MSHR exactly 
 request held                          a request offered and not taken belongs to an MSHR
                                       in ``MS_REQUEST``
 stack-cache fill                      a fill taken by the stack cache is the one that
-                                      MHU's fill port holds, for the same MSHR and line
+                                      the MHU's fill port holds, for the same MSHR and line
 coherence answers                     at most one answer is in flight at each cache, and
                                       an answer for an MSHR finds it waiting for a
                                       migration lookup or for its own-side lookup
 ====================================  ====================================================
 
-The helper invariants read the MHU by hierarchical reference. Of them, one
-MSHR a line is also an assertion of ``wd_mhu_checker`` (``a_one_mshr_a_line``)
-in simulation; the others name harness state. Task ``reach`` covers a migration from the data cache to the
-stack cache (step 18), both caches full (step 13) and a snoop answered with
-data (step 17), which shows that the proof is not vacuous. With the
+The helper invariants read the MHU by hierarchical reference. One MSHR a
+line is also an assertion of ``wd_mhu_checker`` (``a_one_mshr_a_line``), so it
+runs in simulation, and the others name harness state. Task ``reach`` covers a
+migration from the data cache to the stack cache (step 18), both caches full
+(step 13) and a snoop answered with data (step 17), which shows that the proof
+is not vacuous. No warm start is needed, because the proof has no bound. With the
 allocation changed to skip the lookup of the other cache, on a copy of the
 MSHR file, the induction fails.
 
@@ -284,7 +285,7 @@ The disambiguator depth reaches a load checked at D+4 behind stores decoded
 in the cycles before it, but not a wrap of the 32-entry ring, so an overlap
 that needs the ring to wrap is not covered by the proof. A PDR run of the same
 harness did not decide within 15 minutes. k-induction of task ``short``
-(smtbmc, depth 8) fails in the step, because the ring may hold entries that no
+(smtbmc yices, depth 8) fails in the step, because the ring may hold entries that no
 shadow store describes. With invariants that tie each shadow store to its
 ring entry (pointers, store-queue index, resolution, byte counts and spans)
 and each load in flight to its older stores, the base case passed at depth 3,
