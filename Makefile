@@ -32,7 +32,7 @@ export CCACHE_SLOPPINESS := include_file_mtime,include_file_ctime,pch_defines,ti
 # are not yet part of the gate (see the README's known issues).
 ci:
 	@status=0; \
-	for target in lint elab test mutants-gate; do \
+	for target in lint elab test formal mutants-gate; do \
 	  $(MAKE) --no-print-directory $$target || status=1; \
 	done; \
 	exit $$status

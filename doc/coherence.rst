@@ -332,25 +332,15 @@ out and is not a design fault.
 3.1 Exclusivity proof
 ---------------------
 
-Exclusivity is also checked on the MHU RTL with SymbiYosys, in the harness
-in dv/formal/exclusivity. The MHU keeps its full numbers of MSHRs and
-writeback-buffer entries and is surrounded by two one-line caches and an L2
-that keeps the rules of section 1.3. Two lines are in play, so every fill of
-the other line evicts. Each cache answers its coherence port a cycle after
-taking a request and takes a fill only in a cycle without one, and the stack
-cache installs a fill a cycle after taking it. The run reported here used the
-earlier MHU, which held an installed line for a fixed window, cut to two
-cycles in the harness. The harness has not yet been given the first-waiter
-inputs of rule 8, and the proof has not been rerun with them. Line data,
-non-cacheable accesses and L2 errors are left out.
-
-The assertion is that no line is valid in both caches. The check is bounded
-at 22 cycles after reset (task prove, abc bmc3) and took about 11 minutes on
-a shared machine. A migration from the data cache to the stack cache is
-first reached at cycle 18, found in a separate run with the migration cover
-turned into an assertion, so the bound leaves only a few cycles after it. An
-unbounded run with abc pdr did not decide within 20 minutes and is not part
-of the run.
+Exclusivity is also proved on the MHU RTL with SymbiYosys, in the harness
+in dv/formal/exclusivity, around two one-line caches and an L2 that keeps the
+rules of section 1.3. The packages are read with two MSHRs, four writeback
+entries and one line-address bit, which is every MSHR and writeback entry
+that two lines can occupy, and the first-waiter inputs of rule 8 are free.
+The property is proved without a bound by k-induction over helper
+invariants, and a cover task reaches a migration at cycle 18. The
+Wodonga-LSU Verification document, section 3.1, gives the sizes, invariants
+and run times.
 
 4. Findings and test cases
 ==========================

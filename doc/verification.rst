@@ -20,9 +20,9 @@ bound into every unit by ``wd_binds``. They carry the concurrent assertions of
 handshakes, queues and invariants, and the cover points of section 2.2.
 
 The make targets below make up the verification. Each target fails when any
-check in it fails or cannot run. CI runs ``lint``, ``elab``, ``test`` and
-``mutants-gate``. ``coverage``, ``formal`` and the full ``mutants`` run are
-not yet in CI, for the reasons given in the README's known issues.
+check in it fails or cannot run. CI runs ``lint``, ``elab``, ``test``,
+``formal`` and ``mutants-gate``. ``coverage`` and the full ``mutants`` run
+are not yet in CI, for the reasons given in the README's known issues.
 
 ================  ============================================================
 Target            Content

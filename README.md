@@ -76,11 +76,12 @@ make ci
 It runs `make lint` (Verilator -Wall and slang on the eight builds),
 `make elab` (Yosys structural checks on the eight builds), `make test` (the
 tracker unit testbench in both tracking builds and the whole top-level suite
-on every one of the eight builds) and `make mutants-gate` (the mutant rows of
-the tracker and checkpoints). Parallel jobs are sized from `nproc`.
+on every one of the eight builds), `make formal` (the three SymbiYosys proofs)
+and `make mutants-gate` (the mutant rows of the tracker and checkpoints).
+Parallel jobs are sized from `nproc`.
 
 Outside CI, `make coverage` reports line, branch and cover-point coverage,
-`make formal` runs the SymbiYosys proofs, `make mutants` runs all 30 mutant
+`make mutants` runs all 30 mutant
 rows, `make regress` runs the random tests and the tracker unit testbench over
 200 seeds, `make model` runs the Rumur protocol models, and `make synth` and
 `make pnr` run the ASAP7 flow. The verification plan, cover points, proofs
@@ -191,10 +192,10 @@ failing it.
   (86.3 %), early address unit (86.4 %) and miss-handling unit (89.3 %), and
   20 cover points were never hit. No run over the eight builds has finished.
   The tracker unit testbench is not instrumented.
-- `make formal` is not in CI. The exclusivity proof at depth 22 does not
-  finish within its 900 s limit, and a warm-start harness that would reach a
-  migration sooner is not written. The harness now follows the miss-handling
-  ports for the first-waiter rule, which has not been run through a proof.
+- Tracker soundness and the disambiguator proof in `make formal` are bounded
+  (depths 7 and 8). k-induction fails for both without further invariants,
+  which are not written for the tracker. For the disambiguator they were
+  written, but no solver finished the induction step within 4 minutes.
 - Mutants: `make mutants` runs all 30 rows, but CI runs only the 6 tracker and
   checkpoint rows. Of the others, 1 has been run (M13, which survives: it
   needs a decode group with loads accepted in the cycle of a recovery or
