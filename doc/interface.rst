@@ -205,8 +205,11 @@ lsu_core_replay        out  wd_replay_t   request to flush from a load's ROB tag
 
 ``core_lsu_commit`` counts loads (``ld_count``) and store-queue uops
 (``st_count``, fences included) committed in the cycle, in order, and gives the
-ROB tag of the oldest uop still uncommitted after those commits. Ages inside the block are taken relative
-to that tag. A recovery squashes every uop younger than the branch. A full flush
+ROB tag of the oldest uop still uncommitted after those commits. A uop can
+complete and commit in one cycle, and a recovering branch can commit in its own
+recovery cycle, so ages inside the block are taken relative to the tag given in
+the previous cycle, which names the oldest uop at the start of the cycle. A
+recovery squashes every uop younger than the branch. A full flush
 squashes every uncommitted uop and is raised only when the flushing uop is the
 oldest uncommitted one. At most 4 loads are committed in a cycle. The core
 flushes every younger uop after a privilege

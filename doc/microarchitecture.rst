@@ -68,11 +68,21 @@ that AMOs are treated as stores of their size.
 
 ``rvt_all_kill`` is combinational from the core's recover and flush inputs and
 is valid in the recovery or flush cycle. On ``recover`` every unit drops entries
-younger than ``rob_tag`` (ages are taken relative to ``core_lsu_commit.oldest_tag``)
-and restores its tail from ``tails``. Every entry in T1, T2, D+3 and D+4 is
-younger than a recovering branch, because a branch resolves no earlier than D+7.
-On ``flush`` every uncommitted entry is dropped. Commits presented in the flush
-cycle are applied first.
+younger than ``rob_tag`` and restores its tail from ``tails``. Every entry in
+T1, T2, D+3 and D+4 is younger than a recovering branch, because a branch
+resolves no earlier than D+7. On ``flush`` every uncommitted entry is dropped.
+Commits presented in the flush cycle are applied first.
+
+The load queue, store queue and disambiguator find their younger entries from
+the restored tails. Only the tracker's learns and the early address unit's EIQ,
+EIQ reads and hold-off compare ROB tags. The early address unit takes ages
+relative to ``core_lsu_commit.oldest_tag`` registered in the cycle before,
+whenever ``oldest_valid`` was set, which is the oldest uncommitted uop at the
+start of the recovery cycle. The tracker ages a learn in the same way against
+the start of the learn's own cycle (section 4.1). The tag given in the recovery
+cycle itself cannot be used, because a branch that commits in its own recovery
+cycle would leave every younger tag looking older than the branch, and those
+entries would survive.
 
 3.3 Tracker to early address unit
 ---------------------------------

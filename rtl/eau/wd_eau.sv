@@ -85,9 +85,22 @@ module wd_eau
 
   logic     kill_any;
   rob_tag_t kill_age;
+  rob_tag_t oldest_start_q;
+
+  // Kills are aged against the oldest tag at the start of the cycle. The
+  // commit port gives the oldest tag after this cycle's commits, and a branch
+  // that commits in its own recovery cycle would otherwise make its younger
+  // entries look older than itself.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_start_q <= '0;
+    end else if (core_eau_commit.oldest_valid) begin
+      oldest_start_q <= core_eau_commit.oldest_tag;
+    end
+  end
 
   assign kill_any = rvt_eau_kill.recover || rvt_eau_kill.flush;
-  assign kill_age = rob_age(rvt_eau_kill.rob_tag, core_eau_commit.oldest_tag);
+  assign kill_age = rob_age(rvt_eau_kill.rob_tag, oldest_start_q);
 
   function automatic logic squashed(rob_tag_t tag, rob_tag_t oldest, rob_tag_t age_limit,
                                     logic recover, logic flush);
@@ -169,7 +182,7 @@ module wd_eau
 
   assign holdoff_set = dec_alloc_en && (|dec_tlbsys);
   assign holdoff_clear = dtlb_eau_sfence_done || squashed(
-      holdoff_tag_q, core_eau_commit.oldest_tag, kill_age, rvt_eau_kill.recover, rvt_eau_kill.flush
+      holdoff_tag_q, oldest_start_q, kill_age, rvt_eau_kill.recover, rvt_eau_kill.flush
   );
 
   // The oldest pending uop is tracked. Younger ones are flushed by the core
@@ -555,22 +568,22 @@ module wd_eau
   end
 
   wd_eau_eiq u_eiq (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .eau_eiq_push_d4    (eiq_push_d4),
-      .eau_eiq_rank_d4    (eiq_rank_d4),
-      .eau_eiq_entry_d4   (eiq_entry_d4),
-      .eiq_eau_room_d4    (eiq_room_d4),
-      .eau_eiq_pick_en    (!kill_any),
-      .lq_eiq_sc_busy     (lq_eau_sc_busy),
-      .eiq_eau_sc_take    (eiq_sc_take),
-      .eiq_eau_sc_entry   (eiq_sc_entry),
-      .eau_lq_dc_req      (eau_lq_dc_req),
-      .lq_eau_dc_ready    (lq_eau_dc_ready),
-      .eau_eiq_recover    (rvt_eau_kill.recover),
-      .eau_eiq_flush      (rvt_eau_kill.flush),
-      .eau_eiq_kill_tag   (rvt_eau_kill.rob_tag),
-      .core_eiq_oldest_tag(core_eau_commit.oldest_tag)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .eau_eiq_push_d4   (eiq_push_d4),
+      .eau_eiq_rank_d4   (eiq_rank_d4),
+      .eau_eiq_entry_d4  (eiq_entry_d4),
+      .eiq_eau_room_d4   (eiq_room_d4),
+      .eau_eiq_pick_en   (!kill_any),
+      .lq_eiq_sc_busy    (lq_eau_sc_busy),
+      .eiq_eau_sc_take   (eiq_sc_take),
+      .eiq_eau_sc_entry  (eiq_sc_entry),
+      .eau_lq_dc_req     (eau_lq_dc_req),
+      .lq_eau_dc_ready   (lq_eau_dc_ready),
+      .eau_eiq_recover   (rvt_eau_kill.recover),
+      .eau_eiq_flush     (rvt_eau_kill.flush),
+      .eau_eiq_kill_tag  (rvt_eau_kill.rob_tag),
+      .eau_eiq_oldest_tag(oldest_start_q)
   );
 
   // ==========================================================================
@@ -584,7 +597,7 @@ module wd_eau
       if (sc_src_q[port].from_eiq) begin
         sc_kill_d[port] = squashed(
           sc_src_q[port].rob_tag,
-          core_eau_commit.oldest_tag,
+          oldest_start_q,
           kill_age,
           rvt_eau_kill.recover,
           rvt_eau_kill.flush

@@ -29,7 +29,7 @@ module wd_eau_eiq
     input logic     eau_eiq_recover,
     input logic     eau_eiq_flush,
     input rob_tag_t eau_eiq_kill_tag,
-    input rob_tag_t core_eiq_oldest_tag
+    input rob_tag_t eau_eiq_oldest_tag
 );
 
   localparam int unsigned ENTRIES = EIQ_ENTRIES;
@@ -119,10 +119,10 @@ module wd_eau_eiq
 
   always_comb begin
     rob_tag_t kill_age;
-    kill_age = rob_age(eau_eiq_kill_tag, core_eiq_oldest_tag);
+    kill_age = rob_age(eau_eiq_kill_tag, eau_eiq_oldest_tag);
     for (int entry = 0; entry < ENTRIES; entry++) begin
       squash[entry] = eau_eiq_flush ||
-          (eau_eiq_recover && (rob_age(entry_q[entry].rob_tag, core_eiq_oldest_tag) > kill_age));
+          (eau_eiq_recover && (rob_age(entry_q[entry].rob_tag, eau_eiq_oldest_tag) > kill_age));
     end
   end
 
