@@ -116,6 +116,9 @@ Test                               Stimulus
                                    passed an overlapping store, then replay
 ``va_canonical``                   non-canonical virtual addresses
 ``sustained_throughput``           2,000 cycles offering the full mix
+``recovery_branch_commits``        a mispredicted branch that commits in its
+                                   recovery cycle, with younger claimed loads
+                                   in the EIQ whose tags wrap past zero
 =================================  ===========================================
 
 2.2 Cover points

@@ -39,7 +39,7 @@ full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
   lq_order_four lq_order_eight upgrade_race p2_upgrade_victim p3_store_victim
   p6_downgrade_putm migration_progress wrong_side_snoops snoop_migrating_claimed
   forward_window tlb_regimes sfence_forms page_fault_kinds amo_misaligned nc_errors
-  replay_stale_base va_canonical sustained_throughput"
+  replay_stale_base va_canonical sustained_throughput recovery_branch_commits"
 closure_tests=""
 kill_tests=""
 full_tests="$full_tests $closure_tests $kill_tests"

@@ -29,6 +29,7 @@ class wd_tb_directed extends wd_tb_tests;
       "early_over_misaligned_store": test_early_over_misaligned_store();
       "dcache_hit_latency":          test_dcache_hit_latency();
       "snoop_migrating_early":       test_snoop_migrating_early();
+      "recovery_branch_commits":     test_recovery_branch_commits();
       default:                       super.dispatch(name);
     endcase
   endtask
@@ -823,6 +824,69 @@ class wd_tb_directed extends wd_tb_tests;
              core.replays);
     expect_at_least("loads performed before an invalidation", core.lost_line_loads, 16);
     if (!stack_cache) note_absent("STACK_CACHE");
+    finish_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A mispredicted branch that commits in its own recovery cycle, while
+  // younger claimed loads whose tags wrap past zero wait in the EIQ
+  // --------------------------------------------------------------------------
+
+  task test_recovery_branch_commits();
+    wd_tb_gen gen = new("recovery_branch_commits");
+    longint   start;
+    int       in_recovery = 0;
+    int       near_wrap = 0;
+    watchdog = 400000;
+    gen.setup();
+    void'(gen.load_address(20, wd_tb_gen::HEAP + 64'h3000));
+    for (int i = 0; i < 4; i++) void'(gen.load(16, 20, 64 * i));
+    for (int i = 0; i < 8; i++) void'(gen.load(16, 2, -8 * (i + 1)));
+
+    // Nine tags a round, so the branch tag steps across the wrap
+    for (int round = 0; round < 64; round++) begin
+      wd_tb_gen wrong = new("wrong");
+      int       branch;
+      pause(gen);
+      branch = gen.branch();
+      gen.trace.insns[branch].wb_delay = 16;
+      wrong.regs = gen.regs;
+      wrong.pc = gen.pc;
+      for (int i = 0; i < 28; i++) begin
+        if (i % 3 == 2) void'(wrong.load(16 + i % 4, 2, -8 * (i % 8 + 1)));
+        else void'(wrong.load(16 + i % 4, 20, 8 * (i % 32)));
+      end
+      gen.trace.wrong_path[branch] = wrong.trace.insns;
+      gen.trace.mispredict[branch] = 0;
+      for (int i = 0; i < 8; i++) void'(gen.load(21 + i % 4, 2, -8 * (8 - i)));
+    end
+
+    start_block();
+    busy_system(0);
+    load_program(gen.trace);
+    core.commit_min = 1;
+    start = cycle;
+    core.last_commit_cycle = cycle;
+    while (!core.finished()) begin
+      step();
+      // The branch is the oldest uop, so an empty ROB after the commits
+      // means that it committed in its recovery cycle
+      if (vif.core_lsu_recover.valid && !vif.core_lsu_commit.oldest_valid) begin
+        in_recovery++;
+        if (vif.core_lsu_recover.rob_tag > 8'd224) near_wrap++;
+      end
+      if (cycle - start > 200000 || cycle - core.last_commit_cycle > stall_limit) begin
+        log.error("watchdog", $sformatf("trace not finished, oldest %s",
+                                        core.rob.size() > 0 ? core.rob[0].describe() : "none"));
+        break;
+      end
+    end
+    repeat (50) step();
+    $display("measure: recoveries %0d, branch committed in its recovery cycle %0d, %0d of them with a tag above 224",
+             core.recoveries, in_recovery, near_wrap);
+    expect_at_least("recoveries", core.recoveries, 64);
+    expect_at_least("branches committed in their recovery cycle", in_recovery, 48);
+    expect_at_least("of those, tags above 224", near_wrap, 4);
     finish_counters();
   endtask
 
