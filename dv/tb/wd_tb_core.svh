@@ -838,6 +838,24 @@ class wd_tb_core;
     return 1;
   endfunction
 
+  // A load that overlaps an older store may be replayed when that store
+  // resolves, whatever happens to its line. A store completed before the
+  // load was decoded resolved before it too.
+  function bit store_may_replay(wd_tb_uop load);
+    wd_tb_uop older[$];
+    foreach (recent_committed[i]) older.push_back(recent_committed[i]);
+    foreach (rob[i]) if (rob[i].seq < load.seq) older.push_back(rob[i]);
+    foreach (older[i]) begin
+      wd_tb_uop store = older[i];
+      if (!store.has_address() || store.wrong_path) continue;
+      if (store.done && store.done_cycle < load.d_cycle) continue;
+      if (store.insn.address < load.insn.address + 64'(1 << load.insn.size) &&
+          load.insn.address < store.insn.address + 64'(1 << store.insn.size))
+        return 1;
+    end
+    return 0;
+  endfunction
+
   static function bit load_line(wd_tb_uop uop, logic [37:0] line);
     logic [43:0] first;
     logic [43:0] last;
@@ -1432,10 +1450,14 @@ class wd_tb_core;
         log.error("replay", $sformatf("replay of tag %0d, a load that committed in cycle %0d: it and younger uops committed before the replay was taken",
                                       tag, commit_cycle_by_tag[tag]));
       else if (uop != null && uop.is_load() && !uop.granted) begin
+        // Only the first showing of a load that no older store can replay
+        // dates the report of an invalidation of its line. A load already
+        // shown carries an earlier mark.
+        if (!uop.replay && !store_may_replay(uop))
+          foreach (inval_line[id])
+            if (inval_replayed[id] < 0 && inval_accepted[id] < cycle && load_line(uop, inval_line[id]))
+              inval_replayed[id] = cycle;
         uop.replay = 1;
-        foreach (inval_line[id])
-          if (inval_replayed[id] < 0 && inval_accepted[id] < cycle && load_line(uop, inval_line[id]))
-            inval_replayed[id] = cycle;
       end
       else if (uop != null && uop.granted)
         log.error("replay", $sformatf("replay of a granted uop %s", uop.describe()));
