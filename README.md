@@ -165,9 +165,6 @@ failing it.
   explained, so that change is not in the tree.
 - `snoop_migrating_early` hangs on the six builds other than 111 and 110 (no
   commit for 5,000 cycles). The cause has not been found.
-- `wrong_side_snoops@110` fails: a load owed a replay by an invalidation was
-  committed with its data three cycles later (same-address load-load order).
-  The full build passes the same test, and the cause has not been found.
 - `upgrade_race` fails its own stimulus floor on every build: only 3 or 4
   GetM requests carried the S hint, against at least 10 expected, and no
   invalidation crossed an upgrade. No wrong hint was seen.
@@ -202,10 +199,10 @@ failing it.
   flush), and 23 have not been run.
 - `make regress` has not been run over its 200 seeds. The top-level random
   tests take `+SEED`, and 24 seeds of `random_stream` passed.
-- The early address unit, early-issue queue and load queue age kills against
-  the commit port's oldest tag, as the tracker did before its fix for a uop
-  that writes back and commits in the recovery cycle. Whether they can
-  misjudge such a uop has not been checked.
+- The core model dates when the load queue saw a snoop invalidation from the
+  first replay of a load of that line, skipping loads that an older
+  overlapping store could replay. A store-load replay that the model cannot
+  attribute to a store could still date an invalidation too early.
 - The second agent of the L2 model writes data only into doublewords the
   programs never store, and reads only into registers that are dead, so
   that the traces stay valid.
