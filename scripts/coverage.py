@@ -2,21 +2,24 @@
 # ============================================================================
 # coverage.py  Line, branch and cover-point coverage of the suite
 # ============================================================================
-"""Usage: coverage.py [BUILD_DIR]
+"""Usage: coverage.py [BUILD_DIR] [COMBO...]
 
-Runs every top-level test of the suite on the instrumented test builds in
-BUILD_DIR (default $BUILD/test/top, shared with make test), merges the
-coverage databases across tests and builds, and reports line and branch
-coverage of rtl/ per unit and the hit count of every cover point. Exits
-non-zero when a unit is below its target, a cover point is never hit, or a
-test cannot run.
+Collects the coverage databases of every top-level test of the suite
+(full_tests, closure_tests and kill_tests of dv/tb/run.sh) on every build, or
+on the builds named, from BUILD_DIR (default $BUILD/test/top, shared with make
+test). A database that make test left behind is reused when it is newer than
+its test binary and the binary is up to date; every other test is run through
+dv/tb/run.sh, which rebuilds a stale binary first. The databases are merged
+across tests and builds, and line and branch coverage of rtl/ is reported per
+unit with the hit count of every cover point. Exits non-zero when a unit is
+below its target, a cover point is never hit, or a test wrote no database.
 """
 import os
 import re
 import subprocess
 import sys
+import time
 from collections import defaultdict
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 root = Path(__file__).resolve().parent.parent
@@ -26,54 +29,91 @@ exclusions_file = root / "dv/coverage/exclusions.tsv"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 HOLES_SHOWN = 8
+ALL_COMBOS = ["111", "110", "101", "100", "011", "010", "001", "000"]
+SOURCE_DIRS = ["rtl", "dv/tb", "dv/model", "dv/checkers"]
 
 
 # ----------------------------------------------------------------------------
 # Suite and builds
 # ----------------------------------------------------------------------------
 
-def suite_tests():
-    """The default suite of the top-level runner, as test@combo specs."""
+def suite_names():
+    """Test names of the runner's default suite, in its order."""
     text = (root / "dv/tb/run.sh").read_text()
-    specs = []
-    for name in ("full_tests", "smoke_tests"):
-        m = re.search(rf'^{name}="([^"]*)"', text, re.M)
+    names = []
+    for name in ("full_tests", "closure_tests", "kill_tests"):
+        m = re.search(rf'^{name}="([^"$]*)"', text, re.M)
         if not m:
             sys.exit(f"coverage: no {name} list in dv/tb/run.sh")
-        specs += m.group(1).split()
-    return [s if "@" in s else s + "@111" for s in specs]
+        names += m.group(1).split()
+    return names
 
 
-def ensure_builds(tb_dir, specs):
-    """Builds every combination that has no binary yet, through the runner."""
-    first = {}
-    for spec in specs:
-        first.setdefault(spec.split("@")[1], spec)
-    missing = [spec for combo, spec in first.items()
-               if not (tb_dir / f"tb_{combo}" / "tb").exists()]
-    if missing:
-        print(f"coverage: building {' '.join(sorted(s.split('@')[1] for s in missing))}")
-        subprocess.run(["bash", "dv/tb/run.sh", str(tb_dir)] + missing, cwd=root)
-    for combo in first:
-        if not (tb_dir / f"tb_{combo}" / "tb").exists():
-            sys.exit(f"coverage: build {combo} failed")
+def binary_current(tb_dir, combo):
+    """The runner's own rule: a binary is reused when no source is newer."""
+    binary = tb_dir / f"tb_{combo}" / "tb"
+    if not binary.exists():
+        return False
+    stamp = binary.stat().st_mtime
+    for folder in SOURCE_DIRS:
+        for path in (root / folder).rglob("*"):
+            if path.is_file() and path.stat().st_mtime > stamp:
+                return False
+    return True
 
 
-def run_test(tb_dir, out_dir, spec):
-    name, combo = spec.split("@")
-    data = out_dir / f"{name}@{combo}.dat"
-    data.unlink(missing_ok=True)
-    log = out_dir / f"{name}@{combo}.log"
-    with open(log, "w") as handle:
-        status = subprocess.run(
-            ["timeout", os.environ.get("TEST_TIMEOUT", "300"), str(tb_dir / f"tb_{combo}" / "tb"),
-             f"+TEST={name}", f"+verilator+coverage+file+{data}"],
-            cwd=root, stdout=handle, stderr=subprocess.STDOUT).returncode
+def label(name, combo):
+    return name if combo == "111" else f"{name}@{combo}"
+
+
+def data_file(tb_dir, name, combo):
+    return tb_dir / f"tb_{combo}" / f"{name}.dat"
+
+
+def log_verdict(tb_dir, name, combo):
+    log = tb_dir / f"tb_{combo}" / f"{name}.log"
     verdict = "no verdict"
-    for line in log.read_text(errors="replace").splitlines():
-        if line.startswith(f"TEST {name} "):
-            verdict = line.split()[2]
-    return spec, status, verdict, data.exists()
+    if log.exists():
+        for line in log.read_text(errors="replace").splitlines():
+            if line.startswith(f"TEST {name} "):
+                verdict = line.split()[2]
+    return verdict
+
+
+def collect(tb_dir, combos):
+    """Databases of every test on every combo, running only what is missing."""
+    names = suite_names()
+    stale = []
+    for combo in combos:
+        current = binary_current(tb_dir, combo)
+        binary = tb_dir / f"tb_{combo}" / "tb"
+        for name in names:
+            data = data_file(tb_dir, name, combo)
+            if not (current and data.exists() and data.stat().st_mtime > binary.stat().st_mtime):
+                stale.append((name, combo))
+    reused = len(names) * len(combos) - len(stale)
+    print(f"coverage: {reused} databases reused, {len(stale)} tests to run")
+
+    verdicts = {}
+    if stale:
+        for name, combo in stale:
+            data_file(tb_dir, name, combo).unlink(missing_ok=True)
+        specs = [label(n, c) for n, c in stale]
+        run = subprocess.run(["bash", "dv/tb/run.sh", str(tb_dir)] + specs, cwd=root,
+                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        for line in run.stdout.splitlines():
+            print(f"  {line}")
+            fields = line.split()
+            if len(fields) >= 3 and fields[0] == "TEST":
+                verdicts[fields[1]] = fields[2]
+
+    runs = []
+    for combo in combos:
+        for name in names:
+            spec = label(name, combo)
+            verdict = verdicts.get(spec) or log_verdict(tb_dir, name, combo)
+            runs.append((spec, verdict, data_file(tb_dir, name, combo)))
+    return runs
 
 
 # ----------------------------------------------------------------------------
@@ -148,23 +188,27 @@ def ranges(numbers):
 # ----------------------------------------------------------------------------
 
 def main():
-    tb_dir = Path(sys.argv[1]).resolve() if len(sys.argv) > 1 else build / "test/top"
+    started = time.time()
+    args = sys.argv[1:]
+    tb_dir = build / "test/top"
+    if args and not re.fullmatch(r"[01]{3}", args[0]):
+        tb_dir = Path(args.pop(0)).resolve()
+    combos = args or os.environ.get("COVERAGE_COMBOS", " ".join(ALL_COMBOS)).split()
+    for combo in combos:
+        if combo not in ALL_COMBOS:
+            sys.exit(f"coverage: unknown build {combo}")
     out_dir = build / "coverage"
     out_dir.mkdir(parents=True, exist_ok=True)
-    specs = suite_tests()
-    ensure_builds(tb_dir, specs)
+    runs = collect(tb_dir, combos)
 
-    workers = int(os.environ.get("COVERAGE_JOBS", str(os.cpu_count() or 2)))
-    with ThreadPoolExecutor(max_workers=workers) as pool:
-        runs = list(pool.map(lambda s: run_test(tb_dir, out_dir, s), specs))
     failed = False
-    for spec, status, verdict, written in runs:
-        if not written:
-            print(f"coverage: {spec} wrote no coverage (exit {status}, {verdict})")
+    for spec, verdict, data in runs:
+        if not data.exists():
+            print(f"coverage: {spec} wrote no coverage ({verdict})")
             failed = True
         elif verdict != "PASS":
-            print(f"coverage: {spec} ran but did not pass ({verdict}); its counts are kept")
-    files = [out_dir / f"{s}.dat" for s, _, _, w in runs if w]
+            print(f"coverage: {spec} ran but did not pass ({verdict}), its counts are kept")
+    files = [data for _, _, data in runs if data.exists()]
     points = read_points(files)
     exclusions = read_exclusions()
 
@@ -182,7 +226,7 @@ def main():
             branch[(path, key[2], key[3])] = count
 
     units = sorted({p.split("/")[1] for p, _ in line_hits} | {p.split("/")[1] for p, _, _ in branch})
-    report = ["Coverage of rtl/ by unit, merged over every test and build", "",
+    report = [f"Coverage of rtl/ by unit, merged over {len(files)} runs of builds {' '.join(combos)}", "",
               f"{'unit':8} {'lines':>15} {'%':>6}   {'branches':>15} {'%':>6}"]
     holes = []
     for unit in units:
@@ -225,7 +269,7 @@ def main():
 
     summary = (f"coverage: {sum(1 for u in report if u.endswith('below target'))} of {len(units)} units "
                f"below target, {len(never)} of {len(cover)} cover points never hit")
-    report += ["", summary]
+    report += ["", summary, f"coverage: {time.time() - started:.0f} s"]
     (out_dir / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
     return 1 if failed else 0
