@@ -384,6 +384,7 @@ class wd_tb_closure extends wd_tb_streams;
     start_block();
     busy_system(0);
     load_program(gen.trace);
+    core.early_enabled = 0;
     write_register(8'h00, 64'h6);
     run_program(200000);
     read_register(8'h00, value);
@@ -424,6 +425,18 @@ class wd_tb_closure extends wd_tb_streams;
       void'(gen.load(12, 2, -8));
       void'(gen.load(13, 20, 8 * round + 128));
     end
+
+    // s0 is tracked in every build, so the reduced tracking builds see the
+    // same drops through it
+    void'(gen.load_address(8, io + 64'h400));
+    for (int round = 0; round < 16; round++) begin
+      pause(gen);
+      void'(gen.load(10, 8, 8 * round));
+      void'(gen.load(11, 8, 8 * round + 64, round % 4, round % 2));
+      void'(gen.load(12, 2, -8));
+    end
+    void'(gen.addi(8, 2, 0));
+    void'(gen.load(13, 8, -16));
     run_gen(gen);
     finish_counters();
     if (counters["DROP_NONCACHE"] == 0)
@@ -498,7 +511,7 @@ class wd_tb_closure extends wd_tb_streams;
     end
     run_gen(gen, 800000);
     expect_at_least("faults checked", core.exceptions_checked, faults);
-    expect_at_least("uops committed", core.committed, gen.trace.insns.size());
+    expect_at_least("uops committed", core.committed, gen.trace.insns.size() - faults);
     finish_counters();
   endtask
 
