@@ -116,6 +116,25 @@ Test                               Stimulus
                                    passed an overlapping store, then replay
 ``va_canonical``                   non-canonical virtual addresses
 ``sustained_throughput``           2,000 cycles offering the full mix
+``amo_kinds``                      every AMO function, word and doubleword, on
+                                   absent, clean, dirty and stack-cache lines
+``base_restore``                   recovery with sp, s0, gp and tp each KNOWN,
+                                   PENDING and UNKNOWN in the checkpoint, on
+                                   wrong paths that rewrite every base
+``base_flush``                     full flushes after each base was changed by
+                                   addi, a late producer or a load
+``sc_paths``                       SC without a reservation, LR and SC around
+                                   own stores and AMOs
+``and_idioms``                     and with x0 and with two registers, used as
+                                   bases
+``ctrl_writes``                    ``EARLY_EN`` cleared under traffic, then
+                                   ``CNT_CLEAR``
+``nc_early``                       resolved loads to device memory
+``wb_snoops``                      dirty evictions of one set under frequent
+                                   snoops and a slow snoop-response channel
+``atomic_mshr``                    AMO and SC behind a long producer while
+                                   younger misses take every MSHR, and AMOs
+                                   failed by the L2
 =================================  ===========================================
 
 2.2 Cover points
@@ -211,9 +230,12 @@ within a few cycles.
 ----------
 
 The test builds are compiled with Verilator line coverage and user coverage,
-so ``make test`` and ``make coverage`` share one build of each combination.
-``make coverage`` runs every test of the suite once more with its own coverage
-file, and merges the files of all tests and all eight builds. A line is a
+so ``make test`` and ``make coverage`` share one build of each combination,
+and every test run writes its own coverage file. ``make coverage`` takes the
+whole suite of the top-level runner on all eight builds (or on the builds
+named on its command line), reuses the file of each test that ``make test``
+left behind when it is newer than an up-to-date test binary, runs the other
+tests, and merges the files of all tests and builds. A line is a
 source line of ``rtl/`` that holds a statement, and it is covered when any
 instance executed it. A branch is one arm of an ``if``, ``else`` or ``case``
 item. Both are counted per unit (one directory of ``rtl/``), and every unit
@@ -226,79 +248,95 @@ testbench is not instrumented, so its runs do not count.
 4.2 Results
 -----------
 
-No complete run of ``make coverage`` over the eight builds has been made yet.
-The figures below come from the 27 tests of the full build alone, run with
-the test binary of ``make test`` and counted by the functions of
-``make coverage``. The reduced builds would add the untracked-base and
-no-disambiguator paths. Units below 90 % are marked.
+The figures below were measured by ``make coverage`` on the full build (111)
+alone and on the full build merged with the reduced tracking build (011),
+over the 54 tests of the suite and with the exclusions of
+``dv/coverage/exclusions.tsv``. The other six builds have not been run
+through it. With build 011 merged, only the tracker changes (304 of 315
+lines, 96.5 %, and the branches given below). Units below 90 % are marked.
 
-========  =============  ========  ============  ========
-Unit      Lines          %         Branches      %
-========  =============  ========  ============  ========
-ckpt      25 / 25        100.0     4 / 4         100.0
-common    4 / 4          100.0     0 / 0         none
-dc        253 / 271      93.4      36 / 50       72.0 (below)
-dtlb      127 / 129      98.4      21 / 23       91.3
-eau       302 / 308      98.1      19 / 22       86.4 (below)
-fed       75 / 75        100.0     8 / 8         100.0
-lq        417 / 420      99.3      43 / 46       93.5
-mhu       301 / 304      99.0      25 / 28       89.3 (below)
-regs      31 / 33        93.9      9 / 10        90.0
-rvt       296 / 312      94.9      38 / 53       71.7 (below)
-sc        92 / 92        100.0     7 / 7         100.0
-sq        353 / 370      95.4      44 / 51       86.3 (below)
-top       15 / 15        100.0     0 / 0         none
-========  =============  ========  ============  ========
+========  =============  ======  ============  ============  =============  ======
+Unit      Lines 111      %       Branches 111  %             Branches       %
+                                                             111 and 011
+========  =============  ======  ============  ============  =============  ======
+ckpt      25 / 25        100.0   4 / 4         100.0         4 / 4          100.0
+common    4 / 4          100.0   0 / 0         none          0 / 0          none
+dc        268 / 268      100.0   47 / 47       100.0         47 / 47        100.0
+dtlb      127 / 127      100.0   21 / 21       100.0         21 / 21        100.0
+eau       308 / 308      100.0   22 / 22       100.0         22 / 22        100.0
+fed       75 / 75        100.0   8 / 8         100.0         8 / 8          100.0
+lq        442 / 442      100.0   43 / 43       100.0         43 / 43        100.0
+mhu       344 / 347      99.1    28 / 31       90.3          28 / 31        90.3
+regs      33 / 33        100.0   10 / 10       100.0         10 / 10        100.0
+rvt       301 / 315      95.6    41 / 54       75.9 (below)  43 / 54        79.6 (below)
+sc        92 / 92        100.0   7 / 7         100.0         7 / 7          100.0
+sq        362 / 372      97.3    46 / 50       92.0          46 / 50        92.0
+top       15 / 15        100.0   0 / 0         none          0 / 0          none
+========  =============  ======  ============  ============  =============  ======
 
-The largest holes and the stimulus that would reach them are listed below.
+The lines and branches still open are listed below.
 
-===============================  ==========================  ===========================
-File                             Lines                       Stimulus
-===============================  ==========================  ===========================
-``rtl/dc/wd_dc_amo.sv``          93-100, 106, 179, 269       AMO xor, and, or, min, max,
-                                                             minu and maxu, each on a
-                                                             held line
-``rtl/rvt/wd_rvt_lvt.sv``        46-50, 56-59                full flush and recovery
-                                                             that restore gp, tp and s0
-``rtl/rvt/wd_rvt.sv``            158, 537-547                loads on an untracked base
-                                                             (reduced tracking build)
-``rtl/sq/wd_sq_atomic.sv``       136, 204-208, 250           AMO and SC failure paths
-``rtl/mhu/wd_mhu_mshr.sv``       396-398                     every arm of grant_state 
-``rtl/sq/wd_cb.sv``              350-355                     commit-buffer merge cases
-``rtl/eau/wd_eau_utlb.sv``       246-250                     micro-TLB refill corner
-===============================  ==========================  ===========================
+===============================  ===========  =============================================
+File                             Lines        Reason or missing stimulus
+===============================  ===========  =============================================
+``rtl/rvt/wd_rvt_lvt.sv``        46-50,       case arms that end in ``return``, which
+                                 56-59        Verilator 5.052 gives no counter, so they read
+                                              zero although they run (a small model of the
+                                              same coding shows it)
+``rtl/mhu/wd_mhu_mshr.sv``       452-454      the same, in ``grant_state``
+``rtl/rvt/wd_rvt.sv``            554, 563     default arms of the resolution-cause counts,
+                                              not analysed
+``rtl/rvt/wd_rvt.sv``,           553,         a load on an untracked base, reached only in
+``rtl/rvt/wd_rvt_slot.sv``       118-119      the reduced tracking builds
+``rtl/sq/wd_sq_atomic.sv``       204-208      an atomic that waits on the fill of a younger
+                                              miss to its line, which the L2 answers with
+                                              an error (the specification does not say
+                                              whether the atomic then faults or retries)
+``rtl/sq/wd_cb.sv``              350-355      a commit-buffer miss accepted in the cycle
+                                              its MSHR wakes
+===============================  ===========  =============================================
+
+Before the tests ``amo_kinds`` to ``atomic_mshr`` were added and the
+exclusions were written, the same run of the full build gave branch
+coverage of 74.0 % in the data cache, 72.2 % in the tracker, 86.3 % in the
+store queue, 91.3 % in the DTLB, 93.5 % in the load queue and 90.0 % in the
+registers, every unit had at least 93.9 % of its lines, and 16 cover points
+were never hit.
+
+``make coverage`` took 1,466 s on the full build and 1,224 s on build 011,
+each including about 900 s of compilation of its instrumented test binary,
+on a machine shared with other builds (load average above 20).
+When ``make test`` has left its coverage files, the merged report of both
+builds took 6 s.
 
 4.3 Cover point counts
 ----------------------
 
-In the same run 20 cover points were never hit. They are listed below. The
-queue points of that run were merged across the five queues (a full count of
-26,955 and a drain count of 16,199), which the present checker keeps apart.
+On the full build 6 of the 95 cover points were never hit, and with the
+reduced tracking build merged, 5 were never hit. They are listed below with
+the reason.
 
-==========================================  ======================================
-Never hit                                   Stimulus
-==========================================  ======================================
-``c_load_misaligned``,                      misaligned AMO, LR and SC
-``c_store_misaligned``
-``c_res_untracked``                         reduced tracking build
-``c_drop_noncache``                         early load to non-cacheable memory
-``c_drop_disabled``                         early issue disabled by register write
-``c_recover_{sp,gp,tp,s0}_unknown``         branch decoded after reset before the
-                                            base is written, then recovery to it
-``c_recover_{gp,tp}_pending``               gp or tp written by a load, then a
-                                            recovery to a branch behind it
-``c_{inv,down}_beat``                       snoop during grant beats (the L2 does
-                                            not snoop between grant and
-                                            acknowledgement, so likely unreachable)
-``c_{inv,down}_filling``                    snoop while a fill is written
-``c_{inv,down}_pending``,                   snoop of a line waiting in the
-``c_{inv,down}_sending``,                   writeback buffer
-``c_down_wait_ack``
-==========================================  ======================================
+==========================================  ===================================================
+Never hit                                   Reason
+==========================================  ===================================================
+``c_load_misaligned``                       cannot be hit under the Interface Specification:
+                                            misaligned loads are done in hardware, and a
+                                            misaligned LR reports its exception on the
+                                            store-completion port, which the point does not
+                                            watch
+``c_inv_beat``, ``c_down_beat``             cannot be hit under the Interface Specification:
+                                            the L2 sends no snoop for a line between its
+                                            grant and the acknowledgement
+``c_inv_filling``, ``c_down_filling``       cannot be hit under the Interface Specification:
+                                            snoop ready is low while a fill is offered to a
+                                            cache or in flight
+``c_res_untracked``                         reduced tracking builds only (hit in build 011)
+==========================================  ===================================================
 
-Every other point was hit, among them every replay cause, both migration
-directions, migration of an M line, a full MSHR file and writeback buffer, and
-all other drop and fault kinds.
+Every other point was hit, among them recovery with each base in each
+state, every drop cause, every replay cause, both migration directions, and
+invalidations and downgrades of lines waiting in and leaving the writeback
+buffer.
 
 5. Mutants
 ==========

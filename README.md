@@ -116,6 +116,8 @@ they are for the full build.
 | data cache alone, same conditions | 2.5 ns | setup slack +772.0 ps, 43,085 cells | `syn/run.sh unit wd_dc` |
 | clock, whole block, ASAP7 slow corner | 2.5 ns | not measured (see known issues) | `make synth` |
 | wd_regs alone, routed | 2.5 ns | setup slack +887 ps (slow), +1340 ps (fast), hold met, 0 DRC | `make pnr` |
+| line and branch coverage of `rtl/`, every unit | 90 % each | full build: lines 95.6 % or more in every unit, branches 90.3 % or more in every unit but the tracker (75.9 %); builds 111 and 011 merged: tracker branches 79.6 % | `make coverage` (`COVERAGE_COMBOS="111"`, then `"111 011"`) |
+| cover points hit | every point | 89 of 95 on the full build, 90 of 95 with build 011 merged | `make coverage` (same runs) |
 
 The secondary-miss and migration counts that `programs` prints for the large
 programs are estimates made by the testbench from the L2 port and the steering
@@ -183,11 +185,17 @@ failing it.
   which is not yet written.
 - The load-queue replay search (five picks over 64 entries, about 25 logic
   levels by estimate) has not been timed.
-- `make coverage` is not in CI. On the full build alone, branch coverage is
-  below 90 % in the data cache (72.0 %), tracker (71.7 %), store queue
-  (86.3 %), early address unit (86.4 %) and miss-handling unit (89.3 %), and
-  20 cover points were never hit. No run over the eight builds has finished.
-  The tracker unit testbench is not instrumented.
+- `make coverage` is not in CI, and only builds 111 and 011 have been run
+  through it. The tracker stays below 90 % of branches (79.6 %):
+  nine case arms of two of its functions end in `return`, which Verilator
+  5.052 does not count although they run, and two default arms have not
+  been analysed. Five cover points cannot be hit under the Interface
+  Specification (misaligned load result, and snoops during grant beats or
+  a fill), so the target fails until the points or the specification
+  change. The tracker unit testbench is not instrumented.
+- `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded
+  machine: `programs` ran past it once while the machine's load average was
+  above 20.
 - `make formal` is not in CI. The exclusivity proof at depth 22 does not
   finish within its 900 s limit, and a warm-start harness that would reach a
   migration sooner is not written. The harness now follows the miss-handling
