@@ -6,7 +6,7 @@
 
 Collects the coverage databases of every top-level test of the suite
 (full_tests, closure_tests and kill_tests of dv/tb/run.sh) on every build, or
-on the builds named, from BUILD_DIR (default $BUILD/test/top, shared with make
+on the builds named (or listed in COVERAGE_COMBOS), from BUILD_DIR (default $BUILD/test/top, shared with make
 test). A database that make test left behind is reused when it is newer than
 its test binary and the binary is up to date; every other test is run through
 dv/tb/run.sh, which rebuilds a stale binary first. The databases are merged
