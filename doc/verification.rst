@@ -1,4 +1,5 @@
-====================Wodonga-LSU Verification
+===========================
+Wodonga-LSU Verification
 ===========================
 
 1. Environment
@@ -118,7 +119,6 @@ Test                               Stimulus
 ``recovery_branch_commits``        a mispredicted branch that commits in its
                                    recovery cycle, with younger claimed loads
                                    in the EIQ whose tags wrap past zero
-=======
 ``amo_kinds``                      every AMO function, word and doubleword, on
                                    absent, clean, dirty and stack-cache lines
 ``base_restore``                   recovery with sp, s0, gp and tp each KNOWN,
