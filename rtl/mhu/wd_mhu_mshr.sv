@@ -448,11 +448,13 @@ module wd_mhu_mshr
   logic freed_any;
 
   function automatic wd_mesi_e grant_state(wd_l2_rsp_op_e op);
+    wd_mesi_e state;
     case (op)
-      RSP_GRANT_S: return MESI_S;
-      RSP_GRANT_E: return MESI_E;
-      default:     return MESI_M;
+      RSP_GRANT_S: state = MESI_S;
+      RSP_GRANT_E: state = MESI_E;
+      default:     state = MESI_M;
     endcase
+    return state;
   endfunction
 
   logic      grant_valid;

@@ -39,26 +39,13 @@ module wd_rvt_lvt
   // Flush values
   // ==========================================================================
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic xlen_t flush_value(gpr_t reg_idx, wd_flush_t flush);
-    /* verilator lint_on UNUSEDSIGNAL */
-    case (reg_idx)
-      REG_SP:  return flush.sp;
-      REG_S0:  return flush.s0;
-      REG_GP:  return flush.gp;
-      REG_TP:  return flush.tp;
-      default: return '0;
-    endcase
-  endfunction
+  // Indexed like the checkpoint bases (base_reg)
+  xlen_t [NUM_BASES-1:0] flush_base;
 
-  function automatic int unsigned base_index(gpr_t reg_idx);
-    case (reg_idx)
-      REG_SP:  return 0;
-      REG_GP:  return 1;
-      REG_TP:  return 2;
-      default: return 3;
-    endcase
-  endfunction
+  assign flush_base[0] = core_lvt_flush.sp;
+  assign flush_base[1] = core_lvt_flush.gp;
+  assign flush_base[2] = core_lvt_flush.tp;
+  assign flush_base[3] = core_lvt_flush.s0;
 
   // ==========================================================================
   // Registers
@@ -71,6 +58,8 @@ module wd_rvt_lvt
     localparam gpr_t REG = gpr_t'(reg_idx);
     localparam bit   IS_BASE = (REG == REG_SP) || (REG == REG_S0) ||
                                (REG == REG_GP) || (REG == REG_TP);
+    localparam int unsigned BASE = (REG == REG_SP) ? 0 : (REG == REG_GP) ? 1 :
+                                   (REG == REG_TP) ? 2 : 3;
 
     if (is_tracked(REG, TRACK_ALL_GPRS)) begin : g_tracked
       wd_rstate_e    state_q;
@@ -92,13 +81,13 @@ module wd_rvt_lvt
         ver_next   = ver_q;
         if (core_lvt_flush.valid) begin
           entry_next.state = IS_BASE ? RS_KNOWN : RS_UNKNOWN;
-          entry_next.raw   = flush_value(REG, core_lvt_flush);
+          entry_next.raw   = IS_BASE ? flush_base[BASE] : '0;
           entry_next.delta = '0;
         end else if (rvt_lvt_recover) begin
           if (ver_q != ckpt_lvt_row.ver[reg_idx]) begin
             ver_next = ckpt_lvt_row.ver[reg_idx];
             if (IS_BASE) begin
-              entry_next = apply_learn(ckpt_lvt_row.base[base_index(REG)], rvt_lvt_learn);
+              entry_next = apply_learn(ckpt_lvt_row.base[BASE], rvt_lvt_learn);
             end else begin
               entry_next.state = RS_UNKNOWN;
             end
