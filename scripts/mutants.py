@@ -218,6 +218,26 @@ def judge(log, expected_fail):
     return "survived", ""
 
 
+def cache_env(env):
+    """Compiler cache and optimization of a mutant build.
+
+    The model is flattened into one root class, so any RTL edit rewrites the
+    header that every generated file includes and the model objects always
+    recompile. The cache then saves the Verilator runtime objects. The model
+    is compiled at -O0, which shortens a mutant build by about a quarter, and
+    the row tests run a few seconds each.
+    """
+    extra = {"OPT_FAST": env.get("OPT_FAST", "-O0"), "OPT_SLOW": env.get("OPT_SLOW", "-O0")}
+    if "OBJCACHE" not in env and shutil.which("ccache"):
+        extra["OBJCACHE"] = "ccache"
+    if extra.get("OBJCACHE", env.get("OBJCACHE")):
+        extra["CCACHE_DIR"] = env.get("CCACHE_DIR", str(work.parent / "ccache"))
+        extra["CCACHE_NOHASHDIR"] = "1"
+        extra["CCACHE_SLOPPINESS"] = env.get(
+            "CCACHE_SLOPPINESS", "include_file_mtime,include_file_ctime,pch_defines,time_macros")
+    return extra
+
+
 def run_row(row, expected_fail, jobs):
     mid, rel, test = row[0], row[2], row[8]
     dest = work / mid
@@ -242,6 +262,7 @@ def run_row(row, expected_fail, jobs):
     # Top-level tests run one at a time on one build, up to the first kill
     env = {k: v for k, v in os.environ.items() if k not in ("RTL_DIR", "BUILD_DIR")}
     env.update(JOBS=str(jobs), BUILD_PARALLEL="1")
+    env.update(cache_env(env))
     command = test.replace("{build}", "build/mutant")
     split = re.match(r"^(.*dv/tb/run\.sh build/mutant)\s+(\S.*)$", command)
     commands = [f"{split.group(1)} {name}" for name in split.group(2).split()] if split else [command]
