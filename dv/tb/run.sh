@@ -41,7 +41,7 @@ full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
   forward_window tlb_regimes sfence_forms page_fault_kinds amo_misaligned nc_errors
   replay_stale_base va_canonical sustained_throughput"
 closure_tests=""
-kill_tests=""
+kill_tests="kill_walk_across_sfence kill_sc_other_line"
 full_tests="$full_tests $closure_tests $kill_tests"
 all_combos="111 110 101 100 011 010 001 000"
 
