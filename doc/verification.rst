@@ -337,11 +337,13 @@ M10  fed   ``rtl/fed/wd_fed.sv:56``         killed     ``fed_overflow_recover``,
 M12  lq    ``rtl/lq/wd_lq_order.sv:56``     killed     ``store_load_replay``                709
 M13  lq    ``rtl/lq/wd_lq.sv:113``          survived   none, equivalent at the top
 M14  lq    ``rtl/lq/wd_lq_order.sv``        line gone  leaves the table
+M21  sc    ``rtl/sc/wd_sc_rd.sv:151``       killed     ``lrsc_migration``, assertion        1076
 M23  dc    ``rtl/dc/wd_dc_shared.sv:240``   killed     ``kill_sc_other_line``               501
 M26  dtlb  ``rtl/dtlb/wd_dtlb.sv:325``      killed     ``kill_walk_across_sfence``          1130
 M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:366``      killed     ``page_faults``                      605
 M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:410``   killed     ``snoop_migrating_early``            718
 M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``  killed     ``snoop_migrating_early``, watchdog  770
+M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``     killed     ``evict_then_miss``, watchdog        1133
 ===  ====  ===============================  =========  ===================================  ======
 
 Rows M23 and M26 survived the tests first listed for them and are killed by
@@ -373,7 +375,7 @@ Row M25 widens a tag select past the physical address, which slang rejects
 value is cut back to the tag width, so the mutant is equivalent as well. The
 rows of M13 and M25 are candidates for an equivalence proof with Yosys
 (``equiv_make``, ``equiv_simple``, ``equiv_induct``), which has been set up
-but has not finished. Rows M11, M15 to M22, M24, M25 and M30 have not been
+but has not finished. Rows M11, M15 to M20, M22, M24 and M25 have not been
 run.
 
 6. CI time

@@ -115,7 +115,7 @@ they are for the full build.
 | early address unit alone, same conditions | 2.5 ns | setup slack +291.5 ps, 84,172 cells | `syn/run.sh unit wd_eau` |
 | data cache alone, same conditions | 2.5 ns | setup slack +772.0 ps, 43,085 cells | `syn/run.sh unit wd_dc` |
 | clock, whole block, ASAP7 slow corner | 2.5 ns | not measured (see known issues) | `make synth` |
-| mutant rows killed | 30 of 30, at most 2 waived | 16 killed of 17 run, 1 survivor that is equivalent (M13), 1 line gone (M14), 12 not run | `make mutants` (rows named) |
+| mutant rows killed | 30 of 30, at most 2 waived | 18 killed of 19 run, 1 survivor that is equivalent (M13), 1 line gone (M14), 10 not run | `make mutants` (rows named) |
 | wd_regs alone, routed | 2.5 ns | setup slack +887 ps (slow), +1340 ps (fast), hold met, 0 DRC | `make pnr` |
 
 The secondary-miss and migration counts that `programs` prints for the large
@@ -194,11 +194,11 @@ failing it.
   migration sooner is not written. The harness now follows the miss-handling
   ports for the first-waiter rule, which has not been run through a proof.
 - Mutants: `make mutants` runs all 30 rows, but CI runs only the 6 tracker and
-  checkpoint rows. Of the 24 others, 10 were run and killed (M23 and M26 by
+  checkpoint rows. Of the 24 others, 12 were run and killed (M23 and M26 by
   the new tests `kill_sc_other_line` and `kill_walk_across_sfence`), M14's
-  line is gone, and M11, M15 to M22, M24, M25 and M30 have not been run.
+  line is gone, and M11, M15 to M20, M22, M24 and M25 have not been run.
   M13 survives and cannot be killed, because decode ready is already low in
-  every recovery and flush cycle; it needs an equivalence proof or a waiver.
+  every recovery and flush cycle, so it needs an equivalence proof or a waiver.
   M25 selects past the physical address and is cut back to the tag width, so
   it is equivalent too. A top-level row takes 4 to 6 CPU minutes, so all rows
   do not fit into the two-hour limit on a 2-core machine.
