@@ -116,6 +116,7 @@ they are for the full build.
 | early address unit alone, same conditions | 2.5 ns | setup slack +291.5 ps, 84,172 cells | `syn/run.sh unit wd_eau` |
 | data cache alone, same conditions | 2.5 ns | setup slack +772.0 ps, 43,085 cells | `syn/run.sh unit wd_dc` |
 | clock, whole block, ASAP7 slow corner | 2.5 ns | not measured (see known issues) | `make synth` |
+| mutant rows killed | 30 of 30, at most 2 waived | 18 killed of 19 run, 1 survivor that is equivalent (M13), 1 line gone (M14), 10 not run | `make mutants` (rows named) |
 | wd_regs alone, routed | 2.5 ns | setup slack +887 ps (slow), +1340 ps (fast), hold met, 0 DRC | `make pnr` |
 | line and branch coverage of `rtl/`, every unit | 90 % each | full build: lines 95.6 % or more in every unit, branches 90.3 % or more in every unit but the tracker (75.9 %); builds 111 and 011 merged: tracker branches 79.6 % | `make coverage` (`COVERAGE_COMBOS="111"`, then `"111 011"`) |
 | cover points hit | every point | 89 of 95 on the full build, 90 of 95 with build 011 merged | `make coverage` (same runs) |
@@ -202,9 +203,14 @@ failing it.
   which are not written for the tracker. For the disambiguator they were
   written, but no solver finished the induction step within 4 minutes.
 - Mutants: `make mutants` runs all 30 rows, but CI runs only the 6 tracker and
-  checkpoint rows. Of the others, 1 has been run (M13, which survives: it
-  needs a decode group with loads accepted in the cycle of a recovery or
-  flush), and 23 have not been run.
+  checkpoint rows. Of the 24 others, 12 were run and killed (M23 and M26 by
+  the new tests `kill_sc_other_line` and `kill_walk_across_sfence`), M14's
+  line is gone, and M11, M15 to M20, M22, M24 and M25 have not been run.
+  M13 survives and cannot be killed, because decode ready is already low in
+  every recovery and flush cycle, so it needs an equivalence proof or a waiver.
+  M25 selects past the physical address and is cut back to the tag width, so
+  it is equivalent too. A top-level row takes 4 to 6 CPU minutes, so all rows
+  do not fit into the two-hour limit on a 2-core machine.
 - `make regress` has not been run over its 200 seeds. The top-level random
   tests take `+SEED`, and 24 seeds of `random_stream` passed.
 - The core model dates when the load queue saw a snoop invalidation from the
