@@ -88,6 +88,7 @@ module wd_rvt
   xlen_t         [NUM_LEARN-1:0] learn_value_q;
   rob_tag_t                      learn_oldest_q;
   wd_rvt_learn_t [NUM_LEARN-1:0] learn;
+  wd_rvt_learn_t [NUM_LEARN-1:0] learn_unaged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,6 +117,17 @@ module wd_rvt
       learn[port].valid = learn_valid_q[port] && !learn_squashed(learn_tag_q[port], learn_oldest_q);
       learn[port].rob_tag = learn_tag_q[port];
       learn[port].value = learn_value_q[port];
+    end
+  end
+
+  // T1, T2 and checkpoint writes take the learns before the aging against a
+  // recovery of this cycle, because that kill drops all three. This keeps the
+  // recovery inputs off the T2 add.
+  always_comb begin
+    for (int port = 0; port < NUM_LEARN; port++) begin
+      learn_unaged[port].valid   = learn_valid_q[port];
+      learn_unaged[port].rob_tag = learn_tag_q[port];
+      learn_unaged[port].value   = learn_value_q[port];
     end
   end
 
@@ -272,16 +284,19 @@ module wd_rvt
   ver_t          [ NUM_GPRS-1:0] lvt_rvt_ver;
 
   // Newest state of a register for the group in T1: the group in T2 writes
-  // the LVT at the end of this cycle, so its results are bypassed here.
+  // the LVT at the end of this cycle, so its results are bypassed here. A T2
+  // result waits only on a tag that is not on a learn port this cycle (the
+  // T2 root already took that learn, and no uop in T2 has written back), so
+  // learns are applied to the LVT side alone, ahead of the bypass.
   function automatic wd_rvt_entry_t t1_read_entry(gpr_t reg_idx);
     wd_rvt_entry_t result;
-    result = lvt_rvt_entry[reg_idx];
+    result = apply_learn(lvt_rvt_entry[reg_idx], learn_unaged);
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       if (t2_uop[slot].valid && t2_uop[slot].writes && (t2_uop[slot].rd == reg_idx)) begin
         result = t2_result[slot];
       end
     end
-    return apply_learn(result, learn);
+    return result;
   endfunction
 
   function automatic ver_t t1_read_ver(gpr_t reg_idx);
@@ -349,7 +364,7 @@ module wd_rvt
   // Learns of this cycle reach the roots before the add
   always_comb begin
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      t2_port[slot] = apply_learn(t2_port_q[slot], learn);
+      t2_port[slot] = apply_learn(t2_port_q[slot], learn_unaged);
     end
   end
 
@@ -444,8 +459,9 @@ module wd_rvt
         gpr_t          base;
         wd_rvt_entry_t entry;
         base = base_reg(base_idx);
-        entry = upto_we[slot][base] ? t2_result[upto_slot[slot][base]] : lvt_rvt_entry[base];
-        ckpt_wr_row[slot].base[base_idx] = apply_learn(entry, learn);
+        entry = upto_we[slot][base] ? t2_result[upto_slot[slot][base]] :
+            apply_learn(lvt_rvt_entry[base], learn_unaged);
+        ckpt_wr_row[slot].base[base_idx] = entry;
       end
       ckpt_wr_row[slot].tails = t2_uop[slot].tails;
     end
