@@ -128,20 +128,26 @@ package wd_rvt_pkg;
     return tag_age > ref_age;
   endfunction
 
-  // A PENDING entry whose producer is on a learn port becomes KNOWN
+  // A PENDING entry whose producer is on a learn port becomes KNOWN. At most
+  // one port carries a given tag in a cycle, so the value is an AND-OR select
+  // rather than a priority chain over the ports.
   function automatic wd_rvt_entry_t apply_learn(wd_rvt_entry_t entry,
                                                 wd_rvt_learn_t [NUM_LEARN-1:0] learn);
     wd_rvt_entry_t result;
     logic          hit;
+    xlen_t         value;
     result = entry;
     hit    = 1'b0;
+    value  = '0;
     for (int port = 0; port < NUM_LEARN; port++) begin
-      if (!hit && learn[port].valid && (entry.state == RS_PENDING) &&
-          (learn[port].rob_tag == entry.tag)) begin
-        hit          = 1'b1;
-        result.state = RS_KNOWN;
-        result.raw   = learn[port].value;
+      if (learn[port].valid && (learn[port].rob_tag == entry.tag)) begin
+        hit   = 1'b1;
+        value = value | learn[port].value;
       end
+    end
+    if (hit && (entry.state == RS_PENDING)) begin
+      result.state = RS_KNOWN;
+      result.raw   = value;
     end
     return result;
   endfunction
