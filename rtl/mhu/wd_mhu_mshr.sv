@@ -100,6 +100,8 @@ module wd_mhu_mshr
   logic                                              alloc_valid;
   logic        [$clog2(Ports)-1:0]                   alloc_port;
   logic        [        Ports-1:0]                   port_with_alloc;
+  logic        [        Ports-1:0]                   alloc_pick;
+  logic        [        Ports-1:0][Ports-1:0]        port_same_line;
   logic                                              refuse_retry;
 
   // An entry with an own lookup in flight keeps its index until the answer
@@ -161,10 +163,23 @@ module wd_mhu_mshr
   always_comb begin
     alloc_valid = 1'b0;
     alloc_port  = '0;
+    alloc_pick  = '0;
     for (int port = Ports - 1; port >= 0; port--) begin
       if (cache_mshr_miss[port].valid && !(|port_match[port])) begin
         alloc_valid = live_i && free_found;
         alloc_port  = ($clog2(Ports))'(port);
+        alloc_pick  = '0;
+        alloc_pick[port] = 1'b1;
+      end
+    end
+  end
+
+  // Port lines compared pairwise alongside the MSHR compare, so the merge
+  // into a new allocation is an AND-OR behind the pick, not a second compare
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      for (int other = 0; other < Ports; other++) begin
+        port_same_line[port][other] = (cache_mshr_miss[port].line == cache_mshr_miss[other].line);
       end
     end
   end
@@ -175,7 +190,7 @@ module wd_mhu_mshr
     for (int port = 0; port < Ports; port++) begin
       port_with_alloc[port] = alloc_valid && cache_mshr_miss[port].valid
                            && !(|port_match[port])
-                           && (cache_mshr_miss[port].line == cache_mshr_miss[alloc_port].line);
+                           && |(alloc_pick & port_same_line[port]);
       mshr_cache_miss_rsp[port].accepted = live_i && (port_merge[port] || port_with_alloc[port]);
       mshr_cache_miss_rsp[port].mshr = port_merge[port] ? port_match_idx[port] : free_idx;
       if (cache_mshr_miss[port].valid && !(|port_match[port]) && !port_with_alloc[port]
