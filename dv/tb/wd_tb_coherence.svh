@@ -98,39 +98,42 @@ class wd_tb_coherence extends wd_tb_directed;
 
   task test_upgrade_race();
     wd_tb_gen gen = new("upgrade_race");
-    watchdog = 600000;
+    watchdog = 800000;
     gen.setup();
-    void'(gen.load_address(20, AREA + 64'h1000));
-    for (int round = 0; round < 40; round++) begin
-      longint offset = 64 * (round % 32);
-      int     entry;
+    for (int round = 0; round < 48; round++) begin
+      logic [63:0] line = AREA + 64'h1000 + 64'(64 * round);
+      int          entry;
 
       // The line is granted in S
+      void'(gen.load_address(20, line));
       pause(gen);
-      dead_loads(gen, 20, offset + 8, 3, 16);
+      dead_loads(gen, 20, 8, 3, 16);
       pause(gen);
 
-      // Store, then an invalidation that writes the line at a swept delay
-      entry = gen.store(11, 20, offset);
-      snoop_after(gen, entry, AREA + 64'h1000 + 64'(offset), 6 + round % 20);
+      // Store, which upgrades the line when it drains. The L2 model races
+      // most upgrades with an invalidation; every fourth round the test
+      // also invalidates the line at a swept delay, often before the GetM.
+      entry = gen.store(11, 20, 0);
+      if (round % 4 == 3) snoop_after(gen, entry, line, 6 + round % 20);
       void'(gen.addi(21, 21, 1));
       pause(gen);
 
       // The stored doubleword and the agent's data must both be seen
-      void'(gen.load(12, 20, offset));
-      dead_loads(gen, 20, offset + 8, 7);
+      void'(gen.load(12, 20, 0));
+      dead_loads(gen, 20, 8, 7);
     end
     start_gen(gen);
     l2.grant_e_pct = 0;
     l2.write_pct = 100;
     l2.req_ready_pct = 30;
+    l2.race_hint_pct = 70;
     l2.strict_hint = 1;
     core.strict_replay = 1;
     run_loaded(gen);
-    $display("measure: GetM with the S hint %0d, of which %0d had lost the line to an invalidation",
-             l2.hinted, l2.hinted_lost);
+    $display("measure: GetM with the S hint %0d, of which %0d had lost the line to an invalidation (%0d raced by the L2)",
+             l2.hinted, l2.hinted_lost, l2.races);
     expect_at_least("upgrades that carried the S hint", l2.hinted, 10);
-    expect_at_least("hinted upgrades that lost the line to an invalidation", l2.hinted_lost, 1);
+    expect_at_least("hinted upgrades that lost the line to an invalidation", l2.hinted_lost, 5);
     finish_counters();
   endtask
 

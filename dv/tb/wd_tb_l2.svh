@@ -45,6 +45,7 @@ class wd_tb_l2;
   int              write_pct      = 60;
   int              down_m_pct     = 50;
   int              getm_extra     = 0;
+  int              race_hint_pct  = 0;
   bit              strict_hint;
 
   // Fills of these lines answer with an error this many times
@@ -61,6 +62,11 @@ class wd_tb_l2;
   wd_tb_l2_snoop_t snoop_wait[$];
   wd_tb_l2_snoop_t snoop_open[$];
   bit              snoop_presented;
+
+  // Upgrade race: line of a GetM with the S hint held at the channel head
+  bit              race_open;
+  logic [37:0]     race_line;
+  bit              race_drawn;
 
   // Snoop-response message being received
   bit              srsp_busy;
@@ -102,6 +108,7 @@ class wd_tb_l2;
   int              dirty_downgrade_notices;
   int              hinted;
   int              hinted_lost;
+  int              races;
   longint          request_offered;
   longint          inval_answered[logic [37:0]];
   bit              dirty_downgraded[logic [37:0]];
@@ -122,6 +129,8 @@ class wd_tb_l2;
     snoop_open.delete();
     beat = 0;
     snoop_presented = 0;
+    race_open = 0;
+    race_drawn = 0;
     srsp_busy = 0;
     id_busy.delete();
     byte_values.delete();
@@ -156,7 +165,9 @@ class wd_tb_l2;
     wd_l2_rsp_t rsp = '0;
     wd_l2_snp_t snp = '0;
 
+    if (race_hint_pct > 0) race_upgrade();
     vif.l2_lsu_req_ready  = $urandom_range(99) < req_ready_pct;
+    if (race_open) vif.l2_lsu_req_ready = 0;
     vif.l2_lsu_srsp_ready = $urandom_range(99) < srsp_ready_pct;
     vif.l2_lsu_ack_ready  = $urandom_range(99) < ack_ready_pct;
 
@@ -199,6 +210,36 @@ class wd_tb_l2;
       snp.line  = snoop_wait[0].line;
     end
     vif.l2_lsu_snp = snp;
+  endfunction
+
+  // The second agent writes a line whose upgrade is offered. The L2 orders
+  // the invalidation ahead of the GetM and holds the request channel until
+  // the answer is in, so the GetM is taken with the hint and no L1 copy.
+  function void race_upgrade();
+    wd_l2_req_t  req = vif.lsu_l2_req;
+    logic [37:0] line = req.addr[43:6];
+    if (race_open) begin
+      if (!snoop_pending(race_line)) race_open = 0;
+      return;
+    end
+    if (race_drawn || !req.valid || req.op != L2_GETM || !req.shared_hint) return;
+    if (state_of(line) != MESI_S || !snoopable(line)) return;
+
+    // Drawn once for each request
+    race_drawn = 1;
+    if ($urandom_range(99) >= race_hint_pct) return;
+    if (core != null && core.verbose)
+      log.info("l2", $sformatf("upgrade of line %h held behind an invalidation", line));
+    inject_snoop(line, SNP_INV, 1);
+    race_open = 1;
+    race_line = line;
+    races++;
+  endfunction
+
+  function bit snoop_pending(logic [37:0] line);
+    foreach (snoop_open[i]) if (snoop_open[i].line == line) return 1;
+    foreach (snoop_wait[i]) if (snoop_wait[i].line == line) return 1;
+    return 0;
   endfunction
 
   function bit snoop_busy(logic [37:0] line);
@@ -500,7 +541,10 @@ class wd_tb_l2;
     end
 
     // Requests
-    if (req.valid && vif.l2_lsu_req_ready) accept_request(req, cycle);
+    if (req.valid && vif.l2_lsu_req_ready) begin
+      accept_request(req, cycle);
+      race_drawn = 0;
+    end
 
     // Snoops
     foreach (snoop_open[i]) if (!vif.l2_lsu_srsp_ready) snoop_open[i].stalls++;
