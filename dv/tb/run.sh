@@ -4,7 +4,8 @@
 # ============================================================================
 # Usage: dv/tb/run.sh [build-dir] [test[@combo]...]
 # A combo is TRACK_ALL_GPRS, STACK_CACHE and FED as three digits (default
-# 111). Without tests every test of the suite runs on all eight builds.
+# 111). A test named name+SEED runs with that seed. Without tests every test
+# of the suite runs on all eight builds.
 # RTL_DIR selects another rtl/ tree (mutant runs) and BUILD_DIR the build
 # folder. BUILD_PARALLEL builds run at once, and each runs its tests
 # TEST_JOBS at a time (by default the cores shared out between the builds).
@@ -43,6 +44,8 @@ full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
 closure_tests=""
 kill_tests=""
 full_tests="$full_tests $closure_tests $kill_tests"
+# Seeds that failed in make regress, run on the full build only
+seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)
 all_combos="111 110 101 100 011 010 001 000"
 
 if [[ $# -eq 0 ]]; then
@@ -51,6 +54,7 @@ if [[ $# -eq 0 ]]; then
       if [[ $combo == 111 ]]; then set -- "$@" "$name"; else set -- "$@" "$name@$combo"; fi
     done
   done
+  for name in $seed_tests; do set -- "$@" "$name"; done
 fi
 
 build_parallel=${BUILD_PARALLEL:-4}
@@ -96,14 +100,19 @@ build_combo() {
 run_test() {
   local name=$1 combo=$2 label=$3 out=$4
   local log=$build_dir/tb_$combo/$name.log
+  local test=${name%%+*} seed=()
   local start status seconds verdict reason
+  [[ $name == *+* ]] && seed=(+SEED="${name#*+}")
   start=$(date +%s.%N)
-  timeout "$test_timeout" "$build_dir/tb_$combo/tb" +TEST="$name" +verilator+coverage+file+"$build_dir/tb_$combo/$name.dat" >"$log" 2>&1
+  timeout "$test_timeout" "$build_dir/tb_$combo/tb" +TEST="$test" "${seed[@]}" +verilator+coverage+file+"$build_dir/tb_$combo/$name.dat" >"$log" 2>&1
   status=$?
   seconds=$(echo "$(date +%s.%N) - $start" | bc)
-  verdict=$(grep -E "^TEST $name (PASS|FAIL)" "$log" | tail -1)
+  verdict=$(grep -E "^TEST $test (PASS|FAIL)" "$log" | tail -1)
   {
-    if [[ $combo == 111 ]]; then
+    # A seeded rerun of a test reports no figures
+    if [[ ${#seed[@]} -gt 0 ]]; then
+      :
+    elif [[ $combo == 111 ]]; then
       grep -E '^MEASURE ' "$log"
     else
       grep -E '^MEASURE ' "$log" | sed "s/^MEASURE \([^ ]*\)/MEASURE \1@$combo/"
@@ -117,7 +126,7 @@ run_test() {
     elif [[ $verdict == *" PASS"* ]]; then
       echo "TEST $label FAIL exit $status after a pass verdict (see $log)"
     else
-      echo "TEST $label FAIL ${verdict#TEST $name FAIL }"
+      echo "TEST $label FAIL ${verdict#TEST $test FAIL }"
     fi
   } >"$out"
 }
