@@ -92,7 +92,8 @@ Test                               Stimulus
 ``lq_order_four``                  four performed loads of one line, an
                                    invalidation, one or two commits a cycle
 ``lq_order_eight``                 the same with eight loads
-``upgrade_race``                   invalidation racing a GetM with the S hint
+``upgrade_race``                   invalidation racing a GetM with the S hint,
+                                   the GetM held at the L2 until it is answered
 ``p2_upgrade_victim``              counterexample P2 of the coherence
                                    specification
 ``p3_store_victim``                counterexample P3
@@ -153,6 +154,49 @@ The unit checkers add further points (``c_claim_port``, ``c_claim_eiq``,
 ``c_dc_offer``, ``c_overlap_seen``, ``c_high_part``, ``cover_full``,
 ``cover_replay``, ``cover_dual_backend``, ``cover_dual_early``), which are
 reported with the same rule.
+
+2.3 Seed regression
+-------------------
+
+``make regress`` builds the full build once and runs ``random_stream``,
+``random_quiet`` and the tracker unit testbench in both tracking builds on
+seeds 1 to 200 each, three runs at a time, with every bound checker on. A
+run passes when it prints its pass verdict and no assertion fails. The first
+complete run gave the results below.
+
+==========================  ======  ======  ============================================
+Run                         Passed  Failed  Failing seeds
+==========================  ======  ======  ============================================
+``random_stream``           194     6       29, 48, 86, 107, 110, 128
+``random_quiet``            193     7       20, 38, 44, 95, 99, 120, 129
+unit testbench, full        162     38      5, 9, 11, 26, 27, 33, 36, 42, 45, 47, 48,
+                                            51, 53, 64, 67, 69, 73, 76, 82, 85, 94, 104,
+                                            109, 110, 115, 119, 121, 136, 139, 141, 143,
+                                            144, 179, 183, 191, 194, 195, 196
+unit testbench, reduced     176     24      8, 10, 18, 20, 33, 44, 52, 55, 73, 74, 77,
+                                            81, 82, 84, 115, 117, 118, 120, 142, 149,
+                                            175, 181, 188, 192
+==========================  ======  ======  ============================================
+
+Every failing top-level seed stops at the testbench check that a claimed
+load does not cross a line. In seed 29 of ``random_stream``, the one traced,
+sp was last written by a load that the load queue had already marked for
+replay, and the claimed load was decoded while that replay was shown. The
+block formed its address from the stale sp, as section 4.4 of the Interface
+Specification allows, and that address does not cross a line. The check
+takes the address from the commit log, so these failures are thought to be
+in the testbench. That has not been confirmed by a run with the check
+changed. The failing top-level seeds are run by ``make test`` as
+``random_stream+29`` and so on, listed in ``dv/tests/seeds.txt``.
+
+In 35 of the failing unit seeds with full tracking and in all 24 with
+reduced tracking, the assertion ``assert_learn_applied`` of
+``wd_rvt_checker`` fires during the random tests: two cycles after a learn
+that was not squashed, a register is still PENDING on its tag. In the other
+3 seeds the unit testbench reports, in the fourth cycle of a test, an
+elimination that its model does not expect. Neither has been analysed. The
+unit seeds are not in the suite, because the unit script gives no verdict
+line for a run stopped by an assertion.
 
 3. Formal proofs
 ================

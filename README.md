@@ -111,6 +111,7 @@ they are for the full build.
 | worst snoop answer under bursts, misses, migrations | at most 8 cycles | 6 cycles over 1,106 snoops | `make test` (`snoop_burst`) |
 | alternating sp and non-sp accesses to one line, worst round | at most 400 cycles | 206 cycles | `make test` (`migration_progress`) |
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 785 and 512, GetM 1,027 and 1,680, PutM 847 and 1,813, clean evictions 452 and 187 | `make test` (`programs`) |
+| random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each | `make regress` |
 | store queue alone, ASAP7 slow corner, 30 % port budgets | 2.5 ns | setup slack +72.5 ps, 199,182 cells | `syn/run.sh unit wd_sq` |
 | early address unit alone, same conditions | 2.5 ns | setup slack +291.5 ps, 84,172 cells | `syn/run.sh unit wd_eau` |
 | data cache alone, same conditions | 2.5 ns | setup slack +772.0 ps, 43,085 cells | `syn/run.sh unit wd_dc` |
@@ -164,12 +165,13 @@ failing it.
 - `wrong_side_snoops@110` fails: a load owed a replay by an invalidation was
   committed with its data three cycles later (same-address load-load order).
   The full build passes the same test, and the cause has not been found.
-- `upgrade_race` fails its own stimulus floor on every build: only 3 or 4
-  GetM requests carried the S hint, against at least 10 expected, and no
-  invalidation crossed an upgrade. No wrong hint was seen.
-- `replay_stale_base` fails on the four builds without full tracking: the
-  test counts stale eliminated uses of a register that those builds do not
-  track, so it has not yet been adapted to them.
+- `upgrade_race` on the seven builds other than 111 has not been rerun since
+  its stimulus was reworked, so it stays listed as failing there. On the
+  full build it passes (38 GetM requests with the S hint, 24 of them crossed
+  by an invalidation that the L2 model ordered ahead of the request).
+- `replay_stale_base` on the four builds without full tracking has not been
+  rerun since the test was adapted to them (there it counts only stale uses
+  that write sp or s0), so it stays listed as failing there.
 - `make synth` has not run end to end. It now synthesizes each unit as its
   own top in parallel and times the joined netlist, but that flow has not
   finished once. A hierarchical run of the whole block was still in Yosys
@@ -196,8 +198,23 @@ failing it.
   checkpoint rows. Of the others, 1 has been run (M13, which survives: it
   needs a decode group with loads accepted in the cycle of a recovery or
   flush), and 23 have not been run.
-- `make regress` has not been run over its 200 seeds. The top-level random
-  tests take `+SEED`, and 24 seeds of `random_stream` passed.
+- `make regress` fails 13 of the 400 top-level seeds (seeds 29, 48, 86,
+  107, 110 and 128 of `random_stream`, 20, 38, 44, 95, 99, 120 and 129 of
+  `random_quiet`), each on the testbench's check that a claimed load does
+  not cross a line. In the one traced (seed 29 of `random_stream`), the base
+  was delivered by a load already marked for replay, and the block formed
+  the address from that stale value, which the Interface Specification
+  allows (section 4.4). The check uses the commit-log address, so these are
+  thought to be testbench faults, not yet confirmed. They run in the suite
+  as `random_stream+29` and so on, listed in `dv/tests/seeds.txt`.
+- `make regress` fails 38 of 200 seeds of the tracker unit testbench with
+  full tracking and 24 of 200 with reduced tracking. In 59 of them the bound
+  assertion `assert_learn_applied` (a learn leaves no register PENDING on
+  its tag two cycles later) fires in the random tests, and in 3 the
+  testbench reports an elimination the model does not expect in the fourth
+  cycle of a test. The cause has not been looked into. These seeds are not
+  in the suite, because the unit script gives no verdict for a run stopped
+  by an assertion.
 - The early address unit, early-issue queue and load queue age kills against
   the commit port's oldest tag, as the tracker did before its fix for a uop
   that writes back and commits in the recovery cycle. Whether they can
