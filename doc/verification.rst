@@ -119,6 +119,12 @@ Test                               Stimulus
 ``sustained_throughput``           2,000 cycles offering the full mix
 =================================  ===========================================
 
+The core model checks that a replay never names a load already committed.
+The check was seen to fire in ``lq_order_four`` and ``lq_order_eight`` on a
+copy of the RTL in which the replay port ignored the loads committed in its
+own cycle, together with the load-queue checker's
+``replay_performed_load``.
+
 2.2 Cover points
 ----------------
 

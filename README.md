@@ -222,8 +222,6 @@ failing it.
 - The second agent of the L2 model writes data only into doublewords the
   programs never store, and reads only into registers that are dead, so
   that the traces stay valid.
-- The core model's check that a replay never names a committed load has not
-  been seen to fire on a planted fault.
 - A full `make model` run with the first-waiter delays has not completed, and
   the `pipe_data` cut has not been rerun since the delays were added.
 - CI took 2,095 s on 8 cores (`.ci/run`), above the half-hour aim, mostly
