@@ -1276,8 +1276,10 @@ class wd_tb_core;
   // Necessary conditions of a claim that the testbench can see
   function void check_claim(wd_tb_uop uop);
     logic [63:0] paddr;
-    logic [63:0] vaddr = uop.wrong_path ? uop.base_value() + {{32{uop.dec.imm[31]}}, uop.dec.imm} :
-                         uop.insn.address;
+    // The block forms the address from the base it delivered, which can be
+    // stale when its producer is owed a replay
+    logic [63:0] vaddr = uop.wrong_path || uop.src1 != null && uop.src1.done ?
+                         uop.base_value() + {{32{uop.dec.imm[31]}}, uop.dec.imm} : uop.insn.address;
     int          bytes = 1 << uop.insn.size;
     if (!early_enabled) log.error("claim", $sformatf("claim with EARLY_EN clear: %s", uop.describe()));
     if (holdoff_seq >= 0 && cycle > holdoff_start)
