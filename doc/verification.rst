@@ -436,4 +436,22 @@ time with two compile jobs each, and every build goes through a compiler
 cache (ccache). The proofs and the mutants run side by side at the end.
 
 The time of a complete ``make ci`` with these stages has not been measured
-yet.
+yet. Single steps were timed by hand with ``/usr/bin/time`` on a machine that
+other jobs kept at a load of about 25 on its 8 cores, so only CPU time (user
+plus system) is comparable. The results are listed below.
+
+=========================================  ==========  ===========
+Step                                       CPU time    Peak memory
+=========================================  ==========  ===========
+test build of combo 000 (``-j 2``)         490 s       1.4 GB
+``random_stream`` on combo 000             8.9 s       21 MB
+``programs`` on combo 000                  42 s        29 MB
+=========================================  ==========  ===========
+
+In ``make elab`` the design is flattened by the slang frontend, so ``check``
+and ``scc`` work on one module. For combo 111 the frontend took 149 s, the
+second ``proc`` 120 s and ``opt_clean`` 112 s of wall time, and ``check``
+had not finished after a further 20 minutes. Most of the frontend time is an
+``opt_expr`` pass. A planted undriven wire feeding a submodule input was not
+reported by ``make elab``, because the frontend gives an undriven variable a
+constant driver.
