@@ -452,6 +452,10 @@ In ``make elab`` the design is flattened by the slang frontend, so ``check``
 and ``scc`` work on one module. For combo 111 the frontend took 149 s, the
 second ``proc`` 120 s and ``opt_clean`` 112 s of wall time, and ``check``
 had not finished after a further 20 minutes. Most of the frontend time is an
-``opt_expr`` pass. A planted undriven wire feeding a submodule input was not
-reported by ``make elab``, because the frontend gives an undriven variable a
-constant driver.
+``opt_expr`` pass.
+
+The Yosys script of ``make elab`` was also run on a small two-module design
+with planted faults. A combinational loop across the two modules and a net
+with two drivers failed it. A latch failed it as a logic loop, not as a latch
+cell. An undriven variable feeding a submodule input passed, so ``make elab``
+does not find that fault. The cause has not been found.
