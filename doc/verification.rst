@@ -457,5 +457,6 @@ had not finished after a further 20 minutes. Most of the frontend time is an
 The Yosys script of ``make elab`` was also run on a small two-module design
 with planted faults. A combinational loop across the two modules and a net
 with two drivers failed it. A latch failed it as a logic loop, not as a latch
-cell. An undriven variable feeding a submodule input passed, so ``make elab``
-does not find that fault. The cause has not been found.
+cell. An undriven variable feeding a submodule input passed, because the slang
+frontend drives an undriven variable with a constant x. That fault is found by
+``make lint`` instead, where Verilator ``-Wall`` stops on ``UNDRIVEN``.
