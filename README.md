@@ -216,5 +216,5 @@ failing it.
   work it would take about two hours, at the limit. Timed by hand, one test
   build (combo 000) takes 490 s of CPU time, and one elaboration (combo 111)
   had used more than 9 minutes of CPU time without finishing its `check`
-  pass, so by estimate the eight of each need over an hour on 2 cores. Neither has
-  been made cheaper yet.
+  pass, so by estimate the eight of each need over an hour on 2 cores.
+  Neither has been made cheaper yet.
