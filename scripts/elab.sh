@@ -11,9 +11,11 @@ log=${BUILD:-$root/build}/elab/$combo.log
 mkdir -p "$(dirname "$log")"
 params="-G TRACK_ALL_GPRS=${combo:0:1} -G STACK_CACHE=${combo:1:1} -G FED=${combo:2:1}"
 
-# RAM macros are black boxes here, as in synthesis
-if yosys -q -l "$log" -p "read_slang --top wd_lsu $params -F $rtl/wd_lsu.f $root/syn/wd_macros_bb.sv;
-    hierarchy -check -top wd_lsu; proc;
+# RAM macros are black boxes here, as in synthesis. Processes are lowered
+# once and without constant folding, which only removes logic and took an
+# eighth of the CPU time.
+if yosys -q -l "$log" -p "read_slang --no-proc --top wd_lsu $params -F $rtl/wd_lsu.f $root/syn/wd_macros_bb.sv;
+    hierarchy -check -top wd_lsu; proc -noopt;
     select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr;
     opt_clean; check -assert; flatten; scc -expect 0" >/dev/null 2>&1; then
   echo "elab $combo: no latch, loop, undriven or multiply driven net"
