@@ -449,10 +449,20 @@ test build of combo 000 (``-j 2``)         490 s       1.4 GB
 =========================================  ==========  ===========
 
 In ``make elab`` the design is flattened by the slang frontend, so ``check``
-and ``scc`` work on one module. For combo 111 the frontend took 149 s, the
-second ``proc`` 120 s and ``opt_clean`` 112 s of wall time, and ``check``
-had not finished after a further 20 minutes. Most of the frontend time is an
-``opt_expr`` pass.
+and ``scc`` work on one module. The elaboration of combo 111 is listed below,
+before and after processes were lowered once without constant folding
+(``read_slang --no-proc`` and ``proc -noopt``). Both pass.
+
+======================  ==========  ===========  ===================
+Elaboration of 111      CPU time    Peak memory  ``check`` pass
+======================  ==========  ===========  ===================
+before                  606 s       3.0 GB       433 s
+after                   532 s       3.0 GB       410 s
+======================  ==========  ===========  ===================
+
+The ``check`` pass, which looks for loops, undriven and multiply driven nets
+in the one flat module, takes about three quarters of the CPU time and has
+not been made cheaper.
 
 The Yosys script of ``make elab`` was also run on a small two-module design
 with planted faults. A combinational loop across the two modules and a net
