@@ -444,9 +444,16 @@ plus system) is comparable. The results are listed below.
 Step                                       CPU time    Peak memory
 =========================================  ==========  ===========
 test build of combo 000 (``-j 2``)         490 s       1.4 GB
+the same with ``--output-groups 0``        749 s       0.6 GB
 ``random_stream`` on combo 000             8.9 s       21 MB
 ``programs`` on combo 000                  42 s        29 MB
 =========================================  ==========  ===========
+
+With ``-j 2`` Verilator joins the generated files into two large units for
+each of the fast and slow parts. Without joining, the build needs less memory
+for each compile process but half again as much CPU time, so the test builds
+keep the default. A rebuild after a one-line RTL change with a warm compiler
+cache has not been timed.
 
 In ``make elab`` the design is flattened by the slang frontend, so ``check``
 and ``scc`` work on one module. The elaboration of combo 111 is listed below,
