@@ -213,8 +213,8 @@ failing it.
 - CI took 2,095 s on 8 cores (`.ci/run`), above the half-hour aim, mostly
   the eight coverage-instrumented testbench builds and the Yosys
   elaborations. It has not been run on a 2-core machine, where by the same
-  work it would take about two hours, at the limit. Timed by hand, one test
-  build (combo 000) takes 490 s of CPU time, and one elaboration (combo 111)
-  had used more than 9 minutes of CPU time without finishing its `check`
-  pass, so by estimate the eight of each need over an hour on 2 cores.
-  Neither has been made cheaper yet.
+  work it would take about two hours, at the limit. Timed by hand with
+  `/usr/bin/time`, one test build (combo 000) takes 490 s of CPU time, and
+  one `make elab` build (combo 111) 532 s, three quarters of it in the Yosys
+  `check` pass, so by estimate the eight of each need over an hour on 2
+  cores. The test builds have not been made cheaper.
