@@ -567,7 +567,47 @@ time with two compile jobs each, and every build goes through a compiler
 cache (ccache). The proofs and the mutants run side by side at the end.
 
 The time of a complete ``make ci`` with these stages has not been measured
-yet.
+yet. Single steps were timed by hand with ``/usr/bin/time`` on a machine that
+other jobs kept at a load of about 25 on its 8 cores, so only CPU time (user
+plus system) is comparable. The results are listed below.
+
+=========================================  ==========  ===========
+Step                                       CPU time    Peak memory
+=========================================  ==========  ===========
+test build of combo 000 (``-j 2``)         490 s       1.4 GB
+the same with ``--output-groups 0``        749 s       0.6 GB
+``random_stream`` on combo 000             8.9 s       21 MB
+``programs`` on combo 000                  42 s        29 MB
+=========================================  ==========  ===========
+
+With ``-j 2`` Verilator joins the generated files into two large units for
+each of the fast and slow parts. Without joining, the build needs less memory
+for each compile process but half again as much CPU time, so the test builds
+keep the default. A rebuild after a one-line RTL change with a warm compiler
+cache has not been timed.
+
+In ``make elab`` the design is flattened by the slang frontend, so ``check``
+and ``scc`` work on one module. The elaboration of combo 111 is listed below,
+before and after processes were lowered once without constant folding
+(``read_slang --no-proc`` and ``proc -noopt``). Both pass.
+
+======================  ==========  ===========  ===================
+Elaboration of 111      CPU time    Peak memory  ``check`` pass
+======================  ==========  ===========  ===================
+before                  606 s       3.0 GB       433 s
+after                   532 s       3.0 GB       410 s
+======================  ==========  ===========  ===================
+
+The ``check`` pass, which looks for loops, undriven and multiply driven nets
+in the one flat module, takes about three quarters of the CPU time and has
+not been made cheaper.
+
+The Yosys script of ``make elab`` was also run on a small two-module design
+with planted faults. A combinational loop across the two modules and a net
+with two drivers failed it. A latch failed it as a logic loop, not as a latch
+cell. An undriven variable feeding a submodule input passed, because the slang
+frontend drives an undriven variable with a constant x. That fault is found by
+``make lint`` instead, where Verilator ``-Wall`` stops on ``UNDRIVEN``.
 
 A mutant build cannot reuse the objects of the unmodified build. Verilator
 flattens the design into one root class, and a one-line RTL fault changes the

@@ -239,7 +239,15 @@ failing it.
   that the traces stay valid.
 - A full `make model` run with the first-waiter delays has not completed, and
   the `pipe_data` cut has not been rerun since the delays were added.
+- `make elab` does not find an undriven net, because the slang frontend
+  drives an undriven variable with a constant x. `make lint` finds it instead
+  (Verilator `UNDRIVEN`). A latch fails `make elab` as a logic loop rather
+  than as a latch cell, since the frontend builds a latch as mux feedback.
 - CI took 2,095 s on 8 cores (`.ci/run`), above the half-hour aim, mostly
   the eight coverage-instrumented testbench builds and the Yosys
   elaborations. It has not been run on a 2-core machine, where by the same
-  work it would take about two hours, at the limit.
+  work it would take about two hours, at the limit. Timed by hand with
+  `/usr/bin/time`, one test build (combo 000) takes 490 s of CPU time, and
+  one `make elab` build (combo 111) 532 s, three quarters of it in the Yosys
+  `check` pass, so by estimate the eight of each need over an hour on 2
+  cores. The test builds have not been made cheaper.
