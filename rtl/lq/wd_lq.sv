@@ -384,6 +384,31 @@ module wd_lq
     end
   end
 
+  // ==========================================================================
+  // Reads that returned no data
+  // ==========================================================================
+
+  // A claimed load is taken as performed from its claim, because its
+  // stack-cache read may be in that cycle. A read that misses, conflicts or
+  // finds no MSHR brings no data, so the load has not performed and owes no
+  // replay to an invalidation while it waits. Its reissue reads the line again.
+  logic [LQ_ENTRIES-1:0] read_empty;
+
+  always_comb begin
+    read_empty = '0;
+    for (int port = 0; port < NUM_SC_PORTS; port++) begin
+      if (early_take[port] && !sc_lq_rd_rsp[port].hit) begin
+        read_empty[sc_lq_rd_rsp[port].tag.lq_idx] = 1'b1;
+      end
+    end
+    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
+      if (pipe_update[pipe].valid && !entry_ctrl_q[pipe_update[pipe].lq_idx].part
+          && (pipe_update[pipe].kind inside {OUT_WAIT, OUT_READY})) begin
+        read_empty[pipe_update[pipe].lq_idx] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       early_result_valid_q <= '0;
@@ -611,6 +636,13 @@ module wd_lq
       entry_data_d[nc_idx].cause  = EXC_LD_ACCESS;
     end
 
+    // reads that brought no data
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      if (read_empty[entry]) begin
+        entry_ctrl_d[entry].perf = 1'b0;
+      end
+    end
+
     // commit and kill
     for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
       if (commit_mask[entry] || kill_mask[entry]) begin
@@ -680,6 +712,7 @@ module wd_lq
       .lq_order_kill        (kill_mask),
       .lq_order_commit      (commit_mask),
       .lq_order_commit_count(commit_count),
+      .lq_order_read_empty  (read_empty),
       .mhu_order_inval      (mhu_lq_inval),
       .sq_order_resolve     (sq_lq_resolve),
       .eau_order_claim      (eau_lq_claim_d4),

@@ -18,6 +18,7 @@ module wd_lq_order
     input logic          [LQ_ENTRIES-1:0] lq_order_kill,
     input logic          [LQ_ENTRIES-1:0] lq_order_commit,
     input logic          [           2:0] lq_order_commit_count,
+    input logic          [LQ_ENTRIES-1:0] lq_order_read_empty,
 
     // Events
     input wd_line_inval_t [   NUM_INVAL-1:0] mhu_order_inval,
@@ -146,6 +147,7 @@ module wd_lq_order
         performed_now[pipe_order_update[pipe].lq_idx] = 1'b1;
       end
     end
+    performed_now &= ~lq_order_read_empty;
   end
 
   assign candidate = (pending_q | inval_hit | resolve_hit | inflight_hit) & performed_now
