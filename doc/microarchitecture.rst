@@ -277,9 +277,14 @@ everything that leaves back-end pipe 0 and 1 in I+4: issued and reissued
 loads (claimed loads after a miss included), early data-cache loads from the
 EIQ, faults and non-cacheable data.
 
-Each entry holds a replay mark, set by an event that meets the performed load
-and cleared only when the entry is committed or squashed. A mark on a load in
-E3 is kept into E4 and dropped there unless the load performs. Every cycle the
+Each entry holds a performed bit and a replay mark. The bit is set by an E4
+outcome with data, and by a claim at D+4. It is cleared by an early
+stack-cache answer without a hit and by an E4 outcome that sends the load to
+wait or to reissue, unless the entry holds the first part of a line-crossing
+load. The ordering search sees the cleared bit in the cycle of that answer.
+The mark is set by an event that meets the performed load and is kept while
+the bit stays set, until the entry is committed or squashed. A mark on a load
+in E3 is kept into E4 and dropped there unless the load performs. Every cycle the
 ordering search forms DEC_WIDTH+1 picks from the marks of the cycle, one for
 each number of loads (0 to 4) the core may commit in the next cycle. Pick k is
 the oldest marked entry at least k places behind the next head, and its ROB
