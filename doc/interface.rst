@@ -229,13 +229,12 @@ A load performs when a read returns its data. A claimed load counts as
 performed from its claim at D+4, because its stack-cache read may be in that
 cycle. A read that returns no data (a miss, a bank conflict, or no free MSHR)
 leaves the load not performed, and a mark it took since the claim is dropped in
-the cycle of that read's answer. A mark taken in the claim cycle itself may
-still be shown in the answer cycle, and the core replays the load as for any
-shown load. The load then owes nothing to events while it waits, and its
-reissue reads the line after them. Without this rule every invalidation of the
-line during the miss would replay a claimed load, and the load, claimed again
-after the replay, could miss again each time. The second part of a
-line-crossing load keeps the state its first part left.
+the cycle of that read's answer. A mark shown before that answer stands, and
+the core replays the load as for any shown load. The load then owes nothing to
+events while it waits, and its reissue reads the line after them. Without this
+rule every invalidation of the line during the miss would replay a claimed
+load, and the load, claimed again after the replay, could miss again each time.
+The second part of a line-crossing load keeps the state its first part left.
 
 ``lsu_core_replay`` shows, in every cycle, the oldest marked load that the core
 does not commit in that cycle. A load committed in cycle t is therefore never
