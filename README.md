@@ -161,14 +161,13 @@ failing it.
   block took the mix in every cycle it was offered, with no ready-low or
   decode stall. This is design-review row R10, and the target as written
   cannot be met by any 4-wide decode.
-- `snoop_migrating_claimed` hangs on every build: a claimed sp-based load
-  whose early read misses keeps its performed bit, so every invalidation of
-  the line while it waits replays it, and the replayed load is claimed again.
-  Clearing the bit on a miss removes the hang but then `snoop_stress` and
-  `programs` show a tracker and model disagreement that has not been
-  explained, so that change is not in the tree.
-- `snoop_migrating_early` hangs on the six builds other than 111 and 110 (no
-  commit for 5,000 cycles). The cause has not been found.
+- `snoop_migrating_claimed@001` and `snoop_migrating_early@001` have not
+  been rerun since the load-queue fix (a read that brings no data clears the
+  performed bit) that made both tests pass on the other seven builds, so they
+  stay listed as failing there.
+- A claimed load waiting in the early-issue queue counts as performed from
+  its claim, so an invalidation before its read marks it and it may be
+  replayed when it did not need to be. No loop was seen.
 - `upgrade_race` on the seven builds other than 111 has not been rerun since
   its stimulus was reworked, so it stays listed as failing there. On the
   full build it passes (38 GetM requests with the S hint, 24 of them crossed
