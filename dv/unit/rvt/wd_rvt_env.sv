@@ -900,7 +900,7 @@ package wd_rvt_env_pkg;
       foreach (inflight[i]) begin
         int s;
         s = inflight[i];
-        if (!rec[s].t2_done && (rec[s].dec_cycle <= cycle - 2)) begin
+        if (!rec[s].t2_done && (rec[s].dec_cycle + 2 <= cycle)) begin
           rec[s].t2_done = 1'b1;
           rec[s].needs_wb = rec[s].gpr_write && !rec[s].elim;
           rec[s].wb_cycle = cycle + 1 +
