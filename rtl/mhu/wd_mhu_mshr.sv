@@ -93,6 +93,7 @@ module wd_mhu_mshr
   logic        [        Ports-1:0][MSHR_ENTRIES-1:0] port_match;
   logic        [        Ports-1:0]                   port_merge;
   logic        [        Ports-1:0]                   port_held;
+  logic        [ MSHR_ENTRIES-1:0]                   entry_held;
   mshr_idx_t   [        Ports-1:0]                   port_match_idx;
   logic        [ MSHR_ENTRIES-1:0]                   entry_free;
   logic                                              free_found;
@@ -132,18 +133,23 @@ module wd_mhu_mshr
   endfunction
 
   always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      entry_held[idx] = (entry_q[idx].phase == MS_HOLD);
+    end
+  end
+
+  always_comb begin
     for (int port = 0; port < Ports; port++) begin
       port_match_idx[port] = '0;
       for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
         port_match[port][idx] = (entry_q[idx].phase != MS_FREE)
                              && (entry_q[idx].line == cache_mshr_miss[port].line);
-        if (port_match[port][idx]) begin
-          port_match_idx[port] = mshr_idx_t'(idx);
-        end
+        port_match_idx[port] |= port_match[port][idx] ? mshr_idx_t'(idx) : '0;
       end
-      // A held line refuses every new miss until its first waiter is gone
-      port_held[port]  = cache_mshr_miss[port].valid && |port_match[port]
-                      && (entry_q[port_match_idx[port]].phase == MS_HOLD);
+      // A held line refuses every new miss until its first waiter is gone. A
+      // line has one MSHR at most, so the match is one-hot and is encoded and
+      // selected with OR trees rather than a priority chain.
+      port_held[port]  = cache_mshr_miss[port].valid && |(port_match[port] & entry_held);
       port_merge[port] = cache_mshr_miss[port].valid && |port_match[port] && !port_held[port];
     end
   end
