@@ -206,25 +206,27 @@ unit testbench, reduced     176     24      8, 10, 18, 20, 33, 44, 52, 55, 73, 7
                                             175, 181, 188, 192
 ==========================  ======  ======  ============================================
 
-Every failing top-level seed stops at the testbench check that a claimed
+Every failing top-level seed stopped at the testbench check that a claimed
 load does not cross a line. In seed 29 of ``random_stream``, the one traced,
 sp was last written by a load that the load queue had already marked for
 replay, and the claimed load was decoded while that replay was shown. The
 block formed its address from the stale sp, as section 4.4 of the Interface
-Specification allows, and that address does not cross a line. The check
-takes the address from the commit log, so these failures are thought to be
-in the testbench. That has not been confirmed by a run with the check
-changed. The failing top-level seeds are run by ``make test`` as
-``random_stream+29`` and so on, listed in ``dv/tests/seeds.txt``.
+Specification allows, and that address does not cross a line. The check took
+the address from the commit log. It now forms the address from the
+delivered base when the base's producer has written back. After that change
+12 of the 13 seeds pass in ``make test``, and seed 86 of ``random_stream``
+still fails and has not been traced. The failing top-level seeds run in
+``make test`` as ``random_stream+29`` and so on, listed in
+``dv/tests/seeds.txt``. The other top-level seeds have not been rerun.
 
-In 35 of the failing unit seeds with full tracking and in all 24 with
-reduced tracking, the assertion ``assert_learn_applied`` of
-``wd_rvt_checker`` fires during the random tests: two cycles after a learn
-that was not squashed, a register is still PENDING on its tag. In the other
-3 seeds the unit testbench reports, in the fourth cycle of a test, an
-elimination that its model does not expect. Neither has been analysed. The
-unit seeds are not in the suite, because the unit script gives no verdict
-line for a run stopped by an assertion.
+The failing unit seeds stopped on the assertion ``assert_learn_applied`` of
+``wd_rvt_checker`` or on an elimination the unit model did not expect. Both
+came from the unit testbench, which took a group decoded in the first two
+cycles of a test as past T2 at once (an unsigned compare with the cycle count
+minus two), so that its writeback could be presented at D+1, before its own
+T2. Section 4.3 of the Interface Specification rules that out. After the fix
+all 200 seeds pass in both tracking builds, run with the binaries and pass
+rule of ``make regress``.
 
 3. Formal proofs
 ================

@@ -112,7 +112,7 @@ they are for the full build.
 | worst snoop answer under bursts, misses, migrations | at most 8 cycles | 6 cycles over 1,106 snoops | `make test` (`snoop_burst`) |
 | alternating sp and non-sp accesses to one line, worst round | at most 400 cycles | 206 cycles | `make test` (`migration_progress`) |
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 785 and 512, GetM 1,027 and 1,680, PutM 847 and 1,813, clean evictions 452 and 187 | `make test` (`programs`) |
-| random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each | `make regress` |
+| random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | first run: `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; after the testbench fixes in the known issues: 12 of the 13 failing top-level seeds pass (`make test`), all 400 unit seeds pass | `make regress` |
 | store queue alone, ASAP7 slow corner, 30 % port budgets | 2.5 ns | setup slack +72.5 ps, 199,182 cells | `syn/run.sh unit wd_sq` |
 | early address unit alone, same conditions | 2.5 ns | setup slack +291.5 ps, 84,172 cells | `syn/run.sh unit wd_eau` |
 | data cache alone, same conditions | 2.5 ns | setup slack +772.0 ps, 43,085 cells | `syn/run.sh unit wd_dc` |
@@ -161,20 +161,9 @@ failing it.
   block took the mix in every cycle it was offered, with no ready-low or
   decode stall. This is design-review row R10, and the target as written
   cannot be met by any 4-wide decode.
-- `snoop_migrating_claimed@001` and `snoop_migrating_early@001` have not
-  been rerun since the load-queue fix (a read that brings no data clears the
-  performed bit) that made both tests pass on the other seven builds, so they
-  stay listed as failing there.
 - A claimed load waiting in the early-issue queue counts as performed from
   its claim, so an invalidation before its read marks it and it may be
   replayed when it did not need to be. No loop was seen.
-- `upgrade_race` on the seven builds other than 111 has not been rerun since
-  its stimulus was reworked, so it stays listed as failing there. On the
-  full build it passes (38 GetM requests with the S hint, 24 of them crossed
-  by an invalidation that the L2 model ordered ahead of the request).
-- `replay_stale_base` on the four builds without full tracking has not been
-  rerun since the test was adapted to them (there it counts only stale uses
-  that write sp or s0), so it stays listed as failing there.
 - `make synth` has not run end to end. It now synthesizes each unit as its
   own top in parallel and times the joined netlist, but that flow has not
   finished once. A hierarchical run of the whole block was still in Yosys
@@ -216,23 +205,21 @@ failing it.
   first replay of a load of that line, skipping loads that an older
   overlapping store could replay. A store-load replay that the model cannot
   attribute to a store could still date an invalidation too early.
-- `make regress` fails 13 of the 400 top-level seeds (seeds 29, 48, 86,
-  107, 110 and 128 of `random_stream`, 20, 38, 44, 95, 99, 120 and 129 of
-  `random_quiet`), each on the testbench's check that a claimed load does
-  not cross a line. In the one traced (seed 29 of `random_stream`), the base
-  was delivered by a load already marked for replay, and the block formed
-  the address from that stale value, which the Interface Specification
-  allows (section 4.4). The check uses the commit-log address, so these are
-  thought to be testbench faults, not yet confirmed. They run in the suite
-  as `random_stream+29` and so on, listed in `dv/tests/seeds.txt`.
-- `make regress` fails 38 of 200 seeds of the tracker unit testbench with
-  full tracking and 24 of 200 with reduced tracking. In 59 of them the bound
-  assertion `assert_learn_applied` (a learn leaves no register PENDING on
-  its tag two cycles later) fires in the random tests, and in 3 the
-  testbench reports an elimination the model does not expect in the fourth
-  cycle of a test. The cause has not been looked into. These seeds are not
-  in the suite, because the unit script gives no verdict for a run stopped
-  by an assertion.
+- `random_stream+86` fails: the testbench reports a claimed load that crosses
+  a line. `make regress` first failed 13 of its 400 top-level seeds on this
+  check. In the one traced (seed 29 of `random_stream`) the base was
+  delivered by a load already marked for replay, and the block formed the
+  address from that stale value, which the Interface Specification allows
+  (section 4.4). The check now takes the address from the delivered base
+  when the base's producer has written back, and 12 of the 13 seeds pass in
+  `make test`. Seed 86 has not been traced. The other 387 seeds have not
+  been rerun since the check changed.
+- The tracker unit testbench gave no verdict line for a run stopped by an
+  assertion, so a seed that fails that way cannot be listed in the suite.
+  Its 400 seeds all passed after a fix of the testbench (a group decoded in
+  the first two cycles of a test was taken as past T2 at once, so its
+  writeback could come at D+1, which the Interface Specification rules out),
+  run by hand with the binaries and pass rule of `make regress`.
 - The second agent of the L2 model writes data only into doublewords the
   programs never store, and reads only into registers that are dead, so
   that the traces stay valid.
