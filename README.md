@@ -113,9 +113,7 @@ they are for the full build.
 | alternating sp and non-sp accesses to one line, worst round | at most 400 cycles | 206 cycles | `make test` (`migration_progress`) |
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 785 and 512, GetM 1,027 and 1,680, PutM 847 and 1,813, clean evictions 452 and 187 | `make test` (`programs`) |
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | first run: `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; after the testbench fixes in the known issues: 12 of the 13 failing top-level seeds pass (`make test`), all 400 unit seeds pass | `make regress` |
-| store queue alone, ASAP7 slow corner, 30 % port budgets | 2.5 ns | setup slack +72.5 ps, 199,182 cells | `syn/run.sh unit wd_sq` |
-| early address unit alone, same conditions | 2.5 ns | setup slack +291.5 ps, 84,172 cells | `syn/run.sh unit wd_eau` |
-| data cache alone, same conditions | 2.5 ns | setup slack +772.0 ps, 43,085 cells | `syn/run.sh unit wd_dc` |
+| units alone, ASAP7 slow corner before placement, 30 % port budgets: worst setup slack, cells | 2.5 ns | see the synthesis table below | `make synth`, `syn/run.sh unit` |
 | clock, whole block, ASAP7 slow corner | 2.5 ns | not measured (see known issues) | `make synth` |
 | mutant rows killed | 30 of 30, at most 2 waived | 18 killed of 19 run, 1 survivor that is equivalent (M13), 1 line gone (M14), 10 not run | `make mutants` (rows named) |
 | wd_regs alone, routed | 2.5 ns | setup slack +887 ps (slow), +1340 ps (fast), hold met, 0 DRC | `make pnr` |
@@ -138,6 +136,26 @@ gives the reason for each depth. The protocol models
 last passed in `make model` with the first-waiter delays in the pipeline
 model for the cuts `msg_one_line`, `msg_two_lines`, `pipe_one_line`,
 `pipe_bound` and `pipe_stall`.
+
+Each unit is synthesized as its own top with the block's SDC (ports at 30 %
+of the period) and timed before placement at the slow (WC) and fast (BC)
+corners, data pins only. The `make synth` run below took the RTL as it was
+before the tracker and miss-handling unit changes listed in the third column,
+whose figures come from `syn/run.sh unit` runs of the unit alone. Hold misses
+before placement are all ports with a 0 ps minimum input delay driving a
+flop under an ideal clock.
+
+| Unit | WC setup slack, cells (`make synth`) | After the timing changes | BC setup slack |
+|---|---|---|---|
+| wd_rvt (tracker) | -788.1 ps, 458,644 cells | +186.1 ps with 2 checkpoints instead of 24, 170,021 cells; full size not timed | +134.5 ps |
+| wd_mhu | -54.4 ps, 183,487 cells | -25.9 ps after the first change, 183,550 cells; the second change is in the known issues | +494.9 ps |
+| wd_sq | +72.5 ps, 198,344 cells | | +556.9 ps |
+| wd_eau | +291.5 ps, 84,172 cells | | +709.6 ps |
+| wd_sc | +711.2 ps, 67,554 cells | | +959.9 ps |
+| wd_dtlb | +679.8 ps, 56,929 cells | | +1231.3 ps |
+| wd_dc | +772.0 ps, 43,085 cells | | +889.0 ps |
+| wd_regs | +1295.3 ps, 10,308 cells | | +1538.3 ps |
+| wd_lq | not finished | replay search `wd_lq_order` alone: +571.9 ps, 36,986 cells | +876.5 ps (replay search) |
 
 The RAM macros in the netlist of the units synthesized so far, and in the RTL
 of the stack cache, are listed below.
@@ -164,24 +182,39 @@ failing it.
 - A claimed load waiting in the early-issue queue counts as performed from
   its claim, so an invalidation before its read marks it and it may be
   replayed when it did not need to be. No loop was seen.
-- `make synth` has not run end to end. It now synthesizes each unit as its
-  own top in parallel and times the joined netlist, but that flow has not
-  finished once. A hierarchical run of the whole block was still in Yosys
-  after 90 minutes and was stopped. Only the store queue, early address unit
-  and data cache have been synthesized and timed, each alone. The tracker,
-  stack cache, load queue, miss-handling unit and DTLB have no timing figure.
-  The tightest path of the store queue is now `rvt_sq_kill` to `sq_rvt_learn`
-  at +72.5 ps through `wd_sq_atomic`.
+- `make synth` has not run end to end. Its run of the units took 2 h 25 min
+  for the tracker alone on a loaded machine (most of it in ABC on the
+  checkpoint array), and the load queue had not finished synthesis when the
+  results were taken, so the block has not been joined and timed, and the
+  block figures at WC and BC are missing. The units were synthesized from the
+  RTL before the timing changes.
+- The tracker at full size fails 2.5 ns in the `make synth` run by 788.1 ps
+  (`core_rvt_recover` through the learn aging and the T2 add to
+  `rvt_core_elim_t2`, 35 levels; the checkpoint base capture at -715.2 ps and
+  the register table at -499.7 ps follow). Two changes took the recovery
+  aging off the T2 add and the T1 bypass and replaced the learn priority
+  chain with an AND-OR select. With 2 checkpoints the tracker then closes at
+  +186.1 ps (the flow's synthesis of `wd_rvt` with `VERILOG_TOP_PARAMS="NUM_CKPT 2"`, timed with `syn/sta.tcl`). The full-size
+  tracker has not been timed since, and the checkpoint base capture, which
+  still takes the learns aged by the recovery of the same cycle, is the
+  path most at risk.
+- The miss-handling unit fails 2.5 ns alone on the port-to-port miss answer
+  (`cache_mhu_miss` to `mhu_cache_miss_rsp`, 22 levels): -54.4 ps, then
+  -25.9 ps after the merge into a new allocation was moved to pairwise port
+  compares (`syn/run.sh unit wd_mhu`). A second change (held-line refusal
+  and matching index from the one-hot match, off the priority chain) is in
+  the RTL and has not been timed. The path has only the 40 % of the period
+  left by the two port budgets.
 - `make pnr` covers `wd_regs` only. The store queue, early address unit and
   data cache are above 40,000 cells and can be laid out only at reduced size,
   which is not yet written.
-- The load-queue replay search (five picks over 64 entries, about 25 logic
-  levels by estimate) has not been timed.
 - `make coverage` is not in CI, and only builds 111 and 011 have been run
   through it. The tracker stays below 90 % of branches (79.6 %):
-  nine case arms of two of its functions end in `return`, which Verilator
+  nine case arms of two of its functions ended in `return`, which Verilator
   5.052 does not count although they run, and two default arms have not
-  been analysed. Five cover points cannot be hit under the Interface
+  been analysed. Those functions (and one of the same form in the
+  miss-handling unit) have since been rewritten without returns in case
+  arms, and coverage has not been measured again. Five cover points cannot be hit under the Interface
   Specification (misaligned load result, and snoops during grant beats or
   a fill), so the target fails until the points or the specification
   change. The tracker unit testbench is not instrumented.
