@@ -114,7 +114,7 @@ they are for the full build.
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 785 and 512, GetM 1,027 and 1,680, PutM 847 and 1,813, clean evictions 452 and 187 | `make test` (`programs`) |
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | first run: `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; after the testbench fixes in the known issues: 12 of the 13 failing top-level seeds pass (`make test`), all 400 unit seeds pass | `make regress` |
 | units alone, ASAP7 slow corner before placement, 30 % port budgets: worst setup slack, cells | 2.5 ns | see the synthesis table below | `make synth`, `syn/run.sh unit` |
-| clock, whole block, ASAP7 slow corner | 2.5 ns | not measured (see known issues) | `make synth` |
+| clock, whole block (full build), before placement | 2.5 ns | WC setup slack -829.0 ps, BC setup slack +134.5 ps; hold -18.9 ps (WC) and -10.0 ps (BC) at ports with a 0 ps minimum input delay; 1,390,444 cells | `make synth` |
 | mutant rows killed | 30 of 30, at most 2 waived | 18 killed of 19 run, 1 survivor that is equivalent (M13), 1 line gone (M14), 10 not run | `make mutants` (rows named) |
 | wd_regs alone, routed | 2.5 ns | setup slack +887 ps (slow), +1340 ps (fast), hold met, 0 DRC | `make pnr` |
 | line and branch coverage of `rtl/`, every unit | 90 % each | full build: lines 95.6 % or more in every unit, branches 90.3 % or more in every unit but the tracker (75.9 %); builds 111 and 011 merged: tracker branches 79.6 % | `make coverage` (`COVERAGE_COMBOS="111"`, then `"111 011"`) |
@@ -137,28 +137,30 @@ last passed in `make model` with the first-waiter delays in the pipeline
 model for the cuts `msg_one_line`, `msg_two_lines`, `pipe_one_line`,
 `pipe_bound` and `pipe_stall`.
 
-Each unit is synthesized as its own top with the block's SDC (ports at 30 %
-of the period) and timed before placement at the slow (WC) and fast (BC)
-corners, data pins only. The `make synth` run below took the RTL as it was
-before the tracker and miss-handling unit changes listed in the third column,
-whose figures come from `syn/run.sh unit` runs of the unit alone. Hold misses
-before placement are all ports with a 0 ps minimum input delay driving a
-flop under an ideal clock.
+`make synth` synthesizes each unit as its own top with the block's SDC
+(ports at 30 % of the period), joins the unit netlists under the block, and
+times the block before placement at the slow (WC) and fast (BC) corners,
+data pins only. The run below took the RTL as it was before the tracker and
+miss-handling unit changes listed in the last column, whose figures come from
+runs of the unit alone. The block column gives each unit's worst setup path
+inside the joined block, and the unit column the unit alone at its own port
+budgets. Hold misses before placement are all ports with a 0 ps minimum
+input delay driving a flop under an ideal clock.
 
-| Unit | WC setup slack, cells (`make synth`) | After the timing changes | BC setup slack |
-|---|---|---|---|
-| wd_rvt (tracker) | -788.1 ps, 458,644 cells | +186.1 ps with 2 checkpoints instead of 24, 170,021 cells; full size not timed | +134.5 ps |
-| wd_mhu | -54.4 ps, 183,487 cells | -25.9 ps after the first change, 183,550 cells; the second change is in the known issues | +494.9 ps |
-| wd_sq | +72.5 ps, 198,344 cells | | +556.9 ps |
-| wd_eau | +291.5 ps, 84,172 cells | | +709.6 ps |
-| wd_sc | +711.2 ps, 67,554 cells | | +959.9 ps |
-| wd_dtlb | +679.8 ps, 56,929 cells | | +1231.3 ps |
-| wd_dc | +772.0 ps, 43,085 cells | | +889.0 ps |
-| wd_regs | +1295.3 ps, 10,308 cells | | +1538.3 ps |
-| wd_lq | not finished | replay search `wd_lq_order` alone: +571.9 ps, 36,986 cells | +876.5 ps (replay search) |
+| Unit | Cells | Area (um2) | WC setup, in the block | WC setup, alone | After the timing changes, alone |
+|---|---|---|---|---|---|
+| wd_rvt (tracker) | 458,644 | 53,086 | -788.1 ps | -788.1 ps | +186.1 ps with 2 checkpoints instead of 24 (170,021 cells); full size not timed |
+| wd_lq | 287,895 | 33,896 | -829.0 ps | not timed | replay search `wd_lq_order` alone: +571.9 ps |
+| wd_sq | 198,344 | 24,336 | -366.7 ps | +72.5 ps | |
+| wd_mhu | 183,487 | 22,502 | +22.4 ps | -54.4 ps | -25.9 ps after the first change; the second is not timed |
+| wd_eau | 84,172 | 10,801 | +300.5 ps | +291.5 ps | |
+| wd_sc | 67,554 | 12,024 | -397.2 ps | +711.2 ps | |
+| wd_dtlb | 56,929 | 7,800 | -283.1 ps | +679.8 ps | |
+| wd_dc | 43,085 | 20,535 | -457.4 ps | +772.0 ps | |
+| wd_regs | 10,308 | 1,376 | +1295.3 ps | +1295.3 ps | |
 
-The RAM macros in the netlist of the units synthesized so far, and in the RTL
-of the stack cache, are listed below.
+The RAM macros in the joined netlist of `make synth` are listed below. It
+contains no other macro instance.
 
 | Array | Wrapper instances | Macro | Count |
 |---|---|---|---|
@@ -182,12 +184,21 @@ failing it.
 - A claimed load waiting in the early-issue queue counts as performed from
   its claim, so an invalidation before its read marks it and it may be
   replayed when it did not need to be. No loop was seen.
-- `make synth` has not run end to end. Its run of the units took 2 h 25 min
-  for the tracker alone on a loaded machine (most of it in ABC on the
-  checkpoint array), and the load queue had not finished synthesis when the
-  results were taken, so the block has not been joined and timed, and the
-  block figures at WC and BC are missing. The units were synthesized from the
-  RTL before the timing changes.
+- `make synth` fails the whole block at 2.5 ns by 829.0 ps at the slow
+  corner before placement. Every failing unit path in the block starts at
+  the recovery input `core_lsu_recover`, which arrives at 30 % of the period
+  and is followed by the kill logic of each unit in the same cycle: into the
+  load-queue replay search (`pick_tag_q`, 56 levels, -829.0 ps), the
+  tracker's T2 result and checkpoint capture, the data-cache and
+  stack-cache RAM addresses, the store queue and the DTLB walk register.
+  The fix, registering the recovery kill outside the tracker and holding the
+  affected entries for that cycle, has not been tried. The unit runs took
+  about 2 h 25 min for the tracker and 3 h for the load queue on a loaded
+  machine, and the units were synthesized from the RTL before the timing
+  changes below.
+- The gate-level reset check at the end of `make synth` did not run for the
+  block: Icarus Verilog was compiling the 1.39 million-cell netlist at 14 GB
+  of memory and was stopped, so the target ends in a failure.
 - The tracker at full size fails 2.5 ns in the `make synth` run by 788.1 ps
   (`core_rvt_recover` through the learn aging and the T2 add to
   `rvt_core_elim_t2`, 35 levels; the checkpoint base capture at -715.2 ps and
