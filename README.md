@@ -150,9 +150,9 @@ input delay driving a flop under an ideal clock.
 | Unit | Cells | Area (um2) | WC setup, in the block | WC setup, alone | After the timing changes, alone |
 |---|---|---|---|---|---|
 | wd_rvt (tracker) | 458,644 | 53,086 | -788.1 ps | -788.1 ps | +186.1 ps with 2 checkpoints instead of 24 (170,021 cells); full size not timed |
-| wd_lq | 287,895 | 33,896 | -829.0 ps | not timed | replay search `wd_lq_order` alone: +571.9 ps |
+| wd_lq | 287,895 | 33,896 | -829.0 ps | -259.3 ps (`rvt_lq_kill` to `pick_tag_q`, 43 levels) | replay search `wd_lq_order` alone: +571.9 ps |
 | wd_sq | 198,344 | 24,336 | -366.7 ps | +72.5 ps | |
-| wd_mhu | 183,487 | 22,502 | +22.4 ps | -54.4 ps | -25.9 ps after the first change; the second is not timed |
+| wd_mhu | 183,487 | 22,502 | +22.4 ps | -54.4 ps | +174.1 ps (185,569 cells) after two changes |
 | wd_eau | 84,172 | 10,801 | +300.5 ps | +291.5 ps | |
 | wd_sc | 67,554 | 12,024 | -397.2 ps | +711.2 ps | |
 | wd_dtlb | 56,929 | 7,800 | -283.1 ps | +679.8 ps | |
@@ -209,13 +209,6 @@ failing it.
   tracker has not been timed since, and the checkpoint base capture, which
   still takes the learns aged by the recovery of the same cycle, is the
   path most at risk.
-- The miss-handling unit fails 2.5 ns alone on the port-to-port miss answer
-  (`cache_mhu_miss` to `mhu_cache_miss_rsp`, 22 levels): -54.4 ps, then
-  -25.9 ps after the merge into a new allocation was moved to pairwise port
-  compares (`syn/run.sh unit wd_mhu`). A second change (held-line refusal
-  and matching index from the one-hot match, off the priority chain) is in
-  the RTL and has not been timed. The path has only the 40 % of the period
-  left by the two port budgets.
 - `make pnr` covers `wd_regs` only. The store queue, early address unit and
   data cache are above 40,000 cells and can be laid out only at reduced size,
   which is not yet written.
