@@ -142,7 +142,10 @@ model for the cuts `msg_one_line`, `msg_two_lines`, `pipe_one_line`,
 times the block before placement at the slow (WC) and fast (BC) corners,
 data pins only. The run below took the RTL as it was before the tracker and
 miss-handling unit changes listed in the last column, whose figures come from
-runs of the unit alone. The block column gives each unit's worst setup path
+runs of the unit alone (`syn/run.sh unit`, and for the 2-checkpoint tracker
+the flow's synthesis with `VERILOG_TOP_PARAMS="NUM_CKPT 2"` timed with
+`syn/sta.tcl`). The wd_lq figure alone is its `make synth` netlist timed
+with `syn/sta.tcl`. The block column gives each unit's worst setup path
 inside the joined block, and the unit column the unit alone at its own port
 budgets. Hold misses before placement are all ports with a 0 ps minimum
 input delay driving a flop under an ideal clock.
