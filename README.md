@@ -144,10 +144,9 @@ data pins only. The run below took the RTL as it was before the tracker and
 miss-handling unit changes listed in the last column, whose figures come from
 runs of the unit alone (`syn/run.sh unit`, and for the 2-checkpoint tracker
 the flow's synthesis with `VERILOG_TOP_PARAMS="NUM_CKPT 2"` timed with
-`syn/sta.tcl`). The wd_lq figure alone is its `make synth` netlist timed
-with `syn/sta.tcl`. The block column gives each unit's worst setup path
-inside the joined block, and the unit column the unit alone at its own port
-budgets. Hold misses before placement are all ports with a 0 ps minimum
+`syn/sta.tcl`). The block column gives each unit's worst setup path
+inside the joined block, and the column alone gives the unit's `make synth`
+netlist timed by itself with `syn/sta.tcl` at its own port budgets. Hold misses before placement are all ports with a 0 ps minimum
 input delay driving a flop under an ideal clock.
 
 | Unit | Cells | Area (um2) | WC setup, in the block | WC setup, alone | After the timing changes, alone |
