@@ -132,10 +132,10 @@ migration at step 18 in 170 s. Tracker soundness (task `ci`, one uop a group,
 4-bit values, 8 tags, 2 checkpoints) passes bounded at depth 7 in 178 s, and
 the disambiguator proof (task `short`) passes bounded at depth 8 in 85 s.
 k-induction does not go through for these two, and the verification document
-gives the reason for each depth. The protocol models
-last passed in `make model` with the first-waiter delays in the pipeline
-model for the cuts `msg_one_line`, `msg_two_lines`, `pipe_one_line`,
-`pipe_bound` and `pipe_stall`.
+gives the reason for each depth. `make model` passes every cut of the
+protocol models with the first-waiter delays in the pipeline model
+(`msg_one_line`, `msg_two_lines`, `pipe_one_line`, `pipe_data`, `pipe_bound`
+and `pipe_stall`, the longest 138 s).
 
 `make synth` synthesizes each unit as its own top with the block's SDC
 (ports at 30 % of the period), joins the unit netlists under the block, and
@@ -207,8 +207,9 @@ failing it.
   the register table at -499.7 ps follow). Two changes took the recovery
   aging off the T2 add and the T1 bypass and replaced the learn priority
   chain with an AND-OR select. With 2 checkpoints the tracker then closes at
-  +186.1 ps (the flow's synthesis of `wd_rvt` with `VERILOG_TOP_PARAMS="NUM_CKPT 2"`, timed with `syn/sta.tcl`). The full-size
-  tracker has not been timed since, and the checkpoint base capture, which
+  +186.1 ps (the flow's synthesis of `wd_rvt` with
+  `VERILOG_TOP_PARAMS="NUM_CKPT 2"`, timed with `syn/sta.tcl`). The
+  full-size tracker has not been timed since, and the checkpoint base capture, which
   still takes the learns aged by the recovery of the same cycle, is the
   path most at risk.
 - `make pnr` covers `wd_regs` only. The store queue, early address unit and
@@ -220,10 +221,10 @@ failing it.
   5.052 does not count although they run, and two default arms have not
   been analysed. Those functions (and one of the same form in the
   miss-handling unit) have since been rewritten without returns in case
-  arms, and coverage has not been measured again. Five cover points cannot be hit under the Interface
-  Specification (misaligned load result, and snoops during grant beats or
-  a fill), so the target fails until the points or the specification
-  change. The tracker unit testbench is not instrumented.
+  arms, and coverage has not been measured again. Five cover points cannot
+  be hit under the Interface Specification (misaligned load result, and
+  snoops during grant beats or a fill), so the target fails until the points
+  or the specification change. The tracker unit testbench is not instrumented.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded
   machine: `programs` ran past it once while the machine's load average was
   above 20.
@@ -262,8 +263,6 @@ failing it.
 - The second agent of the L2 model writes data only into doublewords the
   programs never store, and reads only into registers that are dead, so
   that the traces stay valid.
-- A full `make model` run with the first-waiter delays has not completed, and
-  the `pipe_data` cut has not been rerun since the delays were added.
 - `make elab` does not find an undriven net, because the slang frontend
   drives an undriven variable with a constant x. `make lint` finds it instead
   (Verilator `UNDRIVEN`). A latch fails `make elab` as a logic loop rather
