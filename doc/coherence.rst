@@ -291,25 +291,23 @@ of cycles and a load waiter may be squashed, while the line stays held.
 
 The runs are listed below with their sizes, as run by run.sh with two
 threads on a shared machine. Each run leaves out what the last column names,
-so that it finishes within five minutes. The message model and pipe_data
-figures come from the run before first-waiter delays were added. The other
-pipeline runs were repeated with the delays, one at a time, on a heavily
-loaded machine, and a full run of run.sh with them has not been completed.
+so that it finishes within five minutes. The figures come from one full run
+of run.sh with the first-waiter delays in pipe_bound and pipe_stall.
 
 ============== ============ ======== ===================================================
 Run            States       Time (s) Left out
 ============== ============ ======== ===================================================
 msg_one_line   50,058       1        victims at install, request-channel blocking by
                                      another line
-msg_two_lines  1,681,235    116      data values, load order, reads of the second agent
+msg_two_lines  1,681,235    90       data values, load order, reads of the second agent
                                      (downgrades), replacement evictions other than
                                      victims; one core access in flight at a time
 pipe_one_line  3,006        1        victims, two snoops in flight
-pipe_data      995,424      86       snoop ages; the second agent touches line 0 only;
+pipe_data      995,424      119      snoop ages; the second agent touches line 0 only;
                                      reachability of quiescence; first-waiter delays
-pipe_bound     778,852      175      data values, channel backpressure, evictions by the
+pipe_bound     778,852      104      data values, channel backpressure, evictions by the
                                      second agent, reachability of quiescence
-pipe_stall     1,284,710    206      data values, core loads, evictions by the second
+pipe_stall     1,284,710    138      data values, core loads, evictions by the second
                                      agent, reachability of quiescence
 ============== ============ ======== ===================================================
 
