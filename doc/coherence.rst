@@ -292,7 +292,7 @@ of cycles and a load waiter may be squashed, while the line stays held.
 The runs are listed below with their sizes, as run by run.sh with two
 threads on a shared machine. Each run leaves out what the last column names,
 so that it finishes within five minutes. The figures come from one full run
-of run.sh with the first-waiter delays in pipe_bound and pipe_stall.
+of run.sh, with the first-waiter delays in every pipeline run but pipe_data.
 
 ============== ============ ======== ===================================================
 Run            States       Time (s) Left out
