@@ -267,11 +267,11 @@ failing it.
   drives an undriven variable with a constant x. `make lint` finds it instead
   (Verilator `UNDRIVEN`). A latch fails `make elab` as a logic loop rather
   than as a latch cell, since the frontend builds a latch as mux feedback.
-- CI took 2,095 s on 8 cores (`.ci/run`), above the half-hour aim, mostly
-  the eight coverage-instrumented testbench builds and the Yosys
-  elaborations. It has not been run on a 2-core machine, where by the same
-  work it would take about two hours, at the limit. Timed by hand with
-  `/usr/bin/time`, one test build (combo 000) takes 490 s of CPU time, and
-  one `make elab` build (combo 111) 532 s, three quarters of it in the Yosys
-  `check` pass, so by estimate the eight of each need over an hour on 2
-  cores. The test builds have not been made cheaper.
+- CI took 2,176 s on 8 cores (`.ci/run` on a clean clone, with `make
+  formal` now in it), above the half-hour aim, mostly the eight
+  coverage-instrumented testbench builds and the Yosys elaborations. It has
+  not been run on a 2-core machine. Timed by hand with `/usr/bin/time`, one
+  test build (combo 000) takes 490 s of CPU time, and one `make elab` build
+  (combo 111) 532 s, three quarters of it in the Yosys `check` pass, so by
+  estimate the eight of each need over an hour on 2 cores and the whole of
+  CI over two hours there. The test builds have not been made cheaper.
