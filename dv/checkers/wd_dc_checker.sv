@@ -36,6 +36,9 @@ module wd_dc_checker
     input bank_mask_t                                 bank_sh_busy,
     input bank_mask_t                                 bank_sh_en,
     input bank_mask_t [NUM_LD_PIPES-1:0]              ld_use_e3,
+    input logic       [NUM_LD_PIPES-1:0]              ld_hit_e3,
+    input logic       [NUM_LD_PIPES-1:0]              ld_conflict_e3,
+    input row_t       [NUM_LD_PIPES-1:0][DC_BANKS-1:0] ld_row_e3,
     input logic                                       tag_write,
     input wd_mesi_e   [     DC_SETS-1:0][DC_WAYS-1:0] state_q,
     input way_mask_t  [     DC_SETS-1:0]              pin_q
@@ -156,6 +159,17 @@ module wd_dc_checker
 
     a_ld_bank_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (ld_use_e3[pipe] & bank_sh_busy) == '0);
+
+    a_ld_hit_reads_banks :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_dc_req_e3[pipe].valid && ld_hit_e3[pipe] && !ld_conflict_e3[pipe] |-> ld_use_e3[pipe] != '0);
+  end
+
+  // Both pipes on one bank read the same row
+  for (genvar bank = 0; bank < DC_BANKS; bank++) begin : g_bank
+    a_ld_bank_shared_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ld_use_e3[0][bank] && ld_use_e3[1][bank] |-> ld_row_e3[0][bank] == ld_row_e3[1][bank]);
   end
 
   // ==========================================================================

@@ -138,6 +138,7 @@ module wd_dc
   way_t       [NUM_LD_PIPES-1:0]               ld_way_e3;
   bank_mask_t [NUM_LD_PIPES-1:0]               ld_needs_e3;
   row_t       [NUM_LD_PIPES-1:0][DC_BANKS-1:0] ld_row_e3;
+  logic       [NUM_LD_PIPES-1:0]               ld_claim_e3;
   logic       [NUM_LD_PIPES-1:0]               ld_conflict_e3;
   bank_mask_t [NUM_LD_PIPES-1:0]               ld_use_e3;
 
@@ -221,12 +222,13 @@ module wd_dc
       end
     end
 
-    assign ld_conflict_e3[pipe] = req.valid
-                               && (!index_ok
-                                   || (ld_hit_e3[pipe]
-                                       && ((|(ld_needs_e3[pipe] & bank_sh_busy)) || pair_conflict)));
-    assign ld_use_e3[pipe]      = (req.valid && ld_hit_e3[pipe] && !ld_conflict_e3[pipe])
-                                ? ld_needs_e3[pipe] : '0;
+    // The banks are claimed from the tag compare alone and never from the
+    // request valid, which carries the same-cycle recovery kill. A cancelled
+    // load still reads its banks, and E4 drops the data with the valid.
+    assign ld_claim_e3[pipe]    = ld_hit_e3[pipe] && !(|(ld_needs_e3[pipe] & bank_sh_busy))
+                               && !pair_conflict;
+    assign ld_use_e3[pipe]      = ld_claim_e3[pipe] ? ld_needs_e3[pipe] : '0;
+    assign ld_conflict_e3[pipe] = req.valid && !ld_claim_e3[pipe] && (!index_ok || ld_hit_e3[pipe]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
