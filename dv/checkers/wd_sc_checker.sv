@@ -17,6 +17,7 @@ module wd_sc_checker
     input wd_cache_rd_req_t [ NUM_SC_PORTS-1:0] eau_sc_rd_req,
     input logic             [ NUM_SC_PORTS-1:0] eau_sc_rd_kill,
     input wd_cache_rd_req_t [ NUM_SC_PORTS-1:0] lq_sc_rd_req,
+    input logic             [ NUM_SC_PORTS-1:0] lq_sc_busy,
     input wd_cache_rd_rsp_t [ NUM_SC_PORTS-1:0] sc_lq_rd_rsp,
     input wd_cache_wr_req_t                     cb_sc_wr_req,
     input logic                                 sc_cb_wr_ready,
@@ -36,6 +37,7 @@ module wd_sc_checker
     input wd_mesi_e      [     SC_SETS-1:0][SC_WAYS-1:0] tags_all_state,
     input line_addr_t    [NUM_SC_PORTS-1:0]              port_lookup_line,
     input sc_lookup_t    [NUM_SC_PORTS-1:0]              port_lookup,
+    input sc_banks_t     [NUM_SC_PORTS-1:0]              port_data_banks,
     input line_addr_t                                    maint_lookup_line,
     input sc_lookup_t                                    maint_lookup,
     input sc_state_upd_t                                 coh_tags_upd,
@@ -147,6 +149,15 @@ module wd_sc_checker
     env_one_requester :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(eau_sc_rd_req[port].valid && lq_sc_rd_req[port].valid));
+
+    env_lq_announced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_sc_rd_req[port].valid |-> $past(lq_sc_busy[port]));
+
+    a_hit_reads_banks :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (eau_sc_rd_req[port].valid || lq_sc_rd_req[port].valid) && port_lookup[port].hit |->
+      port_data_banks[port] != '0);
 
     a_rsp_in_next_cycle :
     assert property (@(posedge clk_i) disable iff (!rst_ni) sc_lq_rd_rsp[port].valid == ($past(

@@ -13,6 +13,7 @@ module wd_sc
     input  wd_cache_rd_req_t [NUM_SC_PORTS-1:0] eau_sc_rd_req,
     input  logic             [NUM_SC_PORTS-1:0] eau_sc_rd_kill,
     input  wd_cache_rd_req_t [NUM_SC_PORTS-1:0] lq_sc_rd_req,
+    input  logic             [NUM_SC_PORTS-1:0] lq_sc_busy,
     output wd_cache_rd_rsp_t [NUM_SC_PORTS-1:0] sc_lq_rd_rsp,
 
     // Commit-buffer writes
@@ -143,6 +144,7 @@ module wd_sc
         .rst_ni            (rst_ni),
         .eau_rd_req        (eau_sc_rd_req[port]),
         .lq_rd_req         (lq_sc_rd_req[port]),
+        .lq_rd_busy        (lq_sc_busy[port]),
         .eau_rd_kill       (eau_sc_rd_kill[port]),
         .rd_top_active     (port_active[port]),
         .rd_lookup_line    (port_lookup_line[port]),

@@ -12,6 +12,7 @@ module wd_sc_rd
     // Requests in X, kill in X+1
     input  wd_cache_rd_req_t eau_rd_req,
     input  wd_cache_rd_req_t lq_rd_req,
+    input  logic             lq_rd_busy,
     input  logic             eau_rd_kill,
     output logic             rd_top_active,
 
@@ -53,6 +54,8 @@ module wd_sc_rd
   logic                   fill_match_x;
   logic                   steal_conflict_x;
   logic                   conflict_x;
+  logic                   lq_busy_q;
+  logic                   claim_x;
 
   logic                   valid_q;
   logic                   early_q;
@@ -73,8 +76,21 @@ module wd_sc_rd
   // X: request, compare and bank read
   // ==========================================================================
 
+  // The banks follow the claim of the port, the early request or the load
+  // queue's announcement of the cycle before, and never the load queue's
+  // valid, which carries the same-cycle recovery kill. A cancelled read still
+  // reads its banks, and its result is dropped by the X+1 valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lq_busy_q <= 1'b0;
+    end else begin
+      lq_busy_q <= lq_rd_busy;
+    end
+  end
+
   assign req_x = eau_rd_req.valid ? eau_rd_req : lq_rd_req;
-  assign rd_top_active = req_x.valid;
+  assign claim_x = eau_rd_req.valid || lq_busy_q;
+  assign rd_top_active = claim_x;
   assign line_x = req_x.paddr[PALEN-1:LINE_OFF_W];
   assign word_x = req_x.paddr[LINE_OFF_W-1:SC_WORD_LSB];
   assign banks_x = sc_pair_banks(word_x);
@@ -89,7 +105,7 @@ module wd_sc_rd
   assign hit_x = req_x.valid && lookup_rd_result.hit && !conflict_x;
 
   assign rd_data_row = row_x;
-  assign rd_data_banks = (req_x.valid && lookup_rd_result.hit) ? banks_x : '0;
+  assign rd_data_banks = (claim_x && lookup_rd_result.hit) ? banks_x : '0;
 
   // ==========================================================================
   // X to X+1 registers

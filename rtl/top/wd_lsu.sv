@@ -392,6 +392,7 @@ module wd_lsu
       .eau_sc_rd_req     (eau_sc_rd_req),
       .eau_sc_rd_kill    (eau_sc_rd_kill),
       .lq_sc_rd_req      (lq_sc_rd_req),
+      .lq_sc_busy        (lq_eau_sc_busy),
       .sc_lq_rd_rsp      (sc_lq_rd_rsp),
       .cb_sc_wr_req      (cb_sc_wr_req),
       .sc_cb_wr_ready    (sc_cb_wr_ready),
