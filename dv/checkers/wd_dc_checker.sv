@@ -32,16 +32,16 @@ module wd_dc_checker
     input wd_victim_t                          dc_mhu_victim,
 
     // internal
-    input logic                                       live_q,
-    input bank_mask_t                                 bank_sh_busy,
-    input bank_mask_t                                 bank_sh_en,
-    input bank_mask_t [NUM_LD_PIPES-1:0]              ld_use_e3,
-    input logic       [NUM_LD_PIPES-1:0]              ld_hit_e3,
-    input logic       [NUM_LD_PIPES-1:0]              ld_conflict_e3,
+    input logic                                        live_q,
+    input bank_mask_t                                  bank_sh_busy,
+    input bank_mask_t                                  bank_sh_en,
+    input bank_mask_t [NUM_LD_PIPES-1:0]               ld_use_e3,
+    input logic       [NUM_LD_PIPES-1:0]               ld_hit_e3,
+    input logic       [NUM_LD_PIPES-1:0]               ld_conflict_e3,
     input row_t       [NUM_LD_PIPES-1:0][DC_BANKS-1:0] ld_row_e3,
-    input logic                                       tag_write,
-    input wd_mesi_e   [     DC_SETS-1:0][DC_WAYS-1:0] state_q,
-    input way_mask_t  [     DC_SETS-1:0]              pin_q
+    input logic                                        tag_write,
+    input wd_mesi_e   [     DC_SETS-1:0][ DC_WAYS-1:0] state_q,
+    input way_mask_t  [     DC_SETS-1:0]               pin_q
 );
 
   logic cb_fire;

@@ -151,8 +151,9 @@ module wd_sc_checker
       !(eau_sc_rd_req[port].valid && lq_sc_rd_req[port].valid));
 
     env_lq_announced :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lq_sc_rd_req[port].valid |-> $past(lq_sc_busy[port]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lq_sc_rd_req[port].valid |-> $past(
+        lq_sc_busy[port]
+    ));
 
     a_hit_reads_banks :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -227,7 +227,7 @@ module wd_dc
     // load still reads its banks, and E4 drops the data with the valid.
     assign ld_claim_e3[pipe]    = ld_hit_e3[pipe] && !(|(ld_needs_e3[pipe] & bank_sh_busy))
                                && !pair_conflict;
-    assign ld_use_e3[pipe]      = ld_claim_e3[pipe] ? ld_needs_e3[pipe] : '0;
+    assign ld_use_e3[pipe] = ld_claim_e3[pipe] ? ld_needs_e3[pipe] : '0;
     assign ld_conflict_e3[pipe] = req.valid && !ld_claim_e3[pipe] && (!index_ok || ld_hit_e3[pipe]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

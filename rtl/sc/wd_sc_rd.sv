@@ -76,10 +76,10 @@ module wd_sc_rd
   // X: request, compare and bank read
   // ==========================================================================
 
-  // The banks follow the claim of the port, the early request or the load
-  // queue's announcement of the cycle before, and never the load queue's
-  // valid, which carries the same-cycle recovery kill. A cancelled read still
-  // reads its banks, and its result is dropped by the X+1 valid.
+  // A port is claimed by an early request or by the load queue's announcement
+  // of the cycle before. The banks follow the claim and never the load queue's
+  // valid, which carries the same-cycle recovery kill, so a cancelled read
+  // still reads the banks and X+1 drops its result.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lq_busy_q <= 1'b0;
@@ -126,7 +126,7 @@ module wd_sc_rd
   end
 
   always_ff @(posedge clk_i) begin
-    if (req_x.valid) begin
+    if (claim_x) begin
       line_q <= line_x;
       word_q <= word_x;
       tag_q  <= req_x.tag;
