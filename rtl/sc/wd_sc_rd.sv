@@ -101,8 +101,8 @@ module wd_sc_rd
   // that no second miss is raised for a line whose MSHR is closing.
   assign fill_match_x = fill_rd_busy && (fill_rd_line == line_x);
   assign steal_conflict_x = lookup_rd_result.hit && (|(top_rd_steal_banks & banks_x));
-  assign conflict_x = req_x.valid && (fill_match_x || steal_conflict_x);
-  assign hit_x = req_x.valid && lookup_rd_result.hit && !conflict_x;
+  assign conflict_x = fill_match_x || steal_conflict_x;
+  assign hit_x = lookup_rd_result.hit && !conflict_x;
 
   assign rd_data_row = row_x;
   assign rd_data_banks = (claim_x && lookup_rd_result.hit) ? banks_x : '0;
@@ -111,6 +111,8 @@ module wd_sc_rd
   // X to X+1 registers
   // ==========================================================================
 
+  // Only the valid flop sees the load queue's valid. The hit and conflict
+  // flags are qualified with it in X+1.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q    <= 1'b0;
@@ -162,8 +164,8 @@ module wd_sc_rd
   assign rd_mhu_miss.to_stack = 1'b1;
 
   assign rd_lq_rsp.valid = valid_rsp;
-  assign rd_lq_rsp.hit = hit_q;
-  assign rd_lq_rsp.conflict = conflict_q;
+  assign rd_lq_rsp.hit = valid_q && hit_q;
+  assign rd_lq_rsp.conflict = valid_q && conflict_q;
   assign rd_lq_rsp.miss_accepted = rd_mhu_miss.valid && mhu_rd_miss_rsp.accepted;
   assign rd_lq_rsp.mshr = mhu_rd_miss_rsp.mshr;
   assign rd_lq_rsp.data[XLEN-1:0] = bypass[0] ? wr_rd_word_q.data : data_rd_word[word_q];
