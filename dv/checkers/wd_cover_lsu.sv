@@ -43,9 +43,11 @@ module wd_cover_lsu
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     load_fault(lsu_core_result, EXC_LD_ACCESS));
 
-  c_load_misaligned :
+  // Misaligned loads are done in hardware, so a misaligned LR is the only
+  // load that reports the misaligned cause, on the store-completion port
+  c_lr_misaligned :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    load_fault(lsu_core_result, EXC_LD_MISALIGNED));
+    store_fault(lsu_core_st_done, EXC_LD_MISALIGNED));
 
   c_store_page_fault :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,5 +1,5 @@
 // ============================================================================
-// wd_cover_mshr.sv  Snoop, migration and occupancy cover points of the MSHRs
+// wd_cover_mshr.sv  MSHR snoop, migration and occupancy cover points
 // ============================================================================
 
 module wd_cover_mshr
@@ -23,6 +23,11 @@ module wd_cover_mshr
            && (entries[idx].line == probe.line);
     end
     return seen;
+  endfunction
+
+  function automatic logic probed(mshr_entry_t [MSHR_ENTRIES-1:0] entries, snoop_probe_t probe,
+                                  mshr_phase_e phase);
+    return snooped(entries, probe, phase, SNP_INV) || snooped(entries, probe, phase, SNP_DOWN);
   endfunction
 
   function automatic logic buffer_snooped(mshr_entry_t [MSHR_ENTRIES-1:0] entries,
@@ -97,17 +102,9 @@ module wd_cover_mshr
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     snooped(entry_q, snoop_mshr_probe, MS_WAIT, SNP_INV));
 
-  c_inv_beat :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    snooped(entry_q, snoop_mshr_probe, MS_BEAT, SNP_INV));
-
   c_inv_fill :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     snooped(entry_q, snoop_mshr_probe, MS_FILL, SNP_INV));
-
-  c_inv_filling :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    snooped(entry_q, snoop_mshr_probe, MS_FILLING, SNP_INV));
 
   c_inv_hold :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -133,17 +130,9 @@ module wd_cover_mshr
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     snooped(entry_q, snoop_mshr_probe, MS_WAIT, SNP_DOWN));
 
-  c_down_beat :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    snooped(entry_q, snoop_mshr_probe, MS_BEAT, SNP_DOWN));
-
   c_down_fill :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     snooped(entry_q, snoop_mshr_probe, MS_FILL, SNP_DOWN));
-
-  c_down_filling :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    snooped(entry_q, snoop_mshr_probe, MS_FILLING, SNP_DOWN));
 
   c_down_hold :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -152,5 +141,20 @@ module wd_cover_mshr
   c_down_migration_buffer :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     buffer_snooped(entry_q, snoop_mshr_probe, SNP_DOWN));
+
+  // ==========================================================================
+  // Phases a snoop never meets
+  // ==========================================================================
+
+  // The L2 sends no snoop for a line between its grant and the grant
+  // acknowledgement, so a probe never finds its line receiving grant beats
+  a_snoop_not_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !probed(entry_q, snoop_mshr_probe, MS_BEAT));
+
+  // Snoop ready is low while a fill is offered to a cache or in flight
+  a_snoop_not_filling :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !probed(entry_q, snoop_mshr_probe, MS_FILLING));
 
 endmodule

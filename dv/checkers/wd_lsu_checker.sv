@@ -75,6 +75,13 @@ module wd_lsu_checker
     lsu_core_start_req.valid |-> core_lsu_commit.oldest_valid &&
                                  lsu_core_start_req.rob_tag == core_lsu_commit.oldest_tag);
 
+  // Misaligned loads are done in hardware, so no result carries that cause
+  for (genvar port = 0; port < NUM_RESULTS; port++) begin : g_res_aligned
+    a_no_load_misaligned: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_core_result[port].valid && lsu_core_result[port].exc |->
+        lsu_core_result[port].cause != EXC_LD_MISALIGNED);
+  end
+
   // Two result ports never carry the same load in one cycle
   for (genvar a = 0; a < NUM_RESULTS; a++) begin : g_res_a
     for (genvar b = a + 1; b < NUM_RESULTS; b++) begin : g_res_b

@@ -215,6 +215,47 @@ module wd_mhu_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snoop_all_busy |-> !mshr_all_fill_dc_busy && !mshr_all_fill_sc_busy);
 
+  // Snoop ready is low while a fill is offered to a cache
+  a_no_snoop_taken_in_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_fire |-> !mhu_dc_fill.valid && !mhu_sc_fill.valid);
+
+  // Grant window of each MSHR, from its first good grant beat to its
+  // acknowledgement. A grant with error installs nothing and closes it.
+  logic [MSHR_ENTRIES-1:0] granted_q;
+  logic [MSHR_ENTRIES-1:0] granted_hit;
+  logic                    grant_fire;
+  logic                    ack_fire;
+
+  assign grant_fire = l2_mhu_rsp.valid && mhu_l2_rsp_ready
+                   && (l2_mhu_rsp.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M});
+  assign ack_fire = mhu_l2_ack.valid && l2_mhu_ack_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= '0;
+    end else begin
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        if (ack_fire && mhu_l2_ack.id == L2_ID_W'(idx)) begin
+          granted_q[idx] <= 1'b0;
+        end else if (grant_fire && l2_mhu_rsp.id == L2_ID_W'(idx)) begin
+          granted_q[idx] <= !l2_mhu_rsp.error;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      granted_hit[idx] = granted_q[idx] && (mshr_all_line[idx] == l2_mhu_snp.line)
+                      && !(ack_fire && mhu_l2_ack.id == L2_ID_W'(idx));
+    end
+  end
+
+  // The L2 sends no snoop for a line between its grant and the acknowledgement
+  a_no_snoop_in_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_fire |-> granted_hit == '0);
+
   a_probe_one_place :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snoop_all_probe.valid |-> !(mshr_snoop_probe_rsp.hit && wb_snoop_probe_rsp.hit));
