@@ -10,8 +10,9 @@ on the builds named (or listed in COVERAGE_COMBOS), from BUILD_DIR (default $BUI
 test). A database that make test left behind is reused when it is newer than
 its test binary and the binary is up to date; every other test is run through
 dv/tb/run.sh, which rebuilds a stale binary first. The databases are merged
-across tests and builds, and line and branch coverage of rtl/ is reported per
-unit with the hit count of every cover point. Exits non-zero when a unit is
+across tests and builds, and one table gives line and branch coverage of rtl/
+per unit and the hit count of every cover point. The uncovered lines and the
+exclusions go to $BUILD/coverage/report.txt. Exits non-zero when a unit is
 below its target, a cover point is never hit, or a test wrote no database.
 """
 import os
@@ -28,7 +29,6 @@ exclusions_file = root / "dv/coverage/exclusions.tsv"
 
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
-HOLES_SHOWN = 8
 ALL_COMBOS = ["111", "110", "101", "100", "011", "010", "001", "000"]
 SOURCE_DIRS = ["rtl", "dv/tb", "dv/model", "dv/checkers"]
 
@@ -226,52 +226,65 @@ def main():
             branch[(path, key[2], key[3])] = count
 
     units = sorted({p.split("/")[1] for p, _ in line_hits} | {p.split("/")[1] for p, _, _ in branch})
-    report = [f"Coverage of rtl/ by unit, merged over {len(files)} runs of builds {' '.join(combos)}", "",
-              f"{'unit':8} {'lines':>15} {'%':>6}   {'branches':>15} {'%':>6}"]
+    cover = sorted((k[1], v[0]) for k, v in points.items() if k[0] == "user")
+    never = [n for n, c in cover if c == 0]
+    if not cover:
+        failed = True
+
+    # One table: every unit's lines and branches, then every cover point
+    width = max([40] + [len(n) for n, _ in cover])
+    rule = f"{'-' * width}  {'-' * 15}  {'-' * 6}  {'-' * 6}  {'-' * 6}"
+    table = [f"Coverage of rtl/ and cover points, merged over {len(files)} runs of builds {' '.join(combos)}",
+             "", f"{'Item':{width}}  {'Covered':>15}  {'%':>6}  {'Target':>6}  Result", rule]
+    below = 0
     holes = []
     for unit in units:
         lines = {k: v for k, v in line_hits.items() if k[0].split("/")[1] == unit}
         arms = {k: v for k, v in branch.items() if k[0].split("/")[1] == unit}
-        line_cov = 100.0 * sum(1 for v in lines.values() if v) / max(1, len(lines))
-        arm_cov = 100.0 * sum(1 for v in arms.values() if v) / max(1, len(arms))
-        low = line_cov < LINE_TARGET or (arms and arm_cov < BRANCH_TARGET)
-        failed |= bool(low)
-        report.append(f"{unit:8} {sum(1 for v in lines.values() if v):>7}/{len(lines):<7} {line_cov:6.1f}   "
-                      f"{sum(1 for v in arms.values() if v):>7}/{len(arms):<7} {arm_cov:6.1f}"
-                      + ("   below target" if low else ""))
+        for kind, counts, target in (("lines", lines, LINE_TARGET), ("branches", arms, BRANCH_TARGET)):
+            hit = sum(1 for v in counts.values() if v)
+            if not counts:
+                table.append(f"{unit + ' ' + kind:{width}}  {'0/0':>15}  {'none':>6}  {target:5.0f}%  pass")
+                continue
+            percent = 100.0 * hit / len(counts)
+            low = percent < target
+            below += low
+            table.append(f"{unit + ' ' + kind:{width}}  {f'{hit}/{len(counts)}':>15}  {percent:6.1f}  "
+                         f"{target:5.0f}%  {'FAIL' if low else 'pass'}")
         by_file = defaultdict(set)
         for (path, line), count in lines.items():
             if not count:
                 by_file[path].add(line)
+        for (path, point, _), count in arms.items():
+            if not count:
+                by_file[path].add(int(point.split(":")[0]))
         for path, missed in by_file.items():
             holes.append((len(missed), path, missed))
-
-    report += ["", f"Targets: {LINE_TARGET:.0f} % of lines and {BRANCH_TARGET:.0f} % of branches in every unit.",
-               "", "Largest holes (file, uncovered lines):"]
-    for size, path, missed in sorted(holes, reverse=True)[:HOLES_SHOWN * 3]:
-        report.append(f"  {path:32} {size:4}  " + " ".join(ranges(missed)[:12]))
-
-    report += ["", "Cover points (hits):"]
-    cover = sorted((k[1], v[0]) for k, v in points.items() if k[0] == "user")
+    failed |= below > 0
+    table.append(rule)
     for name, count in cover:
-        report.append(f"  {name:60} {count:>10}" + ("   NEVER HIT" if count == 0 else ""))
-    never = [n for n, c in cover if c == 0]
+        table.append(f"{name:{width}}  {f'{count} hits':>15}  {'':>6}  {1:>6}  {'FAIL' if count == 0 else 'pass'}")
     if not cover:
-        report.append("  none found in the databases")
-        failed = True
+        table.append(f"{'cover points':{width}}  {'none found':>15}  {'':>6}  {'':>6}  FAIL")
     failed |= bool(never)
+    table.append(rule)
 
-    report += ["", "Exclusions:"]
+    summary = [f"coverage: {below} unit figures below target, {len(never)} of {len(cover)} cover points "
+               f"never hit, {time.time() - started:.0f} s",
+               f"coverage: uncovered lines and branches and the exclusions are in {out_dir / 'report.txt'}"]
+
+    # Uncovered lines and branch points by file, and the exclusions, for the report file
+    detail = ["", "Uncovered lines and branch points (file, count, lines):"]
+    for size, path, missed in sorted(holes, reverse=True):
+        detail.append(f"  {path:32} {size:4}  " + " ".join(ranges(missed)))
+    detail += ["", "Exclusions:"]
     for path, span, reason in exclusions:
-        report.append(f"  {path}:{','.join(ranges(span))}  {reason}")
+        detail.append(f"  {path}:{','.join(ranges(span))}  {reason}")
     if not exclusions:
-        report.append("  none")
+        detail.append("  none")
 
-    summary = (f"coverage: {sum(1 for u in report if u.endswith('below target'))} of {len(units)} units "
-               f"below target, {len(never)} of {len(cover)} cover points never hit")
-    report += ["", summary, f"coverage: {time.time() - started:.0f} s"]
-    (out_dir / "report.txt").write_text("\n".join(report) + "\n")
-    print("\n".join(report))
+    (out_dir / "report.txt").write_text("\n".join(table + detail + [""] + summary) + "\n")
+    print("\n".join(table + summary))
     return 1 if failed else 0
 
 
