@@ -157,14 +157,23 @@ def read_points(files):
 
 
 def read_exclusions():
+    """Rows of file, lines and reason. Each row names the text of its first line,
+    so that an exclusion left behind by an edit of the RTL stops the run."""
     rows = []
     if not exclusions_file.exists():
         return rows
     for raw in exclusions_file.read_text().splitlines():
         if not raw.strip() or raw.startswith("#"):
             continue
-        path, span, reason = raw.split("\t", 2)
-        rows.append((path, parse_lines(span), reason.strip()))
+        fields = raw.split("\t", 3)
+        if len(fields) != 4 or not fields[3].strip():
+            sys.exit(f"coverage: exclusion without text or reason: {raw}")
+        path, span, text, reason = fields
+        lines = parse_lines(span)
+        source = (root / path).read_text().splitlines() if (root / path).exists() else []
+        if min(lines) > len(source) or source[min(lines) - 1].strip() != text.strip():
+            sys.exit(f"coverage: exclusion {path}:{span} no longer matches its line ({text.strip()})")
+        rows.append((path, lines, reason.strip()))
     return rows
 
 

@@ -19,6 +19,7 @@ class wd_tb_closure extends wd_tb_streams;
       "nc_early":      test_nc_early();
       "wb_snoops":     test_wb_snoops();
       "atomic_mshr":   test_atomic_mshr();
+      "drain_on_fill": test_drain_on_fill();
       default:         super.dispatch(name);
     endcase
   endtask
@@ -512,6 +513,43 @@ class wd_tb_closure extends wd_tb_streams;
     run_gen(gen, 800000);
     expect_at_least("faults checked", core.exceptions_checked, faults);
     expect_at_least("uops committed", core.committed, gen.trace.insns.size() - faults);
+    finish_counters();
+  endtask
+
+  // ==========================================================================
+  // Store drains that meet the fill of a younger load's miss
+  // ==========================================================================
+
+  // A younger load misses first, and the older store, held at commit for a
+  // swept number of cycles, drains into the same line around its fill. The
+  // L2 latency is fixed so that each hold gives its own meeting cycle.
+  task test_drain_on_fill();
+    wd_tb_gen    gen = new("drain_on_fill");
+    logic [63:0] region = wd_tb_ptw::RAM_VA + 64'h0006_0000;
+    int          stores = 0;
+    watchdog = 800000;
+    gen.setup();
+    for (int k = 0; k < 8; k++) seed_page(gen, region + 64'(4096 * k));
+    for (int hold = 0; hold < 64; hold++) begin
+      for (int side = 0; side < 2; side++) begin
+        logic [63:0] line = region + 64'(64 * (2 * hold + side));
+        void'(gen.load_address(20, line));
+        pause(gen);
+        void'(hold_commit(gen, hold));
+        void'(gen.store(10 + side, 20, 8 * side));
+        void'(gen.load(14, 20, 32 + 8 * side));
+        void'(gen.load(15, 20, 8 * side, 3, 1));
+        stores++;
+      end
+    end
+    start_block();
+    busy_system(0);
+    l2.min_latency = 12;
+    l2.max_latency = 12;
+    load_program(gen.trace);
+    run_program(800000);
+    expect_at_least("uops committed", core.committed, gen.trace.insns.size());
+    $display("measure: %0d stores drained against fills", stores);
     finish_counters();
   endtask
 
