@@ -20,6 +20,7 @@ class wd_tb_closure extends wd_tb_streams;
       "wb_snoops":     test_wb_snoops();
       "atomic_mshr":   test_atomic_mshr();
       "drain_on_fill": test_drain_on_fill();
+      "atomic_on_fill": test_atomic_on_fill();
       default:         super.dispatch(name);
     endcase
   endtask
@@ -550,6 +551,44 @@ class wd_tb_closure extends wd_tb_streams;
     run_program(800000);
     expect_at_least("uops committed", core.committed, gen.trace.insns.size());
     $display("measure: %0d stores drained against fills", stores);
+    finish_counters();
+  endtask
+
+  // An atomic held at its start for a swept number of cycles finds its line
+  // in the MSHR of a younger load's miss, around the fill. Every second
+  // atomic is an SC after an LR of the same line.
+  task test_atomic_on_fill();
+    wd_tb_gen    gen = new("atomic_on_fill");
+    logic [63:0] region = wd_tb_ptw::RAM_VA + 64'h0007_0000;
+    int          atomics = 0;
+    watchdog = 800000;
+    gen.setup();
+    for (int k = 0; k < 8; k++) seed_page(gen, region + 64'(4096 * k));
+    for (int hold = 0; hold < 64; hold++) begin
+      for (int side = 0; side < 2; side++) begin
+        logic [63:0] line = region + 64'(64 * (2 * hold + side));
+        void'(gen.load_address(20, line + 64'(8 * side)));
+        pause(gen);
+        void'(hold_commit(gen, hold));
+        if (side == 0) void'(gen.amo_add(22, 20, 11));
+        else begin
+          void'(gen.lr(22, 20));
+          void'(gen.load(14, 20, 48));
+          void'(gen.sc(23, 20, 11));
+        end
+        void'(gen.load(14, 20, 32 - 8 * side));
+        void'(gen.load(15, 20, 0));
+        atomics++;
+      end
+    end
+    start_block();
+    busy_system(0);
+    l2.min_latency = 12;
+    l2.max_latency = 12;
+    load_program(gen.trace);
+    run_program(800000);
+    expect_at_least("uops committed", core.committed, gen.trace.insns.size());
+    $display("measure: %0d atomics started against fills", atomics);
     finish_counters();
   endtask
 
