@@ -377,110 +377,125 @@ The test builds are compiled with Verilator line coverage and user coverage,
 so ``make test`` and ``make coverage`` share one build of each combination,
 and every test run writes its own coverage file. ``make coverage`` takes the
 whole suite of the top-level runner on all eight builds (or on the builds
-named on its command line), reuses the file of each test that ``make test``
-left behind when it is newer than an up-to-date test binary, runs the other
-tests, and merges the files of all tests and builds. A line is a
-source line of ``rtl/`` that holds a statement, and it is covered when any
-instance executed it. A branch is one arm of an ``if``, ``else`` or ``case``
-item. Both are counted per unit (one directory of ``rtl/``), and every unit
-must reach 90 % of its lines and 90 % of its branches.
+named on its command line or in ``COVERAGE_COMBOS``), reuses the file of each
+test that ``make test`` left behind when it is newer than an up-to-date test
+binary, runs the other tests, and merges the files of all tests and builds. A
+line is a source line of ``rtl/`` that holds a statement, and it is covered
+when any instance executed it. A branch is one arm of an ``if``, ``else`` or
+``case`` item. Both are counted per unit (one directory of ``rtl/``), and
+every unit must reach 90 % of its lines and 90 % of its branches.
 
-An exclusion is allowed only for code that cannot be reached, and each one is
-listed in ``dv/coverage/exclusions.tsv`` with its reason. The tracker unit
-testbench is not instrumented, so its runs do not count.
+The target prints one table, with the lines and branches of every unit and
+the hit count of every cover point, and writes the uncovered lines and the
+exclusions to ``coverage/report.txt`` in the build folder. It fails when a
+unit is below 90 % of its lines or branches, when a cover point is never hit,
+when a test wrote no coverage file, and when an exclusion no longer matches
+the source line it names.
+
+An exclusion is allowed only for code that cannot be reached. Each one is
+listed in ``dv/coverage/exclusions.tsv`` with the text of its first line and
+the reason. All of them are default arms of a ``case`` whose listed items
+cover every value the selector can take. The tracker unit testbench is not
+instrumented, so its runs do not count.
 
 4.2 Results
 -----------
 
-The figures below were measured by ``make coverage`` on the full build (111)
-alone and on the full build merged with the reduced tracking build (011),
-over the 54 tests of the suite and with the exclusions of
-``dv/coverage/exclusions.tsv``. The other six builds have not been run
-through it. With build 011 merged, only the tracker changes (304 of 315
-lines, 96.5 %, and the branches given below). Units below 90 % are marked.
+The figures below were measured by ``make coverage`` with
+``COVERAGE_COMBOS="111 110 011"`` over the 57 tests of the suite, and the
+report was computed again from the same coverage files with the exclusions of
+the current ``dv/coverage/exclusions.tsv``. The run took its test binaries
+from the tree before the tests ``drain_on_fill`` and ``atomic_on_fill`` were
+added, so they are not in the figures. Builds 101, 100, 010, 001 and 000 have
+not been run through it. Every unit meets the target in the full build alone
+and in the merge, and the merge of build 011 adds the tracker lines that only
+the reduced tracking builds reach (loads on an untracked base).
 
-========  =============  ======  ============  ============  =============  ======
-Unit      Lines 111      %       Branches 111  %             Branches       %
-                                                             111 and 011
-========  =============  ======  ============  ============  =============  ======
-ckpt      25 / 25        100.0   4 / 4         100.0         4 / 4          100.0
-common    4 / 4          100.0   0 / 0         none          0 / 0          none
-dc        268 / 268      100.0   47 / 47       100.0         47 / 47        100.0
-dtlb      127 / 127      100.0   21 / 21       100.0         21 / 21        100.0
-eau       308 / 308      100.0   22 / 22       100.0         22 / 22        100.0
-fed       75 / 75        100.0   8 / 8         100.0         8 / 8          100.0
-lq        442 / 442      100.0   43 / 43       100.0         43 / 43        100.0
-mhu       344 / 347      99.1    28 / 31       90.3          28 / 31        90.3
-regs      33 / 33        100.0   10 / 10       100.0         10 / 10        100.0
-rvt       301 / 315      95.6    41 / 54       75.9 (below)  43 / 54        79.6 (below)
-sc        92 / 92        100.0   7 / 7         100.0         7 / 7          100.0
-sq        362 / 372      97.3    46 / 50       92.0          46 / 50        92.0
-top       15 / 15        100.0   0 / 0         none          0 / 0          none
-========  =============  ======  ============  ============  =============  ======
+The figures are listed below, for the full build alone and for the three
+builds merged.
+
+========  ==================  ==================  ==================  ==================
+Unit      Lines, 111          Branches, 111       Lines, merged       Branches, merged
+========  ==================  ==================  ==================  ==================
+ckpt      25 / 25, 100.0 %    4 / 4, 100.0 %      25 / 25, 100.0 %    4 / 4, 100.0 %
+common    4 / 4, 100.0 %      none                4 / 4, 100.0 %      none
+dc        268 / 268, 100.0 %  47 / 47, 100.0 %    268 / 268, 100.0 %  47 / 47, 100.0 %
+dtlb      127 / 127, 100.0 %  21 / 21, 100.0 %    127 / 127, 100.0 %  21 / 21, 100.0 %
+eau       311 / 311, 100.0 %  23 / 23, 100.0 %    314 / 314, 100.0 %  23 / 23, 100.0 %
+fed       75 / 75, 100.0 %    8 / 8, 100.0 %      75 / 75, 100.0 %    8 / 8, 100.0 %
+lq        448 / 448, 100.0 %  43 / 43, 100.0 %    448 / 448, 100.0 %  43 / 43, 100.0 %
+mhu       357 / 357, 100.0 %  31 / 31, 100.0 %    357 / 357, 100.0 %  31 / 31, 100.0 %
+regs      33 / 33, 100.0 %    10 / 10, 100.0 %    33 / 33, 100.0 %    10 / 10, 100.0 %
+rvt       302 / 305, 99.0 %   41 / 43, 95.3 %     305 / 305, 100.0 %  43 / 43, 100.0 %
+sc        92 / 92, 100.0 %    7 / 7, 100.0 %      92 / 92, 100.0 %    7 / 7, 100.0 %
+sq        362 / 372, 97.3 %   46 / 50, 92.0 %     362 / 372, 97.3 %   46 / 50, 92.0 %
+top       15 / 15, 100.0 %    none                15 / 15, 100.0 %    none
+========  ==================  ==================  ==================  ==================
 
 The lines and branches still open are listed below.
 
 ===============================  ===========  =============================================
-File                             Lines        Reason or missing stimulus
+File                             Lines        Missing stimulus
 ===============================  ===========  =============================================
-``rtl/rvt/wd_rvt_lvt.sv``        46-50,       case arms that end in ``return``, which
-                                 56-59        Verilator 5.052 gives no counter, so they read
-                                              zero although they run (a small model of the
-                                              same coding shows it)
-``rtl/mhu/wd_mhu_mshr.sv``       452-454      the same, in ``grant_state``
-``rtl/rvt/wd_rvt.sv``            554, 563     default arms of the resolution-cause counts,
-                                              not analysed
-``rtl/rvt/wd_rvt.sv``,           553,         a load on an untracked base, reached only in
-``rtl/rvt/wd_rvt_slot.sv``       118-119      the reduced tracking builds
-``rtl/sq/wd_sq_atomic.sv``       204-208      an atomic that waits on the fill of a younger
-                                              miss to its line, which the L2 answers with
-                                              an error (the specification does not say
-                                              whether the atomic then faults or retries)
-``rtl/sq/wd_cb.sv``              350-355      a commit-buffer miss accepted in the cycle
-                                              its MSHR wakes
+``rtl/sq/wd_sq_atomic.sv``       204-208      an atomic whose miss joins an MSHR in the
+                                              cycle that MSHR wakes, with or without an
+                                              L2 error
+``rtl/sq/wd_cb.sv``              350-355      a commit-buffer miss that joins an MSHR in
+                                              the cycle that MSHR wakes or the cycle after
 ===============================  ===========  =============================================
 
-Before the tests ``amo_kinds`` to ``atomic_mshr`` were added and the
-exclusions were written, the same run of the full build gave branch
-coverage of 74.0 % in the data cache, 72.2 % in the tracker, 86.3 % in the
-store queue, 91.3 % in the DTLB, 93.5 % in the load queue and 90.0 % in the
-registers, every unit had at least 93.9 % of its lines, and 16 cover points
-were never hit.
+The load-queue exclusions named two lines that an edit of the load queue had
+moved, so they excluded two covered lines and left the two default arms
+counted. They were moved to the default arms, and every exclusion now names
+its source text, so that the run stops when a line moves again.
 
-``make coverage`` took 1,466 s on the full build and 1,224 s on build 011,
-each including about 900 s of compilation of its instrumented test binary,
-on a machine shared with other builds (load average above 20).
-When ``make test`` has left its coverage files, the merged report of both
-builds took 6 s.
+The tracker's resolution counts have default arms that no load can reach,
+because a load is never INELIGIBLE and an sp-based load is never UNTRACKED.
+They are excluded. The case arms that ended in ``return``, which Verilator
+5.052 does not count, were rewritten, and the tracker now reaches 95.3 % of
+its branches in the full build and all of them with build 011 merged.
+
+``make coverage`` took 1,037 s for build 011 (the files of 111 and 110 were
+reused), most of it the compilation of its instrumented test binary, on a
+machine that other jobs kept at a load of about 25 on its 8 cores. When
+``make test`` has left its coverage files, the target only merges them and
+reports. With the files of the three builds in place it took 72 s, of which
+6.6 s were CPU time, on the same machine. Eight builds hold 456 files instead
+of 171, so the merge of eight should take under 20 s of CPU time. This
+has not been measured.
 
 4.3 Cover point counts
 ----------------------
 
-On the full build 6 of the 95 cover points were never hit, and with the
-reduced tracking build merged, 5 were never hit. They are listed below with
-the reason.
+Five cover points watched meetings that the Interface Specification rules
+out, so they could never be hit. Each was replaced by an assertion that the
+meeting never happens, and the misaligned-load point also by points on what a
+misaligned load does. The changes are listed below.
 
-==========================================  ===================================================
-Never hit                                   Reason
-==========================================  ===================================================
-``c_load_misaligned``                       cannot be hit under the Interface Specification:
-                                            misaligned loads are done in hardware, and a
-                                            misaligned LR reports its exception on the
-                                            store-completion port, which the point does not
-                                            watch
-``c_inv_beat``, ``c_down_beat``             cannot be hit under the Interface Specification:
-                                            the L2 sends no snoop for a line between its
-                                            grant and the acknowledgement
-``c_inv_filling``, ``c_down_filling``       cannot be hit under the Interface Specification:
-                                            snoop ready is low while a fill is offered to a
-                                            cache or in flight
-``c_res_untracked``                         reduced tracking builds only (hit in build 011)
-==========================================  ===================================================
+================================  ===========================================  ==============================
+Removed point                     Replaced by                                  Rule
+================================  ===========================================  ==============================
+``c_inv_beat``, ``c_down_beat``   ``a_snoop_not_beat`` (bound to the MSHRs),   the L2 sends no snoop for a
+                                  and ``a_no_snoop_in_grant`` (miss-handling   line between its grant and
+                                  checker): no snoop accepted for a line       the grant acknowledgement
+                                  from its first good grant beat to the
+                                  acknowledgement
+``c_inv_filling``,                ``a_snoop_not_filling`` (bound to the        snoop ready is low while a
+``c_down_filling``                MSHRs), and ``a_no_snoop_taken_in_fill``     fill is offered to a cache or
+                                  (miss-handling checker)                      in flight
+``c_load_misaligned``             ``c_load_split`` (second part of a           misaligned loads are done in
+                                  line-crossing load merged),                  hardware, and a misaligned LR
+                                  ``c_lr_misaligned`` (misaligned LR fault on  raises the misaligned
+                                  the store-completion port) and the           exception
+                                  assertion ``a_no_load_misaligned`` (no
+                                  result carries the cause)
+================================  ===========================================  ==============================
 
-Every other point was hit, among them recovery with each base in each
-state, every drop cause, every replay cause, both migration directions, and
-invalidations and downgrades of lines waiting in and leaving the writeback
-buffer.
+With the three builds merged every one of the 92 points was hit, the least
+often ``c_recover_sp_unknown`` and ``c_recover_s0_unknown`` (6 hits each),
+``c_down_sending`` (13) and ``c_inv_sending`` (19). In the full build alone
+only ``c_res_untracked`` is never hit, since every register is tracked there.
+No assertion failed in any test of the three builds, the new ones included.
 
 5. Mutants
 ==========
