@@ -523,7 +523,8 @@ class wd_tb_closure extends wd_tb_streams;
 
   // A younger load misses first, and the older store, held at commit for a
   // swept number of cycles, drains into the same line around its fill. The
-  // L2 latency is fixed so that each hold gives its own meeting cycle.
+  // L2 latency is fixed so that each hold gives its own meeting cycle. A hold
+  // writes back no earlier than D+6, as a uop that executes after dispatch.
   task test_drain_on_fill();
     wd_tb_gen    gen = new("drain_on_fill");
     logic [63:0] region = wd_tb_ptw::RAM_VA + 64'h0006_0000;
@@ -536,7 +537,7 @@ class wd_tb_closure extends wd_tb_streams;
         logic [63:0] line = region + 64'(64 * (2 * hold + side));
         void'(gen.load_address(20, line));
         pause(gen);
-        void'(hold_commit(gen, hold));
+        void'(hold_commit(gen, 6 + hold));
         void'(gen.store(10 + side, 20, 8 * side));
         void'(gen.load(14, 20, 32 + 8 * side));
         void'(gen.load(15, 20, 8 * side, 3, 1));
@@ -569,7 +570,7 @@ class wd_tb_closure extends wd_tb_streams;
         logic [63:0] line = region + 64'(64 * (2 * hold + side));
         void'(gen.load_address(20, line + 64'(8 * side)));
         pause(gen);
-        void'(hold_commit(gen, hold));
+        void'(hold_commit(gen, 6 + hold));
         if (side == 0) void'(gen.amo_add(22, 20, 11));
         else begin
           void'(gen.lr(22, 20));
