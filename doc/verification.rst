@@ -444,6 +444,14 @@ File                             Lines        Missing stimulus
                                               the cycle that MSHR wakes or the cycle after
 ===============================  ===========  =============================================
 
+The tests ``drain_on_fill`` and ``atomic_on_fill`` aim at these lines. They
+sweep the start of a store drain or an atomic over the fill of a younger
+load's miss to the same line, with a fixed L2 latency. Run on the full build
+alone, both pass, but all 78 commit-buffer misses and all 113 atomic misses
+that joined an MSHR did so before its wake, so the lines stay open. Whether
+the MHU can answer a miss with an MSHR in that MSHR's wake cycle has not been
+analysed.
+
 The load-queue exclusions named two lines that an edit of the load queue had
 moved, so they excluded two covered lines and left the two default arms
 counted. They were moved to the default arms, and every exclusion now names
