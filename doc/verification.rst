@@ -448,9 +448,11 @@ The tests ``drain_on_fill`` and ``atomic_on_fill`` aim at these lines. They
 sweep the start of a store drain or an atomic over the fill of a younger
 load's miss to the same line, with a fixed L2 latency. Run on the full build
 alone, both pass, but all 78 commit-buffer misses and all 113 atomic misses
-that joined an MSHR did so before its wake, so the lines stay open. Whether
-the MHU can answer a miss with an MSHR in that MSHR's wake cycle has not been
-analysed.
+that joined an MSHR did so before its wake, so the lines stay open. An MSHR
+wakes in its hold phase, in which it refuses new misses to its line, so these
+lines can be reached only if a cache passes the MHU's answer on a cycle or
+more after the MHU gave it. That latency has not been analysed, so the lines
+are not excluded.
 
 The load-queue exclusions named two lines that an edit of the load queue had
 moved, so they excluded two covered lines and left the two default arms
