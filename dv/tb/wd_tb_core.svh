@@ -1275,22 +1275,9 @@ class wd_tb_core;
 
   // Necessary conditions of a claim that the testbench can see
   function void check_claim(wd_tb_uop uop);
-    logic [63:0] paddr;
-    // The block forms the address from the base it delivered, which can be
-    // stale when its producer is owed a replay
-    logic [63:0] vaddr = uop.wrong_path || uop.src1 != null && uop.src1.done ?
-                         uop.base_value() + {{32{uop.dec.imm[31]}}, uop.dec.imm} : uop.insn.address;
-    int          bytes = 1 << uop.insn.size;
     if (!early_enabled) log.error("claim", $sformatf("claim with EARLY_EN clear: %s", uop.describe()));
     if (holdoff_seq >= 0 && cycle > holdoff_start)
       log.error("claim", $sformatf("claim during TLB hold-off: %s", uop.describe()));
-    if (uop.wrong_path && (uop.src1 != null && !uop.src1.done)) return;
-    if (vaddr[63:6] != (vaddr + 64'(bytes - 1)) >> 6)
-      log.error("claim", $sformatf("claimed a line-crossing load: %s", uop.describe()));
-    if (!wd_tb_ptw::translate(vaddr, paddr))
-      log.error("claim", $sformatf("claimed a load to an unmapped page: %s", uop.describe()));
-    else if (!wd_tb_ptw::cacheable(paddr))
-      log.error("claim", $sformatf("claimed a non-cacheable load: %s", uop.describe()));
     foreach (rob[i]) begin
       wd_tb_uop older = rob[i];
       logic [63:0] start;
@@ -1304,6 +1291,23 @@ class wd_tb_core;
       if (older.wrong_path || uop.wrong_path) continue;
       uop.claim_stores.push_back(older);
     end
+  endfunction
+
+  // The address of a claim is the one the reference model forms at T2. A
+  // base that is KNOWN from a learned load value keeps that value through
+  // every addi chained on it, stale or not, so neither the trace address nor
+  // the base producer's own value gives the block's address.
+  function void check_claim_address(wd_tb_uop uop, logic [63:0] vaddr);
+    logic [63:0] paddr;
+    int          bytes = 1 << uop.insn.size;
+    if (vaddr[63:6] != (vaddr + 64'(bytes - 1)) >> 6)
+      log.error("claim", $sformatf("claimed a line-crossing load at %h (model address at T2): %s",
+                                   vaddr, uop.describe()));
+    if (!wd_tb_ptw::translate(vaddr, paddr))
+      log.error("claim", $sformatf("claimed a load to an unmapped page at %h: %s", vaddr,
+                                   uop.describe()));
+    else if (!wd_tb_ptw::cacheable(paddr))
+      log.error("claim", $sformatf("claimed a non-cacheable load at %h: %s", vaddr, uop.describe()));
   endfunction
 
   // The claim's overlap rule is judged at commit against the trace addresses
@@ -1537,6 +1541,7 @@ class wd_tb_core;
     // Resolution
     if (uop.claimed && !pred.res_possible)
       log.error("model", $sformatf("claimed a load the model cannot resolve: %s", uop.describe()));
+    if (uop.claimed && pred.res_possible) check_claim_address(uop, pred.vaddr);
     if (!uop.is_load()) return;
     if (pred.res_possible) begin
       int     bytes = 1 << uop.insn.size;
