@@ -43,7 +43,8 @@ full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
   replay_stale_base va_canonical sustained_throughput recovery_branch_commits"
 closure_tests="amo_kinds base_restore base_flush sc_paths and_idioms ctrl_writes nc_early wb_snoops atomic_mshr"
 kill_tests="kill_walk_across_sfence kill_sc_other_line"
-full_tests="$full_tests $closure_tests $kill_tests"
+recovery_tests="recovery_positions recovery_full_queues recovery_sequences"
+full_tests="$full_tests $closure_tests $kill_tests $recovery_tests"
 # Seeds that failed in make regress, run on the full build only
 seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)
 all_combos="111 110 101 100 011 010 001 000"
