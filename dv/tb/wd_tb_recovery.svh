@@ -33,8 +33,8 @@ class wd_tb_recovery extends wd_tb_kill;
   localparam int TRIG_REPLAY       = 6;
   localparam int TRIG_WALK         = 7;
   localparam int TRIG_HEAD         = 8;
-  localparam int TRIG_LQ_FULL      = 9;
-  localparam int TRIG_SQ_FULL      = 10;
+  localparam int TRIG_FULL         = 9;
+  localparam int TRIG_SLOW_STORE   = 10;
   localparam int TRIG_INNER        = 11;
 
   localparam longint HOLD = 64'sh7fff_ffff_ffff;
@@ -363,6 +363,7 @@ class wd_tb_recovery extends wd_tb_kill;
   function void steer();
     wd_tb_uop inner = null;
     longint   at = -1;
+    bit       absent = 0;
 
     // Forced flush after a recovery, from the oldest uncommitted uop
     if (flush_due == cycle + 1) begin
@@ -438,17 +439,30 @@ class wd_tb_recovery extends wd_tb_kill;
         if (vif.lsu_ptw_req.valid && vif.ptw_lsu_req_ready) at = cycle + current.delay;
       TRIG_HEAD:
         if (core.rob.size() > 0 && core.rob[0] == steered) at = cycle + current.delay;
-      TRIG_LQ_FULL:
-        if (seen(EV_LQ_FULL, cycle)) at = cycle + current.delay;
-      TRIG_SQ_FULL:
-        if (seen(EV_SQ_FULL, cycle)) at = cycle + current.delay;
+      TRIG_FULL:
+        if (seen(EV_LQ_FULL, cycle) || seen(EV_SQ_FULL, cycle)) at = cycle + current.delay;
+      // An older store waiting for a slow source issues in the cycle that
+      // source writes back, so the recovery is set 2 before to 2 after it
+      TRIG_SLOW_STORE: begin
+        foreach (core.rob[i]) begin
+          wd_tb_uop store = core.rob[i];
+          if (store.seq > steered.seq || !store.has_address() || store.issued) continue;
+          if (store.src2 != null && !store.src2.done && store.src2.wb_at >= 0)
+            at = store.src2.wb_at + current.delay - 2;
+        end
+        // Rounds without a slow store release the branch at once
+        if (at < 0) begin
+          absent = 1;
+          at = cycle + 1;
+        end
+      end
       TRIG_INNER:
         foreach (core.rob[i])
           if (core.rob[i].mispredict && core.rob[i].seq > steered.seq && !core.rob[i].resolved &&
               core.rob[i].d_cycle < cycle) at = cycle + current.delay;
       default: ;
     endcase
-    if (at >= 0) fired[current.trigger]++;
+    if (at >= 0 && !absent) fired[current.trigger]++;
     else if (cycle - steer_start > 60) begin
       timeouts++;
       at = cycle + 1;
@@ -525,7 +539,7 @@ class wd_tb_recovery extends wd_tb_kill;
     $display("measure: allocations checked in order 0/1/2 cycles after a recovery or flush: loads %0d/%0d/%0d, stores %0d/%0d/%0d",
              alloc_checked_after[0][0], alloc_checked_after[0][1], alloc_checked_after[0][2],
              alloc_checked_after[1][0], alloc_checked_after[1][1], alloc_checked_after[1][2]);
-    $display("measure: triggers fired: decode-load %0d decode-store %0d issue-load %0d issue-store %0d claim %0d snoop %0d replay %0d walk %0d head %0d lq-full %0d sq-full %0d inner %0d; timeouts %0d; directed snoops %0d",
+    $display("measure: triggers fired: decode-load %0d decode-store %0d issue-load %0d issue-store %0d claim %0d snoop %0d replay %0d walk %0d head %0d full %0d slow-store %0d inner %0d; timeouts %0d; directed snoops %0d",
              fired[0], fired[1], fired[2], fired[3], fired[4], fired[5], fired[6], fired[7], fired[8],
              fired[9], fired[10], fired[11], timeouts, snoops_sent);
     $display("measure: walks started within 2 cycles of a recovery for a page only killed loads wanted: %0d",
@@ -565,18 +579,22 @@ class wd_tb_recovery extends wd_tb_kill;
         void'(wrong.branch());
         continue;
       end
-      case (i % 10)
-        0, 4:    void'(wrong.load(16 + i % 4, 2, -8 * (slot + 1)));
-        1:       void'(wrong.store(12, 2, -8 * (slot + 1)));
-        2:       void'(wrong.load(17, 20, 8 * ((i + 3 * round) % 32)));
-        3:       void'(wrong.store(13, 20, 8 * ((i + 3 * round) % 32)));
-        5:       void'(wrong.load(18, 17, 0));
-        6:       begin
+      // Loads of words no store in flight writes come first, so that
+      // they can be claimed, and the stores come last
+      if (i < length - 5) case (i % 6)
+        0, 3:    void'(wrong.load(16 + i % 4, 2, -8 * (slot + 9)));
+        1:       void'(wrong.load(17, 20, 8 * ((i + 3 * round) % 32)));
+        2:       void'(wrong.load(18, 17, 0));
+        4:       begin
           void'(wrong.load_address(21, cold_page(round * 3 + i)));
           void'(wrong.alu("or", 22, 21, 21));
+          void'(wrong.load(19, 22, 8 * (i % 8)));
         end
-        7:       void'(wrong.load(19, 22, 8 * (i % 8)));
-        8:       void'(wrong.load(16, 8, -8 * (slot + 1)));
+        default: void'(wrong.load(16, 8, -8 * (slot + 9)));
+      endcase
+      else case (i % 3)
+        0:       void'(wrong.store(12, 2, -8 * (slot + 1)));
+        1:       void'(wrong.store(13, 20, 8 * ((i + 3 * round) % 32)));
         default: void'(wrong.store(14, 8, -8 * (slot + 1)));
       endcase
     end
@@ -593,12 +611,17 @@ class wd_tb_recovery extends wd_tb_kill;
     void'(gen.load(16, 2, -8 * ((slot + 3) % 8 + 1)));
     void'(gen.load(17, 20, 8 * ((round * 5) % 32)));
     void'(gen.alu("or", 23, 20, 20));
+    if (round % 4 == 3) begin
+      void'(slow_copy(gen, 25, 11, 12 + round % 3));
+      void'(gen.store(25, 2, -8 * ((slot + 6) % 8 + 1)));
+    end
     branch = gen.branch();
     wrong_path_mix(gen, branch, round, wrong_length, inner);
     gen.trace.mispredict[branch] = round % 3;
-    for (int i = 0; i < 4; i++) void'(gen.load(16 + i, 2, -8 * ((slot + i) % 8 + 1)));
-    void'(gen.load(17, 20, 8 * ((round + 3) % 32)));
     void'(gen.store(11, 2, -8 * ((slot + 5) % 8 + 1)));
+    for (int i = 0; i < 3; i++) void'(gen.load(16 + i, 2, -8 * ((slot + i) % 8 + 1)));
+    void'(gen.load(17, 20, 8 * ((round + 3) % 32)));
+    void'(gen.load(19, 2, -8 * ((slot + 3) % 8 + 1)));
     void'(gen.load(18, 2, -8 * ((slot + 5) % 8 + 1)));
     void'(gen.load(19, 23, 8 * ((3 * round + 1) % 32)));
     void'(gen.load(16, 8, -8 * ((slot + 2) % 8 + 1)));
@@ -653,6 +676,7 @@ class wd_tb_recovery extends wd_tb_kill;
     add_plan(TRIG_WALK, 1, 3);
     add_plan(TRIG_HEAD, 1, 1, 0, 1);
     add_plan(TRIG_DECODE_LOAD, 1, 2, 0, 2);
+    add_plan(TRIG_SLOW_STORE, 0, 4);
     start_run(gen);
     core.issue_delay_pct = 5;
     l2.snoop_pct = 8;
@@ -666,12 +690,14 @@ class wd_tb_recovery extends wd_tb_kill;
     expect_positions(0, EV_KILL_ALLOC, 10, 1, 2);
     expect_positions(0, EV_KILL_D4, 5);
     expect_positions(0, EV_KILL_I4, 3);
-    if (stack_cache) expect_positions(0, EV_KILL_D6, 5);
-    expect_positions(0, EV_CLAIM, 5, 1, 2);
-    expect_positions(0, EV_SNOOP_INV, 2);
+    if (stack_cache && fed) expect_positions(0, EV_KILL_D6, 3);
+    if (fed) expect_positions(0, EV_CLAIM, 3, 1, 2);
+    expect_positions(0, EV_SNOOP_INV, 3);
     expect_positions(0, EV_COMMIT, 10);
-    expect_positions(0, EV_STORE_ISSUE, 3);
+    expect_positions(0, EV_STORE_ISSUE, 2);
     expect_positions(0, EV_RESULT, 10);
+    expect_positions(0, EV_REPLAY, 5);
+    expect_positions(0, EV_WALK, 1, 1, 2);
     expect_at_least("flushes 1 cycle after a recovery", flush_after[1], 3);
     expect_at_least("flushes 2 cycles after a recovery", flush_after[2], 3);
     expect_at_least("loads allocated in the cycle after a recovery or flush, order checked",
@@ -709,27 +735,28 @@ class wd_tb_recovery extends wd_tb_kill;
       end
       gen.trace.wrong_path[branch] = wrong.trace.insns;
       gen.trace.mispredict[branch] = 0;
-      for (int i = 0; i < 8; i++) void'(gen.load(16 + i % 4, 2, -8 * (i + 1)));
       void'(gen.store(11, 2, -8 * (round % 8 + 1)));
+      for (int i = 0; i < 8; i++) void'(gen.load(16 + i % 4, 2, -8 * (i + 1)));
       void'(gen.load(18, 2, -8 * (round % 8 + 1)));
       for (int i = 0; i < 4; i++) void'(gen.load(17, 20, 8 * ((i + round) % 32)));
     end
     plan.delete();
-    add_plan(TRIG_LQ_FULL, 1, 3);
-    add_plan(TRIG_SQ_FULL, 1, 3);
+    add_plan(TRIG_FULL, 1, 3);
     start_run(gen);
     core.rob_limit = 200;
     l2.snoop_pct = 4;
     end_run("recovery_full_queues");
 
     expect_at_least("recoveries", recover_cycles.size(), 24);
-    expect_at_least("lq-full trigger fired", fired[TRIG_LQ_FULL], 10);
-    expect_at_least("sq-full trigger fired", fired[TRIG_SQ_FULL], 10);
+    expect_at_least("full-queue trigger fired", fired[TRIG_FULL], 20);
     expect_positions(0, EV_LQ_FULL, 3, 1, 2);
     expect_positions(0, EV_SQ_FULL, 3, 1, 2);
     expect_positions(0, EV_ALLOC_LD, 10, -2, -1);
+    expect_positions(0, EV_ALLOC_ST, 5, -1, -1);
     expect_at_least("loads allocated in the cycle after a recovery, order checked",
                     alloc_checked_after[0][1], 20);
+    expect_at_least("stores allocated in the cycle after a recovery, order checked",
+                    alloc_checked_after[1][1], 10);
     finish_counters();
   endtask
 
@@ -748,6 +775,7 @@ class wd_tb_recovery extends wd_tb_kill;
     add_plan(TRIG_HEAD, 1, 2);
     add_plan(TRIG_INNER, 1, 2, 1, 1);
     add_plan(TRIG_HEAD, 1, 1, 0, 2);
+    add_plan(TRIG_INNER, 1, 2, 2, 2);
     add_plan(TRIG_DECODE_LOAD, 2, 3, 0, 1);
     start_run(gen);
     core.commit_min = 1;
