@@ -611,7 +611,7 @@ class wd_tb_recovery extends wd_tb_kill;
     void'(gen.load(16, 2, -8 * ((slot + 3) % 8 + 1)));
     void'(gen.load(17, 20, 8 * ((round * 5) % 32)));
     void'(gen.alu("or", 23, 20, 20));
-    if (round % 4 == 3) begin
+    if (round % 2 == 1) begin
       void'(slow_copy(gen, 25, 11, 12 + round % 3));
       void'(gen.store(25, 2, -8 * ((slot + 6) % 8 + 1)));
     end
@@ -716,7 +716,7 @@ class wd_tb_recovery extends wd_tb_kill;
     wd_tb_gen gen = new("recovery_full_queues");
     watchdog = 1000000;
     setup_program(gen);
-    for (int round = 0; round < 24; round++) begin
+    for (int round = 0; round < 36; round++) begin
       wd_tb_gen wrong = new("wrong");
       int       branch;
       bit       loads = round % 2 == 0;
@@ -743,14 +743,16 @@ class wd_tb_recovery extends wd_tb_kill;
       for (int i = 0; i < 4; i++) void'(gen.load(17, 20, 8 * ((i + round) % 32)));
     end
     plan.delete();
+    // Five entries against two queue kinds, so that both meet every delay
+    add_plan(TRIG_FULL, 1, 2);
     add_plan(TRIG_FULL, 1, 3);
     start_run(gen);
     core.rob_limit = 200;
     l2.snoop_pct = 4;
     end_run("recovery_full_queues");
 
-    expect_at_least("recoveries", recover_cycles.size(), 24);
-    expect_at_least("full-queue trigger fired", fired[TRIG_FULL], 20);
+    expect_at_least("recoveries", recover_cycles.size(), 36);
+    expect_at_least("full-queue trigger fired", fired[TRIG_FULL], 30);
     expect_positions(0, EV_LQ_FULL, 3, 1, 2);
     expect_positions(0, EV_SQ_FULL, 3, 1, 2);
     expect_positions(0, EV_ALLOC_LD, 10, -2, -1);
