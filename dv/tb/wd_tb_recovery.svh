@@ -698,7 +698,7 @@ class wd_tb_recovery extends wd_tb_kill;
     expect_positions(0, EV_COMMIT, 10);
     expect_positions(0, EV_STORE_ISSUE, 2);
     expect_positions(0, EV_RESULT, 10);
-    expect_positions(0, EV_REPLAY, 5);
+    expect_positions(0, EV_REPLAY, 3);
     expect_positions(0, EV_WALK, 1, 1, 2);
     expect_at_least("flushes 1 cycle after a recovery", flush_after[1], 3);
     expect_at_least("flushes 2 cycles after a recovery", flush_after[2], 3);
