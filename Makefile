@@ -28,12 +28,13 @@ export CCACHE_SLOPPINESS := include_file_mtime,include_file_ctime,pch_defines,ti
 .PHONY: ci lint test elab coverage formal mutants mutants-gate regress model synth pnr regs regs-check clean
 
 # Every stage runs even when an earlier one fails, so that one run reports all.
-# Coverage, formal and the mutant rows of the units without a unit testbench
-# are not yet part of the gate (see the README's known issues).
+# Coverage follows the tests and merges the databases they leave.
 ci:
 	@status=0; \
-	for target in lint elab test formal mutants-gate; do \
-	  $(MAKE) --no-print-directory $$target || status=1; \
+	TIMEFORMAT="ci stage %R s wall, %U s user, %S s system"; \
+	for target in lint elab test coverage formal mutants-gate; do \
+	  echo "ci stage $$target"; \
+	  time $(MAKE) --no-print-directory $$target || status=1; \
 	done; \
 	exit $$status
 

@@ -98,7 +98,9 @@ or s0.
 A stack-cache read port takes a request in cycle X, either from the early
 address unit (``eau_sc_rd_req``) or from the load queue (``lq_sc_rd_req``), never
 both. The load queue announces in X-1, on ``lq_eau_sc_busy``, the ports it will
-use in X. ``eau_sc_rd_kill`` in X+1 cancels the early request of cycle X: no
+use in X. The stack cache registers this announcement as the claim of the
+port for its banks, so a request cancelled in X still reads the banks and gets
+no response. ``eau_sc_rd_kill`` in X+1 cancels the early request of cycle X: no
 response is given and no miss is sent. The response ``sc_lq_rd_rsp`` is valid in
 X+1 and carries the two doublewords from ``paddr[5:3]`` onward (the second is
 undefined when ``paddr[5:3]`` is 7), the hit flag and the request tag. On a miss
@@ -112,7 +114,9 @@ For each load pipe the load queue drives ``lq_dc_index_e2`` in E2 (virtual
 address bits 11:0) and ``lq_dc_req_e3`` in E3 (physical address, size, tag; a
 low valid cancels). ``dc_lq_rsp_e4`` is valid in E4 with hit, bank conflict,
 miss acceptance and the same two-doubleword data as the stack cache. A bank
-conflict or an unaccepted miss is replayed from the load queue. Early
+conflict or an unaccepted miss is replayed from the load queue. The banks are
+claimed from the E2 index and the E3 tag compare, so a request cancelled in E3
+still reads them and its response is not valid. Early
 data-cache loads from the EIQ are offered on ``eau_lq_dc_req`` and enter E2 of a
 pipe that no issue or reissue uses in that cycle.
 

@@ -1125,7 +1125,7 @@ class wd_tb_core;
       foreach (presented[i]) begin
         wd_tb_uop uop = presented[i];
         uop.d_cycle = cycle;
-        if (uop.insn.wb_delay > 0) uop.wb_at = cycle + uop.insn.wb_delay;
+        if (uop.insn.wb_delay > 0) uop.wb_at = cycle + (uop.insn.wb_delay < 6 ? 6 : uop.insn.wb_delay);
         uop.trackable = uop.dec.op inside {OP_ADDI, OP_LUI, OP_AUIPC, OP_ADD, OP_SUB, OP_OR,
                                            OP_XOR, OP_AND};
         uop.needs_wb = writes_integer(uop.dec) && !(uop.dec.op inside {OP_LOAD, OP_AMO, OP_LR,
