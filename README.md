@@ -112,13 +112,13 @@ they are for the full build.
 | worst snoop answer under bursts, misses, migrations | at most 8 cycles | 6 cycles over 1,106 snoops | `make test` (`snoop_burst`) |
 | alternating sp and non-sp accesses to one line, worst round | at most 400 cycles | 206 cycles | `make test` (`migration_progress`) |
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 785 and 512, GetM 1,027 and 1,680, PutM 847 and 1,813, clean evictions 452 and 187 | `make test` (`programs`) |
-| random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | first run: `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; after the testbench fixes in the known issues: 12 of the 13 failing top-level seeds pass (`make test`), all 400 unit seeds pass | `make regress` |
+| random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | first run: `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; after the testbench fixes: the 13 failing top-level seeds pass (`make test`), all 400 unit seeds pass; the other 387 top-level seeds have not been rerun since | `make regress` |
 | units alone, ASAP7 slow corner before placement, 30 % port budgets: worst setup slack, cells | 2.5 ns | see the synthesis table below | `make synth`, `syn/run.sh unit` |
 | clock, whole block (full build), before placement | 2.5 ns | WC setup slack -829.0 ps, BC setup slack +134.5 ps; hold -18.9 ps (WC) and -10.0 ps (BC) at ports with a 0 ps minimum input delay; 1,390,444 cells | `make synth` |
 | mutant rows killed | 30 of 30, at most 2 waived | 18 killed of 19 run, 1 survivor that is equivalent (M13), 1 line gone (M14), 10 not run | `make mutants` (rows named) |
 | wd_regs alone, routed | 2.5 ns | setup slack +887 ps (slow), +1340 ps (fast), hold met, 0 DRC | `make pnr` |
-| line and branch coverage of `rtl/`, every unit | 90 % each | full build: lines 95.6 % or more in every unit, branches 90.3 % or more in every unit but the tracker (75.9 %); builds 111 and 011 merged: tracker branches 79.6 % | `make coverage` (`COVERAGE_COMBOS="111"`, then `"111 011"`) |
-| cover points hit | every point | 89 of 95 on the full build, 90 of 95 with build 011 merged | `make coverage` (same runs) |
+| line and branch coverage of `rtl/`, every unit | 90 % each | builds 111, 110 and 011 merged: 100 % of lines and branches in every unit but the store queue (97.3 % of lines, 92.0 % of branches); full build alone: at least 97.3 % of lines and 92.0 % of branches in every unit | `make coverage` (`COVERAGE_COMBOS="111 110 011"`) |
+| cover points hit | every point | 92 of 92 (full build alone 91, `c_res_untracked` needs reduced tracking) | `make coverage` (same run) |
 
 The secondary-miss and migration counts that `programs` prints for the large
 programs are estimates made by the testbench from the L2 port and the steering
@@ -215,16 +215,14 @@ failing it.
 - `make pnr` covers `wd_regs` only. The store queue, early address unit and
   data cache are above 40,000 cells and can be laid out only at reduced size,
   which is not yet written.
-- `make coverage` is not in CI, and only builds 111 and 011 have been run
-  through it. The tracker stays below 90 % of branches (79.6 %):
-  nine case arms of two of its functions ended in `return`, which Verilator
-  5.052 does not count although they run, and two default arms have not
-  been analysed. Those functions (and one of the same form in the
-  miss-handling unit) have since been rewritten without returns in case
-  arms, and coverage has not been measured again. Five cover points cannot
-  be hit under the Interface Specification (misaligned load result, and
-  snoops during grant beats or a fill), so the target fails until the points
-  or the specification change. The tracker unit testbench is not instrumented.
+- `make coverage` has been run by itself on builds 111, 110 and 011 only,
+  where it passes. The other five builds were not run through it outside CI,
+  because each instrumented test build took 10 to 35 minutes on the shared
+  machine.
+- Ten store-queue lines stay uncovered (`wd_sq_atomic.sv` 204-208,
+  `wd_cb.sv` 350-355): a miss that joins an MSHR in the cycle it wakes.
+  `drain_on_fill` and `atomic_on_fill` did not reach them, and whether they
+  can be reached has not been analysed.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded
   machine: `programs` ran past it once while the machine's load average was
   above 20.
@@ -245,15 +243,6 @@ failing it.
   first replay of a load of that line, skipping loads that an older
   overlapping store could replay. A store-load replay that the model cannot
   attribute to a store could still date an invalidation too early.
-- `random_stream+86` fails: the testbench reports a claimed load that crosses
-  a line. `make regress` first failed 13 of its 400 top-level seeds on this
-  check. In the one traced (seed 29 of `random_stream`) the base was
-  delivered by a load already marked for replay, and the block formed the
-  address from that stale value, which the Interface Specification allows
-  (section 4.4). The check now takes the address from the delivered base
-  when the base's producer has written back, and 12 of the 13 seeds pass in
-  `make test`. Seed 86 has not been traced. The other 387 seeds have not
-  been rerun since the check changed.
 - The tracker unit testbench gave no verdict line for a run stopped by an
   assertion, so a seed that fails that way cannot be listed in the suite.
   Its 400 seeds all passed after a fix of the testbench (a group decoded in
