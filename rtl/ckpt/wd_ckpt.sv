@@ -54,6 +54,7 @@ module wd_ckpt
   logic          [NUM_CKPT-1:0]                row_valid;
   ver_t          [NUM_CKPT-1:0][ NUM_GPRS-1:0] row_ver;
   wd_rvt_entry_t [NUM_CKPT-1:0][NUM_BASES-1:0] row_base;
+  wd_rvt_entry_t [NUM_CKPT-1:0][NUM_BASES-1:0] row_base_learned;
   wd_tails_t     [NUM_CKPT-1:0]                row_tails;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -102,10 +103,7 @@ module wd_ckpt
     for (genvar base_idx = 0; base_idx < NUM_BASES; base_idx++) begin : g_base
       if (is_tracked(base_reg(base_idx), TRACK_ALL_GPRS)) begin : g_tracked
         wd_rvt_entry_t base_wr;
-        // Only the state and the captured value are taken from the learn
-        /* verilator lint_off UNUSEDSIGNAL */
         wd_rvt_entry_t base_learned;
-        /* verilator lint_on UNUSEDSIGNAL */
         logic          base_capture;
         wd_rstate_e    state_q;
         rob_tag_t      tag_q;
@@ -140,8 +138,10 @@ module wd_ckpt
         assign row_base[ckpt][base_idx].tag   = tag_q;
         assign row_base[ckpt][base_idx].raw   = raw_q;
         assign row_base[ckpt][base_idx].delta = delta_q;
+        assign row_base_learned[ckpt][base_idx] = base_learned;
       end else begin : g_untracked
         assign row_base[ckpt][base_idx] = '0;
+        assign row_base_learned[ckpt][base_idx] = '0;
       end
     end
   end
@@ -150,19 +150,45 @@ module wd_ckpt
   // Recovery read
   // ==========================================================================
 
-  // One 24:1 row mux behind the recovery id. The restored value is still
-  // raw + delta, so no add sits on this path.
+  // The recovery id is decoded once for the restore, and the row is read by
+  // AND-OR. Learns of this cycle are applied to every row before the read,
+  // so the restored bases hold them with no learn logic behind the id, and
+  // the restored value is still raw + delta, with no add on this path.
+  logic [NUM_CKPT-1:0] rd_select;
+
   always_comb begin
-    ckpt_rvt_rd_row   = '0;
-    ckpt_rvt_rd_valid = 1'b0;
     for (int ckpt = 0; ckpt < NUM_CKPT; ckpt++) begin
-      if (rvt_ckpt_rd_id == ckpt_id_t'(ckpt)) begin
-        ckpt_rvt_rd_row.ver   = row_ver[ckpt];
-        ckpt_rvt_rd_row.base  = row_base[ckpt];
-        ckpt_rvt_rd_row.tails = row_tails[ckpt];
-        ckpt_rvt_rd_valid     = row_valid[ckpt];
+      rd_select[ckpt] = (rvt_ckpt_rd_id == ckpt_id_t'(ckpt));
+    end
+  end
+
+  always_comb begin
+    ckpt_rvt_rd_row.ver  = '0;
+    ckpt_rvt_rd_row.base = '0;
+    ckpt_rvt_rd_valid    = 1'b0;
+    for (int ckpt = 0; ckpt < NUM_CKPT; ckpt++) begin
+      if (rd_select[ckpt]) begin
+        ckpt_rvt_rd_row.ver  = ckpt_rvt_rd_row.ver | row_ver[ckpt];
+        ckpt_rvt_rd_row.base = ckpt_rvt_rd_row.base | row_base_learned[ckpt];
+        ckpt_rvt_rd_valid    = ckpt_rvt_rd_valid | row_valid[ckpt];
       end
     end
   end
+
+  // Every unit's kill waits on the tails, so they take a mux tree of their
+  // own on the id bits instead of sharing the restore decode, whose lines
+  // each drive several hundred row bits.
+  localparam int unsigned CKPT_SPAN = 1 << $bits(ckpt_id_t);
+
+  wd_tails_t [CKPT_SPAN-1:0] span_tails;
+
+  always_comb begin
+    span_tails = '0;
+    for (int ckpt = 0; ckpt < NUM_CKPT; ckpt++) begin
+      span_tails[ckpt] = row_tails[ckpt];
+    end
+  end
+
+  assign ckpt_rvt_rd_row.tails = span_tails[rvt_ckpt_rd_id];
 
 endmodule

@@ -83,23 +83,26 @@ module wd_rvt
     end
   end
 
+  // A learn is aged once, against a recovery in the cycle it arrives. One
+  // squashed by a recovery in the cycle it is applied is still applied,
+  // which keeps the recovery inputs off every learn path. Its tag is younger
+  // than the branch and unique in flight, so only state that the recovery
+  // drops can wait on it: T1 and T2, LVT registers written since the
+  // checkpoint, and the rows of younger branches. The rows of older
+  // branches and registers not written since wait on older tags.
   logic          [NUM_LEARN-1:0] learn_valid_q;
   rob_tag_t      [NUM_LEARN-1:0] learn_tag_q;
   xlen_t         [NUM_LEARN-1:0] learn_value_q;
-  rob_tag_t                      learn_oldest_q;
   wd_rvt_learn_t [NUM_LEARN-1:0] learn;
-  wd_rvt_learn_t [NUM_LEARN-1:0] learn_unaged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      learn_valid_q  <= '0;
-      learn_oldest_q <= '0;
+      learn_valid_q <= '0;
     end else begin
       for (int port = 0; port < NUM_LEARN; port++) begin
         learn_valid_q[port] <= all_rvt_learn[port].valid && (all_rvt_learn[port].rd != '0) &&
                                !learn_squashed(all_rvt_learn[port].rob_tag, oldest_start_q);
       end
-      learn_oldest_q <= oldest_start_q;
     end
   end
 
@@ -114,20 +117,9 @@ module wd_rvt
 
   always_comb begin
     for (int port = 0; port < NUM_LEARN; port++) begin
-      learn[port].valid = learn_valid_q[port] && !learn_squashed(learn_tag_q[port], learn_oldest_q);
+      learn[port].valid   = learn_valid_q[port];
       learn[port].rob_tag = learn_tag_q[port];
-      learn[port].value = learn_value_q[port];
-    end
-  end
-
-  // T1, T2 and checkpoint writes take the learns before the aging against a
-  // recovery of this cycle, because that kill drops all three. This keeps the
-  // recovery inputs off the T2 add.
-  always_comb begin
-    for (int port = 0; port < NUM_LEARN; port++) begin
-      learn_unaged[port].valid   = learn_valid_q[port];
-      learn_unaged[port].rob_tag = learn_tag_q[port];
-      learn_unaged[port].value   = learn_value_q[port];
+      learn[port].value   = learn_value_q[port];
     end
   end
 
@@ -290,7 +282,7 @@ module wd_rvt
   // learns are applied to the LVT side alone, ahead of the bypass.
   function automatic wd_rvt_entry_t t1_read_entry(gpr_t reg_idx);
     wd_rvt_entry_t result;
-    result = apply_learn(lvt_rvt_entry[reg_idx], learn_unaged);
+    result = apply_learn(lvt_rvt_entry[reg_idx], learn);
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       if (t2_uop[slot].valid && t2_uop[slot].writes && (t2_uop[slot].rd == reg_idx)) begin
         result = t2_result[slot];
@@ -364,7 +356,7 @@ module wd_rvt
   // Learns of this cycle reach the roots before the add
   always_comb begin
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      t2_port[slot] = apply_learn(t2_port_q[slot], learn_unaged);
+      t2_port[slot] = apply_learn(t2_port_q[slot], learn);
     end
   end
 
@@ -460,7 +452,7 @@ module wd_rvt
         wd_rvt_entry_t entry;
         base = base_reg(base_idx);
         entry = upto_we[slot][base] ? t2_result[upto_slot[slot][base]] :
-            apply_learn(lvt_rvt_entry[base], learn_unaged);
+            apply_learn(lvt_rvt_entry[base], learn);
         ckpt_wr_row[slot].base[base_idx] = entry;
       end
       ckpt_wr_row[slot].tails = t2_uop[slot].tails;

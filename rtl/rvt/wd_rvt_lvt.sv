@@ -87,7 +87,7 @@ module wd_rvt_lvt
           if (ver_q != ckpt_lvt_row.ver[reg_idx]) begin
             ver_next = ckpt_lvt_row.ver[reg_idx];
             if (IS_BASE) begin
-              entry_next = apply_learn(ckpt_lvt_row.base[BASE], rvt_lvt_learn);
+              entry_next = ckpt_lvt_row.base[BASE];
             end else begin
               entry_next.state = RS_UNKNOWN;
             end
