@@ -1481,6 +1481,62 @@ package wd_rvt_env_pkg;
     endtask
 
     // ==========================================================================
+    // Wrong-path writeback applied in the recovery cycle
+    // ==========================================================================
+
+    // The writeback is presented in the cycle before the recovery, so it is
+    // applied in the recovery cycle to a base, a copy and a younger row that
+    // all wait on it. The tag and the row are then used again.
+    task test_wrong_path_learn_at_recovery();
+      int b;
+      int p;
+      int n;
+      int reg_c;
+      reg_c = track_all ? A0 : S0;
+      begin_test();
+      set_flush_values(STACK_TOP, FRAME_TOP);
+      idle(1);
+      add(branch_uop());
+      dec_now(b);
+      add(csrrw(SP), 64'h0000_003f_0000_4440);
+      add(mk(OP_ADDI, reg_c, SP, 0, 8));
+      add(branch_uop());
+      dec_now(p);
+      idle_until(rec[b].dec_cycle + 8);
+      expect_state(SP, RS_PENDING, "sp waits on the wrong-path producer");
+      plan_wb.push_back(p);
+      run_cycle();
+      plan_recover = b;
+      run_cycle();
+      expect_known(SP, STACK_TOP, "sp restored");
+      if (track_all) expect_state(A0, RS_UNKNOWN, "copy written since the branch");
+      else expect_known(S0, FRAME_TOP, "s0 restored");
+
+      // The recovery freed the branch's own checkpoint as well, so the
+      // second branch takes the younger row
+      add(csrrw(SP), 64'h0000_003f_0000_5550);
+      add(branch_uop());
+      add(branch_uop());
+      dec_now(n);
+      if (rec[n].u.rob_tag != rec[p].u.rob_tag) fail("producer tag not used again");
+      if (rec[n+2].u.ckpt_id != rec[p+2].u.ckpt_id) fail("checkpoint not used again");
+      idle(3);
+      expect_state(SP, RS_PENDING, "sp waits on the reused tag");
+      idle_until(rec[n].dec_cycle + 7);
+      plan_wb.push_back(n);
+      run_cycle();
+      idle(1);
+      expect_known(SP, 64'h0000_003f_0000_5550, "sp from the reused tag");
+      add(csrrw(SP), 64'h6);
+      dec_now(p);
+      idle_until(rec[p].dec_cycle + 8);
+      plan_recover = n + 2;
+      run_cycle();
+      expect_known(SP, 64'h0000_003f_0000_5550, "sp from the reused checkpoint");
+      end_test("wrong_path_learn_at_recovery");
+    endtask
+
+    // ==========================================================================
     // Random streams
     // ==========================================================================
 
@@ -1659,6 +1715,9 @@ package wd_rvt_env_pkg;
         test_squashed_producer_pending();
       end
       if (name == "all" || name == "copied_pending") test_copied_pending();
+      if (name == "all" || name == "wrong_path_learn_at_recovery") begin
+        test_wrong_path_learn_at_recovery();
+      end
       if (name == "all" || name == "learn_committed_load") begin
         for (int variant = 0; variant < 2; variant++) test_learn_committed_load(variant);
       end
