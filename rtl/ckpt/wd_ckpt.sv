@@ -99,7 +99,10 @@ module wd_ckpt
 
     assign row_tails[ckpt] = tails_q;
 
-    // Base state, with capture of pending producers from the learn ports
+    // Base state, with capture of pending producers from the learn ports. A
+    // learn squashed by a recovery of this cycle can only match the row of a
+    // younger branch, which that recovery discards, since ROB tags are unique
+    // in flight and a row waits on tags older than its branch.
     for (genvar base_idx = 0; base_idx < NUM_BASES; base_idx++) begin : g_base
       if (is_tracked(base_reg(base_idx), TRACK_ALL_GPRS)) begin : g_tracked
         wd_rvt_entry_t base_wr;
