@@ -243,11 +243,15 @@ the MHU always accepts because it reserves writeback space before the fill.
 4.1 Tracker
 -----------
 
-A learn presented in cycle L is registered and applied in L+1. It is aged
-against the oldest uncommitted tag at the start of cycle L, because a uop can
-write back and commit in the same cycle and would otherwise look younger than
-a branch recovered in L+1. The group in
-T2 in L+1 sees it through the bypass, and the LVT and the checkpoints hold it
+A learn presented in cycle L is registered and applied in L+1. It is dropped
+when a recovery in cycle L squashes its uop, with ages taken from the oldest
+uncommitted tag at the start of L, because a uop can write back and commit in
+the same cycle and would otherwise look younger than the branch. A learn whose
+uop is squashed by a recovery in L+1 is still applied in L+1. ROB tags are
+unique in flight, so only state that this recovery discards can wait on its
+tag (T1, T2, registers written since the checkpoint and the rows of younger
+branches). The group in T2 in L+1 sees it through the bypass, and the LVT and
+the checkpoints hold it
 at the end of L+1. ``rvt_eau_mem_t2.fed_ptr`` is the disambiguator tail after
 the slot, so a store's own entry is ``fed_ptr - 1``. AMO, LR and SC appear on
 ``rvt_eau_mem_t2`` with ``addr_known`` low and ``RES_INELIGIBLE``. Fences do
