@@ -251,9 +251,8 @@ uop is squashed by a recovery in L+1 is still applied in L+1. ROB tags are
 unique in flight, so only state that this recovery discards can wait on its
 tag (T1, T2, registers written since the checkpoint and the rows of younger
 branches). The group in T2 in L+1 sees it through the bypass, and the LVT and
-the checkpoints hold it
-at the end of L+1. ``rvt_eau_mem_t2.fed_ptr`` is the disambiguator tail after
-the slot, so a store's own entry is ``fed_ptr - 1``. AMO, LR and SC appear on
+the checkpoints hold it at the end of L+1. ``rvt_eau_mem_t2.fed_ptr`` is the
+disambiguator tail after the slot, so a store's own entry is ``fed_ptr - 1``. AMO, LR and SC appear on
 ``rvt_eau_mem_t2`` with ``addr_known`` low and ``RES_INELIGIBLE``. Fences do
 not appear. ``rvt_regs_evt`` is registered and counts the loads of the T2
 group in D+3.
