@@ -14,8 +14,12 @@ A row is applied to a copy of the tree and its test runs there. The line is
 found by its old text, so a row follows its line when other edits move it. A
 mutant is killed when a test of its row reports a failure (the cycle watchdog
 included) or an assertion fires. A build error or a wall-clock time-out kills
-nothing. A row whose line is gone, or whose mutant does not build, leaves the
-table and is listed as such.
+nothing. A row leaves the table only when dv/mutants/removed.tsv names it
+with its reason (line gone, or no build), and the run checks that the reason
+still holds. Any other row whose text is not found, or whose mutant does not
+build, fails the run, as do a survivor without a waiver and a row that cannot
+run. The row tests first run on an unmodified copy, and a test that fails
+there fails its rows.
 """
 import difflib
 import os
@@ -30,11 +34,18 @@ from pathlib import Path
 root = Path(__file__).resolve().parent.parent
 table = root / "dv/mutants/table.tsv"
 waivers = root / "dv/mutants/waivers.tsv"
+removed = root / "dv/mutants/removed.tsv"
 known = root / "dv/tests/known_failures.txt"
 work = Path(os.environ.get("BUILD", root / "build")).resolve() / "mutants"
 
 MAX_WAIVERS = 2
 COPY_DIRS = ("rtl", "dv", "include")
+
+# Units verilated as blocks of their own in a mutant build, so that a row
+# recompiles only its own block. The cache and data-cache units stay in the
+# top block, because the exclusivity checker reads their tag arrays.
+HIER_BLOCKS = ("wd_rvt", "wd_ckpt", "wd_eau", "wd_lq", "wd_sq", "wd_cb",
+               "wd_dtlb", "wd_mhu", "wd_regs")
 
 # Fixed operator list: (name, pattern, replacement), applied to the first match
 OPERATORS = [
@@ -184,6 +195,67 @@ def mutate(row, line):
 
 
 # ----------------------------------------------------------------------------
+# Preparing a copy
+# ----------------------------------------------------------------------------
+
+def hier_verilate(args):
+    """Stand-in for verilator in the hierarchical make of a mutant build.
+
+    A block is verilated without the testbench, because a block library
+    cannot hold timing controls. The top is verilated without the binds into
+    the blocks, which the blocks already carry.
+    """
+    path = Path(args[1])
+    text = path.read_text()
+    if "--hierarchical-child" in text:
+        text = re.sub(r'\S*dv/(tb|model)/\S*\.sv"?', "", text)
+    else:
+        blocks = set(re.findall(r"--hierarchical-block\s+(\w+),", text))
+        found = re.search(r'\S*dv/checkers/wd_binds\.sv', text)
+        if found:
+            binds = found.group(0).strip('"')
+            kept = re.sub(r"\bbind\s+(\w+)\b[^;]*;",
+                          lambda m: "" if m.group(1) in blocks else m.group(0),
+                          Path(binds).read_text())
+            (path.parent / "wd_binds_top.sv").write_text(kept)
+            text = text.replace(binds, str(path.parent / "wd_binds_top.sv"))
+    path.write_text(text)
+    os.execvp("verilator", ["verilator"] + args)
+
+
+def prepare(tree):
+    """Copy the tree and set up its build for mutants."""
+    for name in COPY_DIRS:
+        if (root / name).is_dir():
+            shutil.copytree(root / name, tree / name,
+                            ignore=shutil.ignore_patterns("build", "obj_dir"))
+
+    # No verdict reads the coverage counters
+    listing = tree / "dv/checkers/wd_checkers.f"
+    if listing.exists():
+        lines = listing.read_text().splitlines()
+        listing.write_text("\n".join(l for l in lines if not l.startswith("--coverage")) + "\n")
+
+    if os.environ.get("MUTANT_HIER", "1") == "0":
+        return
+    config = tree / "build/hier.vlt"
+    config.parent.mkdir(parents=True, exist_ok=True)
+    config.write_text("`verilator_config\n" +
+                      "".join(f'hier_block -module "{m}"\n' for m in HIER_BLOCKS))
+    runner = tree / "dv/tb/run.sh"
+    text = runner.read_text()
+    anchors = ('-MAKEFLAGS "', "--top-module wd_tb_top ")
+    if not all(text.count(a) == 1 for a in anchors):
+        raise RuntimeError("dv/tb/run.sh: build command not recognised")
+    stand_in = tree / "build/hier_verilator.sh"
+    stand_in.write_text(f'#!/bin/sh\nexec python3 {Path(__file__).resolve()} "$@"\n')
+    stand_in.chmod(0o755)
+    text = text.replace(anchors[0], f'{anchors[0]}VM_HIER_VERILATOR={stand_in} ')
+    text = text.replace(anchors[1], f"--hierarchical {config} {anchors[1]}")
+    runner.write_text(text)
+
+
+# ----------------------------------------------------------------------------
 # Running
 # ----------------------------------------------------------------------------
 
@@ -194,11 +266,36 @@ def known_failures():
             if l.strip() and not l.startswith("#")}
 
 
+def read_reasons(path):
+    reasons = {}
+    if path.exists():
+        for l in path.read_text().splitlines():
+            if l.strip() and not l.startswith("#"):
+                mid, reason = l.split("\t", 1)
+                reasons[mid] = reason.strip()
+    return reasons
+
+
+def steps(test):
+    """Row command split into one command per top-level test."""
+    command = test.replace("{build}", "build/mutant")
+    split = re.match(r"^(.*dv/tb/run\.sh build/mutant)\s+(\S.*)$", command)
+    if split:
+        return [f"{split.group(1)} {name}" for name in split.group(2).split()]
+    return [command]
+
+
+def front_end_error(log):
+    """The mutant's own text was rejected, as opposed to a failed compile."""
+    return re.search(r"^%Error(-[A-Z]+)?: (rtl|dv|\S*/rtl)/\S+:\d+", log, re.M) is not None
+
+
 def judge(log, expected_fail):
-    """killed, timeout, broken or survived, from the runner's output."""
+    """killed, timeout, nobuild, error or survived, from the runner's output."""
     if "BUILD ERROR" in log or re.search(r"^build \d+ failed", log, re.M) or \
        re.search(r"FAIL build of \d+ failed", log):
-        return "broken", "build error"
+        return ("nobuild", "Verilator rejects the mutant") if front_end_error(log) \
+            else ("error", "build failed")
     timed_out = []
     for line in log.splitlines():
         m = VERDICT.match(line)
@@ -221,66 +318,146 @@ def judge(log, expected_fail):
 def cache_env(env):
     """Compiler cache and optimization of a mutant build.
 
-    The model is flattened into one root class, so any RTL edit rewrites the
-    header that every generated file includes and the model objects always
-    recompile. The cache then saves the Verilator runtime objects. The model
-    is compiled at -O0, which shortens a mutant build by about a quarter, and
-    the row tests run a few seconds each.
+    The model is compiled at -O0, and every copy shares one cache, which the
+    unmodified copy fills first. A row then recompiles the block it changes
+    (the top block for the cache and data-cache units) and takes the other
+    blocks and the runtime from the cache.
     """
     extra = {"OPT_FAST": env.get("OPT_FAST", "-O0"), "OPT_SLOW": env.get("OPT_SLOW", "-O0")}
     if "OBJCACHE" not in env and shutil.which("ccache"):
         extra["OBJCACHE"] = "ccache"
     if extra.get("OBJCACHE", env.get("OBJCACHE")):
         extra["CCACHE_DIR"] = env.get("CCACHE_DIR", str(work.parent / "ccache"))
+        extra["CCACHE_BASEDIR"] = str(work)
         extra["CCACHE_NOHASHDIR"] = "1"
         extra["CCACHE_SLOPPINESS"] = env.get(
             "CCACHE_SLOPPINESS", "include_file_mtime,include_file_ctime,pch_defines,time_macros")
     return extra
 
 
-def run_row(row, expected_fail, jobs):
-    mid, rel, test = row[0], row[2], row[8]
-    dest = work / mid
-    start = time.time()
-    if dest.exists():
-        shutil.rmtree(dest)
-    tree = dest / "tree"
-    for name in COPY_DIRS:
-        if (root / name).is_dir():
-            shutil.copytree(root / name, tree / name,
-                            ignore=shutil.ignore_patterns("build", "obj_dir"))
-    path = tree / rel
-    if not path.exists():
-        return "gone", f"{rel} no longer exists", None, 0.0
-    lines = path.read_text().splitlines()
-    index = locate(row, lines)
-    if index is None:
-        return "gone", f"{rel}: old text not found", None, 0.0
-    lines[index] = mutate(row, lines[index])
-    path.write_text("\n".join(lines) + "\n")
-
-    # Top-level tests run one at a time on one build, up to the first kill
+def row_env(jobs):
     env = {k: v for k, v in os.environ.items() if k not in ("RTL_DIR", "BUILD_DIR")}
     env.update(JOBS=str(jobs), BUILD_PARALLEL="1")
     env.update(cache_env(env))
-    command = test.replace("{build}", "build/mutant")
-    split = re.match(r"^(.*dv/tb/run\.sh build/mutant)\s+(\S.*)$", command)
-    commands = [f"{split.group(1)} {name}" for name in split.group(2).split()] if split else [command]
+    return env
+
+
+def execute(commands, tree, env, expected_fail, stop):
     log = ""
     verdict, detail = "survived", ""
     for step in commands:
         res = subprocess.run(step, shell=True, cwd=tree, env=env,
                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         log += f"$ {step}\n{res.stdout}"
+        if "build/mutant" in step:
+            for build_log in (tree / "build/mutant").glob("tb_*/build.log"):
+                if "%Error" in build_log.read_text(errors="replace"):
+                    log += build_log.read_text(errors="replace")[-4000:]
         verdict, detail = judge(log, expected_fail)
-        if verdict in ("killed", "broken"):
+        if verdict in stop:
             break
+    return verdict, detail, log
+
+
+def baseline(rows, expected_fail, jobs):
+    """Row tests on an unmodified copy: the tests that fail there."""
+    dest = work / "base"
+    if dest.exists():
+        shutil.rmtree(dest)
+    tree = dest / "tree"
+    prepare(tree)
+    top, other = [], []
+    for row in rows:
+        for step in steps(row[8]):
+            target = top if "dv/tb/run.sh build/mutant" in step else other
+            if step not in target:
+                target.append(step)
+    commands = other[:]
+    if top:
+        names = " ".join(dict.fromkeys(s.split()[-1] for s in top))
+        commands.append(f"bash dv/tb/run.sh build/mutant {names}")
+    env = row_env(jobs)
+    env["BUILD_PARALLEL"] = "1"
+    failing = set()
+    log = ""
+    for step in commands:
+        res = subprocess.run(step, shell=True, cwd=tree, env=env,
+                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        log += f"$ {step}\n{res.stdout}"
+        verdict, _ = judge(f"$ {step}\n{res.stdout}", expected_fail)
+        if verdict in ("nobuild", "error"):
+            failing.add("*")
+        for line in res.stdout.splitlines():
+            m = VERDICT.match(line)
+            if m and m.group(2) == "FAIL" and m.group(1) not in expected_fail:
+                failing.add(m.group(1))
+        if res.returncode and step in other:
+            failing.add(step)
     (dest / "log.txt").write_text(log)
-    shutil.rmtree(tree / "build", ignore_errors=True)
+    return failing
+
+
+def run_row(row, expected_fail, jobs, failing, listed):
+    mid, rel, test = row[0], row[2], row[8]
+    dest = work / mid
+    start = time.time()
+    if dest.exists():
+        shutil.rmtree(dest)
+    tree = dest / "tree"
+    try:
+        prepare(tree)
+    except (OSError, RuntimeError) as err:
+        return "error", str(err), None, time.time() - start
+    path = tree / rel
+    index = None
+    if path.exists():
+        lines = path.read_text().splitlines()
+        index = locate(row, lines)
+    if index is None:
+        shutil.rmtree(tree, ignore_errors=True)
+        return "gone", f"{rel}: old text not found", None, time.time() - start
+    lines[index] = mutate(row, lines[index])
+    path.write_text("\n".join(lines) + "\n")
+
+    # The mutant must also pass slang, the other front end of make lint
+    if rel.startswith("rtl/"):
+        res = subprocess.run(["slang", "--quiet", "--top", "wd_lsu", "-F", "rtl/wd_lsu.f"],
+                             cwd=tree, capture_output=True, text=True)
+        errors = [l for l in (res.stdout + res.stderr).splitlines() if " error: " in l]
+        if res.returncode or errors:
+            shutil.rmtree(tree, ignore_errors=True)
+            return "nobuild", ("slang: " + (errors[0] if errors else f"exit {res.returncode}"))[:160], \
+                index + 1, time.time() - start
+
+    # Tests that fail unmodified cannot judge the row
+    commands = steps(test)
+    bad = [c for c in commands if c in failing or c.split()[-1] in failing or "*" in failing]
+    if bad:
+        shutil.rmtree(tree, ignore_errors=True)
+        return "error", "fails unmodified: " + " ".join(c.split()[-1] for c in bad), \
+            index + 1, time.time() - start
+
+    # A row listed as not building only needs its build
+    if listed == "nobuild":
+        commands = commands[:1]
+    verdict, detail, log = execute(commands, tree, row_env(jobs), expected_fail,
+                                   ("killed", "nobuild", "error"))
+    (dest / "log.txt").write_text(log)
+    shutil.rmtree(tree, ignore_errors=True)
     return verdict, detail, index + 1, time.time() - start
 
 
+def removal_kind(reason):
+    text = reason.lower()
+    if "line gone" in text or "line is gone" in text:
+        return "gone"
+    if "build" in text:
+        return "nobuild"
+    return None
+
+
 def run(selection):
+    begin = time.time()
     rows = read_table()
     if selection:
         rows = [r for r in rows if r[0] in selection or r[1] in selection]
@@ -288,12 +465,8 @@ def run(selection):
         print("mutants: no row selected")
         return 1
 
-    waived = {}
-    if waivers.exists():
-        for l in waivers.read_text().splitlines():
-            if l.strip() and not l.startswith("#"):
-                mid, reason = l.split("\t", 1)
-                waived[mid] = reason.strip()
+    waived = read_reasons(waivers)
+    left = read_reasons(removed)
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
         return 1
@@ -303,8 +476,15 @@ def run(selection):
     workers = int(os.environ.get("MUTANT_JOBS", str(max(1, cpus // jobs))))
     expected_fail = known_failures()
     work.mkdir(parents=True, exist_ok=True)
+
+    live = [r for r in rows if r[0] not in left]
+    failing = baseline(live, expected_fail, jobs) if live else set()
+    if failing:
+        print("mutants: fails unmodified: " + " ".join(sorted(failing)))
     with ThreadPoolExecutor(max_workers=workers) as pool:
-        verdicts = list(pool.map(lambda r: run_row(r, expected_fail, jobs), rows))
+        verdicts = list(pool.map(
+            lambda r: run_row(r, expected_fail, jobs, failing, removal_kind(left.get(r[0], ""))),
+            rows))
 
     counts = {}
     failures = 0
@@ -312,30 +492,36 @@ def run(selection):
     for row, (verdict, detail, line, seconds) in zip(rows, verdicts):
         mid, unit, rel, num = row[0], row[1], row[2], row[3]
         where = f"{rel}:{line or num}"
-        if line and str(line) != num:
-            where += f" (drawn at line {num})"
+        listed = removal_kind(left.get(mid, ""))
+        ok = verdict == "killed"
         if verdict == "survived" and mid in waived:
-            verdict, detail = "waived", waived[mid]
-        if verdict in ("survived", "timeout"):
-            failures += 1
+            verdict, detail, ok = "waived", waived[mid], True
+        elif verdict in ("gone", "nobuild") and listed == verdict:
+            verdict, detail, ok = "left", left[mid], True
+        elif listed:
+            detail = f"listed as removed ({left[mid]}), but {verdict}: {detail}"
+        failures += not ok
         counts[verdict] = counts.get(verdict, 0) + 1
         text = {"killed": "killed", "survived": "SURVIVED", "waived": "survived, waived",
-                "timeout": "SURVIVED (time-out, not a kill)",
-                "broken": "does not build, leaves the table",
-                "gone": "line gone, leaves the table"}[verdict]
-        print(f"{mid} {unit:5} {text:34} {where} {seconds:5.0f} s  {detail}")
+                "timeout": "SURVIVED (time-out, not a kill)", "nobuild": "NO-BUILD",
+                "gone": "LINE-GONE", "left": "left the table", "error": "CANNOT RUN"}[verdict]
+        print(f"{mid} {unit:5} {text:31} {seconds:5.0f} s  {where}  {detail}")
         report.append("\t".join([mid, unit, verdict, where, f"{seconds:.0f}", detail]))
     (work / "results.tsv").write_text("\n".join(report) + "\n")
 
-    print(f"mutants: {counts.get('killed', 0)} killed, "
-          f"{counts.get('survived', 0) + counts.get('timeout', 0)} survived, "
-          f"{counts.get('waived', 0)} waived, {counts.get('broken', 0)} not built, "
-          f"{counts.get('gone', 0)} lines gone, of {len(rows)} rows")
+    summary = ", ".join(f"{counts.get(key, 0)} {name}" for key, name in (
+        ("killed", "killed"), ("survived", "survived"), ("timeout", "timed out"),
+        ("waived", "waived"), ("left", "left the table"), ("gone", "line gone"),
+        ("nobuild", "no build"), ("error", "cannot run")))
+    print(f"mutants: {summary}, of {len(rows)} rows in {time.time() - begin:.0f} s: "
+          f"{'FAIL' if failures else 'PASS'}")
     return 1 if failures else 0
 
 
 if __name__ == "__main__":
-    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
+    if len(sys.argv) == 3 and sys.argv[1] == "-f":
+        hier_verilate(sys.argv[1:])
+    elif len(sys.argv) >= 5 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5:])
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2:]))
