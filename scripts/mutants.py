@@ -20,6 +20,11 @@ still holds. Any other row whose text is not found, or whose mutant does not
 build, fails the run, as do a survivor without a waiver and a row that cannot
 run. The row tests first run on an unmodified copy, and a test that fails
 there fails its rows.
+
+Mutant builds carry no coverage counters and compile at -O0. MUTANT_JOBS rows
+run side by side (default nproc / JOBS). MUTANT_HIER=1 verilates the units of
+HIER_BLOCKS as blocks of their own, so that the compiler cache holds every
+block a row leaves alone.
 """
 import difflib
 import os
@@ -236,7 +241,7 @@ def prepare(tree):
         lines = listing.read_text().splitlines()
         listing.write_text("\n".join(l for l in lines if not l.startswith("--coverage")) + "\n")
 
-    if os.environ.get("MUTANT_HIER", "1") == "0":
+    if os.environ.get("MUTANT_HIER", "0") != "1":
         return
     config = tree / "build/hier.vlt"
     config.parent.mkdir(parents=True, exist_ok=True)
@@ -387,11 +392,10 @@ def baseline(rows, expected_fail, jobs):
         verdict, _ = judge(f"$ {step}\n{res.stdout}", expected_fail)
         if verdict in ("nobuild", "error"):
             failing.add("*")
-        for line in res.stdout.splitlines():
-            m = VERDICT.match(line)
-            if m and m.group(2) == "FAIL" and m.group(1) not in expected_fail:
-                failing.add(m.group(1))
-        if res.returncode and step in other:
+        failed = {m.group(1) for m in map(VERDICT.match, res.stdout.splitlines())
+                  if m and m.group(2) == "FAIL" and m.group(1) not in expected_fail}
+        failing |= failed
+        if step in other and (failed or res.returncode):
             failing.add(step)
     (dest / "log.txt").write_text(log)
     return failing
