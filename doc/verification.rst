@@ -495,38 +495,72 @@ A row finds its line by the old text, so it follows the line when other edits
 move it. When the text occurs more than once in the file, the line is mapped
 from the file as it was when the row was drawn. A mutant is killed by a test
 failure, the testbench cycle watchdog or a failed assertion. A build error or
-a wall-clock time-out kills nothing. A row whose line is gone, or whose mutant
-does not build, leaves the table. At most two survivors may be waived, each
-with its reason in ``dv/mutants/waivers.tsv``.
+a wall-clock time-out kills nothing. A mutant that Verilator or slang rejects
+does not build.
 
-No complete run of the 30 rows has been made yet, so no kill count is given.
-The rows run so far are listed below, each with the test that killed it and
-the wall time of the row (build and tests). They were run with
-``scripts/mutants.py run`` and the rows named, which is what ``make mutants``
-runs for every row, on the full build, mostly two rows side by side with two
-compile jobs each on a shared, heavily loaded 8-core machine. Rows M09 and M10
-were compiled at ``-O1``, all other top-level rows at ``-O0``.
+A row leaves the table only when ``dv/mutants/removed.tsv`` names it with its
+reason, which must be a line that is gone or a mutant that does not build, and
+every run checks that the reason still holds. A row whose text is not found,
+or whose mutant does not build, and which is not listed there fails the run,
+so that an edit which moves a line out of reach is seen. At most two survivors
+may be waived, each with its reason in ``dv/mutants/waivers.tsv``. The row
+tests first run on an unmodified copy, and a row whose test fails there cannot
+run and fails too. The run prints one line for each row with its verdict and
+wall time, then a total.
 
-===  ====  ===============================  =========  ===================================  ======
-Row  Unit  Line                             Verdict    Caught by                            Time s
-===  ====  ===============================  =========  ===================================  ======
-M05  ckpt  ``rtl/ckpt/wd_ckpt.sv:60``       killed     tracker unit testbench
-M06  ckpt  ``rtl/ckpt/wd_ckpt.sv:39``       killed     ``r1_wrong_path_result``
-M07  eau   ``rtl/eau/wd_eau_eiq.sv:188``    killed     ``fed_overflow_recover``, watchdog   565
-M08  eau   ``rtl/eau/wd_eau.sv:116``        killed     ``early_stack_d6``, assertion        524
-M09  eau   ``rtl/eau/wd_eau.sv:324``        killed     ``four_sp_updates``                  712
-M10  fed   ``rtl/fed/wd_fed.sv:56``         killed     ``fed_overflow_recover``, assertion  793
-M12  lq    ``rtl/lq/wd_lq_order.sv:56``     killed     ``store_load_replay``                709
-M13  lq    ``rtl/lq/wd_lq.sv:113``          survived   none, equivalent at the top
-M14  lq    ``rtl/lq/wd_lq_order.sv``        line gone  leaves the table
-M21  sc    ``rtl/sc/wd_sc_rd.sv:151``       killed     ``lrsc_migration``, assertion        1076
-M23  dc    ``rtl/dc/wd_dc_shared.sv:240``   killed     ``kill_sc_other_line``               501
-M26  dtlb  ``rtl/dtlb/wd_dtlb.sv:325``      killed     ``kill_walk_across_sfence``          1130
-M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:366``      killed     ``page_faults``                      605
-M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:410``   killed     ``snoop_migrating_early``            718
-M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``  killed     ``snoop_migrating_early``, watchdog  770
-M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``     killed     ``evict_then_miss``, watchdog        1133
-===  ====  ===============================  =========  ===================================  ======
+Mutant builds leave out the coverage counters of the test builds, which no
+verdict reads, and compile the model at ``-O0``. Rows run ``nproc / JOBS`` at
+a time.
+
+5.1 Results
+-----------
+
+The rows and their verdicts are listed below, each with the test that killed
+it and the wall time of the row (copy, build and tests). The rows were run
+with ``scripts/mutants.py run`` and the rows named, on the full build, one or
+two rows side by side with two or three compile jobs each, on a shared 8-core
+machine whose load average stayed between 20 and 35. Rows M09 and M10 were
+compiled at ``-O1``, all other top-level rows at ``-O0``, and rows M11 and
+M15 to M19 without coverage counters. Rows M01 to M06 run in CI through
+``make mutants-gate``. No complete ``make mutants`` run of all 30 rows has
+been made.
+
+===  ====  ===============================  =============  ===================================  ======
+Row  Unit  Line                             Verdict        Caught by                            Time s
+===  ====  ===============================  =============  ===================================  ======
+M01  rvt   ``rtl/rvt/wd_rvt.sv:83``         killed         tracker unit testbench
+M02  rvt   ``rtl/rvt/wd_rvt.sv:340``        killed         tracker unit testbench
+M03  rvt   ``rtl/rvt/wd_rvt.sv:178``        killed         tracker unit testbench
+M04  rvt   ``rtl/rvt/wd_rvt_slot.sv:101``   killed         tracker unit testbench
+M05  ckpt  ``rtl/ckpt/wd_ckpt.sv:60``       killed         tracker unit testbench
+M06  ckpt  ``rtl/ckpt/wd_ckpt.sv:39``       killed         ``r1_wrong_path_result``
+M07  eau   ``rtl/eau/wd_eau_eiq.sv:188``    killed         ``fed_overflow_recover``, watchdog   565
+M08  eau   ``rtl/eau/wd_eau.sv:116``        killed         ``early_stack_d6``, assertion        524
+M09  eau   ``rtl/eau/wd_eau.sv:324``        killed         ``four_sp_updates``                  712
+M10  fed   ``rtl/fed/wd_fed.sv:56``         killed         ``fed_overflow_recover``, assertion  793
+M11  fed   ``rtl/fed/wd_fed.sv:63``         killed         ``fed_overflow_recover``, assertion  about 590
+M12  lq    ``rtl/lq/wd_lq_order.sv:56``     killed         ``store_load_replay``                709
+M13  lq    ``rtl/lq/wd_lq.sv:113``          waived         none, equivalent at the ports
+M14  lq    ``rtl/lq/wd_lq_order.sv``        left, line     none
+                                            gone
+M15  lq    ``rtl/lq/wd_lq_order.sv:64``     killed         ``store_load_replay``                551
+M16  sq    ``rtl/sq/wd_sq.sv:259``          killed         ``forward_bytes``, watchdog          2112
+M17  sq    ``rtl/sq/wd_sq.sv:642``          killed         ``forward_bytes``, assertion         505
+M18  sq    ``rtl/sq/wd_sq.sv:739``          not run
+M19  cb    ``rtl/sq/wd_cb.sv:470``          not run
+M20  cb    ``rtl/sq/wd_cb.sv:469``          not run
+M21  sc    ``rtl/sc/wd_sc_rd.sv:151``       killed         ``lrsc_migration``, assertion        1076
+M22  sc    ``rtl/sc/wd_sc_fill.sv:130``     not run
+M23  dc    ``rtl/dc/wd_dc_shared.sv:240``   killed         ``kill_sc_other_line``               501
+M24  dc    ``rtl/dc/wd_dc_shared.sv:144``   not run
+M25  dc    ``rtl/dc/wd_dc.sv:157``          left, no       slang and Verilator ``-Wall``
+                                            build
+M26  dtlb  ``rtl/dtlb/wd_dtlb.sv:325``      killed         ``kill_walk_across_sfence``          1130
+M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:366``      killed         ``page_faults``                      605
+M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:410``   killed         ``snoop_migrating_early``            718
+M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``  killed         ``snoop_migrating_early``, watchdog  770
+M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``     killed         ``evict_then_miss``, watchdog        1133
+===  ====  ===============================  =============  ===================================  ======
 
 Rows M23 and M26 survived the tests first listed for them and are killed by
 the two tests below, which are added to their rows. Both pass on the
@@ -545,20 +579,54 @@ Test                           Stimulus and check
 =============================  ==============================================================
 
 Row M13 makes the load-queue kill a recovery and a full flush at once. That
-kill only blocks allocation, and allocation already needs
-``lsu_core_dec_ready_d``, which is low in every recovery and flush cycle
-(section 3.1 of the Interface Specification). The tracker never passes a
-recovery and a flush together, so the mutant cannot change any output and no
-test can kill it. The line of row M14 was removed when the load queue moved
-to one owed replay per entry, so the row leaves the table.
+kill only blocks allocation, and allocation already needs the decode fire,
+which is low in every recovery and flush cycle because
+``lsu_core_dec_ready_d`` is low then (section 3.1 of the Interface
+Specification). The mutant therefore cannot change any output, and no test
+can kill it. An equivalence proof with eqy was not attempted, because the
+argument rests on the ready logic of the whole block and not on the load
+queue alone, so the row is waived. The line of row M14 was removed when the
+load queue moved to one owed replay per entry, so the row leaves the table.
 
-Row M25 widens a tag select past the physical address, which slang rejects
-(``-Wrange-oob``) and Verilator accepts with a warning (``SELRANGE``). The
-value is cut back to the tag width, so the mutant is equivalent as well. The
-rows of M13 and M25 are candidates for an equivalence proof with Yosys
-(``equiv_make``, ``equiv_simple``, ``equiv_induct``), which has been set up
-but has not finished. Rows M11, M15 to M20, M22, M24 and M25 have not been
-run.
+Row M25 widens a tag select past the physical address. slang rejects it
+(``-Wrange-oob``) and Verilator ``-Wall`` stops on ``SELRANGE``, so
+``make lint`` fails on the mutant and the row leaves the table as one that
+does not build. The test build, which does not stop on warnings, would accept
+it, and the value cut back to the tag width is the unmodified one.
+
+5.2 Build cost
+--------------
+
+A mutant build cannot reuse the objects of the unmodified build when the
+design is verilated flat. Verilator flattens the design into one root class,
+and a one-line fault changes the header of that class, which every generated
+file includes (row M13 changes 13 of the 110 generated files, the root header
+among them, because a net that was optimized away is kept). The compiler
+cache then saves only the Verilator runtime objects. The CPU time (user) of
+one build of the full configuration, with the generated files compiled one by
+one, was measured by hand on the loaded machine and is listed below.
+
+=================================================  =========  ==========  ===========
+Build                                              Verilator  C++ (-O0)   Peak memory
+=================================================  =========  ==========  ===========
+test build, with coverage counters                 43 s       465 s       0.8 GB
+the same without coverage counters                 38 s       299 s       0.7 GB
+row M13 after that, same cache                     39 s       306 s       0.7 GB
+=================================================  =========  ==========  ===========
+
+Leaving out the coverage counters saves about a third of a row. Verilator's
+hierarchical mode was tried as well, with the units of the tracker,
+checkpoints, early address unit, queues, commit buffer, DTLB, miss handling
+and registers as blocks of their own, so that a row recompiles only its own
+block. The cache and data-cache units stay in the top block, because the
+exclusivity checker reads their tag arrays. A block library cannot hold the
+testbench's timing controls and the binds of the checkers must reach the
+blocks only once, so the blocks are verilated without the testbench and the
+top without the binds into the blocks. The unmodified copy built this way
+passed the 13 row tests of rows M11 to M25, but ran them 4 to 6 times slower
+than the flat build, and its first build took 544 s of user and 538 s of
+system CPU time. The cost of a row after it has not been measured.
+``MUTANT_HIER=1`` selects this mode, and ``make mutants`` does not use it.
 
 6. CI time
 ==========
