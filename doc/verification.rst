@@ -522,8 +522,10 @@ two rows side by side with two or three compile jobs each, on a shared 8-core
 machine whose load average stayed between 20 and 35. Rows M09 and M10 were
 compiled at ``-O1``, all other top-level rows at ``-O0``, and rows M11 and
 M15 to M19 without coverage counters. Rows M01 to M06 run in CI through
-``make mutants-gate``. No complete ``make mutants`` run of all 30 rows has
-been made.
+``make mutants-gate``. The runs of rows M18 and M19 were stopped during
+their builds, which were then finished by hand in the same folders and the
+row tests run on them in order, so those rows have no time. No complete
+``make mutants`` run of all 30 rows has been made.
 
 ===  ====  ===============================  =============  ===================================  ======
 Row  Unit  Line                             Verdict        Caught by                            Time s
@@ -546,8 +548,8 @@ M14  lq    ``rtl/lq/wd_lq_order.sv``        left, line     none
 M15  lq    ``rtl/lq/wd_lq_order.sv:64``     killed         ``store_load_replay``                551
 M16  sq    ``rtl/sq/wd_sq.sv:259``          killed         ``forward_bytes``, watchdog          2112
 M17  sq    ``rtl/sq/wd_sq.sv:642``          killed         ``forward_bytes``, assertion         505
-M18  sq    ``rtl/sq/wd_sq.sv:739``          not run
-M19  cb    ``rtl/sq/wd_cb.sv:470``          not run
+M18  sq    ``rtl/sq/wd_sq.sv:739``          killed         ``forward_bytes``, assertion
+M19  cb    ``rtl/sq/wd_cb.sv:470``          killed         ``forward_bytes``
 M20  cb    ``rtl/sq/wd_cb.sv:469``          not run
 M21  sc    ``rtl/sc/wd_sc_rd.sv:151``       killed         ``lrsc_migration``, assertion        1076
 M22  sc    ``rtl/sc/wd_sc_fill.sv:130``     not run
