@@ -515,39 +515,39 @@ a time.
 5.1 Results
 -----------
 
-The rows and their verdicts are listed below, each with the test that killed
-it and the wall time of the row (copy, build and tests). The rows were run
-with ``scripts/mutants.py run`` and the rows named, on the full build, one or
-two rows side by side with two or three compile jobs each, on a shared 8-core
-machine whose load average stayed between 20 and 35. Rows M09 and M10 were
-compiled at ``-O1``, all other top-level rows at ``-O0``, and rows M11 and
-M15 to M19 without coverage counters. Rows M01 to M06 run in CI through
-``make mutants-gate``. The runs of rows M18 and M19 were stopped during
-their builds, which were then finished by hand in the same folders and the
-row tests run on them in order, so those rows have no time. No complete
+The rows and their verdicts are listed below, each with its line in this tree,
+the test that killed it and the wall time of the row (copy, build and tests).
+The rows were run with ``scripts/mutants.py run`` and the rows named, on the
+full build, one or two rows side by side with two or three compile jobs each,
+on a shared 8-core machine whose load average stayed between 20 and 35. Rows
+M09 and M10 were compiled at ``-O1``, all other top-level rows at ``-O0``, and
+rows M11 and M15 to M19 without coverage counters. Rows M01 to M06 run in CI
+through ``make mutants-gate``. The runs of rows M18 and M19 were stopped
+during their builds, which were then finished by hand in the same folders and
+the row tests run on them in order, so those rows have no time. No complete
 ``make mutants`` run of all 30 rows has been made.
 
 ===  ====  ===============================  =============  ===================================  ======
 Row  Unit  Line                             Verdict        Caught by                            Time s
 ===  ====  ===============================  =============  ===================================  ======
-M01  rvt   ``rtl/rvt/wd_rvt.sv:83``         killed         tracker unit testbench
-M02  rvt   ``rtl/rvt/wd_rvt.sv:340``        killed         tracker unit testbench
-M03  rvt   ``rtl/rvt/wd_rvt.sv:178``        killed         tracker unit testbench
+M01  rvt   ``rtl/rvt/wd_rvt.sv:99``         killed         tracker unit testbench
+M02  rvt   ``rtl/rvt/wd_rvt.sv:371``        killed         tracker unit testbench
+M03  rvt   ``rtl/rvt/wd_rvt.sv:206``        killed         tracker unit testbench
 M04  rvt   ``rtl/rvt/wd_rvt_slot.sv:101``   killed         tracker unit testbench
 M05  ckpt  ``rtl/ckpt/wd_ckpt.sv:60``       killed         tracker unit testbench
 M06  ckpt  ``rtl/ckpt/wd_ckpt.sv:39``       killed         ``r1_wrong_path_result``
 M07  eau   ``rtl/eau/wd_eau_eiq.sv:188``    killed         ``fed_overflow_recover``, watchdog   565
-M08  eau   ``rtl/eau/wd_eau.sv:116``        killed         ``early_stack_d6``, assertion        524
-M09  eau   ``rtl/eau/wd_eau.sv:324``        killed         ``four_sp_updates``                  712
+M08  eau   ``rtl/eau/wd_eau.sv:129``        killed         ``early_stack_d6``, assertion        524
+M09  eau   ``rtl/eau/wd_eau.sv:337``        killed         ``four_sp_updates``                  712
 M10  fed   ``rtl/fed/wd_fed.sv:56``         killed         ``fed_overflow_recover``, assertion  793
 M11  fed   ``rtl/fed/wd_fed.sv:63``         killed         ``fed_overflow_recover``, assertion  about 590
-M12  lq    ``rtl/lq/wd_lq_order.sv:56``     killed         ``store_load_replay``                709
+M12  lq    ``rtl/lq/wd_lq_order.sv:57``     killed         ``store_load_replay``                709
 M13  lq    ``rtl/lq/wd_lq.sv:113``          waived         none, equivalent at the ports
 M14  lq    ``rtl/lq/wd_lq_order.sv``        left, line     none
                                             gone
-M15  lq    ``rtl/lq/wd_lq_order.sv:64``     killed         ``store_load_replay``                551
-M16  sq    ``rtl/sq/wd_sq.sv:259``          killed         ``forward_bytes``, watchdog          2112
-M17  sq    ``rtl/sq/wd_sq.sv:642``          killed         ``forward_bytes``, assertion         505
+M15  lq    ``rtl/lq/wd_lq_order.sv:66``     killed         ``store_load_replay``                551
+M16  sq    ``rtl/sq/wd_sq.sv:284``          killed         ``forward_bytes``, watchdog          2112
+M17  sq    ``rtl/sq/wd_sq.sv:677``          killed         ``forward_bytes``, assertion         505
 M18  sq    ``rtl/sq/wd_sq.sv:739``          killed         ``forward_bytes``, assertion
 M19  cb    ``rtl/sq/wd_cb.sv:470``          killed         ``forward_bytes``
 M20  cb    ``rtl/sq/wd_cb.sv:469``          not run
@@ -559,7 +559,7 @@ M25  dc    ``rtl/dc/wd_dc.sv:157``          left, no       slang and Verilator `
                                             build
 M26  dtlb  ``rtl/dtlb/wd_dtlb.sv:325``      killed         ``kill_walk_across_sfence``          1130
 M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:366``      killed         ``page_faults``                      605
-M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:410``   killed         ``snoop_migrating_early``            718
+M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:431``   killed         ``snoop_migrating_early``            718
 M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``  killed         ``snoop_migrating_early``, watchdog  770
 M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``     killed         ``evict_then_miss``, watchdog        1133
 ===  ====  ===============================  =============  ===================================  ======
