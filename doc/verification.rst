@@ -519,13 +519,14 @@ The rows and their verdicts are listed below, each with its line in this tree,
 the test that killed it and the wall time of the row (copy, build and tests).
 The rows were run with ``scripts/mutants.py run`` and the rows named, on the
 full build, one or two rows side by side with two or three compile jobs each,
-on a shared 8-core machine whose load average stayed between 20 and 35. Rows
+on a shared 8-core machine whose load average stayed between 12 and 35. Rows
 M09 and M10 were compiled at ``-O1``, all other top-level rows at ``-O0``, and
-rows M11 and M15 to M19 without coverage counters. Rows M01 to M06 run in CI
+rows M11 and M15 to M24 without coverage counters. Rows M01 to M06 run in CI
 through ``make mutants-gate``. The runs of rows M18 and M19 were stopped
 during their builds, which were then finished by hand in the same folders and
-the row tests run on them in order, so those rows have no time. No complete
-``make mutants`` run of all 30 rows has been made.
+the row tests run on them in order, so those rows have no time. Row M22
+survived its first three tests (340 s) and was then run by hand with the new
+test below. No complete ``make mutants`` run of all 30 rows has been made.
 
 ===  ====  ===============================  =============  ===================================  ======
 Row  Unit  Line                             Verdict        Caught by                            Time s
@@ -550,11 +551,11 @@ M16  sq    ``rtl/sq/wd_sq.sv:284``          killed         ``forward_bytes``, wa
 M17  sq    ``rtl/sq/wd_sq.sv:677``          killed         ``forward_bytes``, assertion         505
 M18  sq    ``rtl/sq/wd_sq.sv:739``          killed         ``forward_bytes``, assertion
 M19  cb    ``rtl/sq/wd_cb.sv:470``          killed         ``forward_bytes``
-M20  cb    ``rtl/sq/wd_cb.sv:469``          not run
+M20  cb    ``rtl/sq/wd_cb.sv:469``          killed         ``forward_bytes``                    331
 M21  sc    ``rtl/sc/wd_sc_rd.sv:151``       killed         ``lrsc_migration``, assertion        1076
-M22  sc    ``rtl/sc/wd_sc_fill.sv:130``     not run
+M22  sc    ``rtl/sc/wd_sc_fill.sv:130``     killed         ``kill_sc_fill_snoops``, assertion
 M23  dc    ``rtl/dc/wd_dc_shared.sv:240``   killed         ``kill_sc_other_line``               501
-M24  dc    ``rtl/dc/wd_dc_shared.sv:144``   not run
+M24  dc    ``rtl/dc/wd_dc_shared.sv:144``   killed         ``dcache_hit_latency``, assertion    136
 M25  dc    ``rtl/dc/wd_dc.sv:157``          left, no       slang and Verilator ``-Wall``
                                             build
 M26  dtlb  ``rtl/dtlb/wd_dtlb.sv:325``      killed         ``kill_walk_across_sfence``          1130
@@ -564,8 +565,8 @@ M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``  killed         ``snoop_migrating_ear
 M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``     killed         ``evict_then_miss``, watchdog        1133
 ===  ====  ===============================  =============  ===================================  ======
 
-Rows M23 and M26 survived the tests first listed for them and are killed by
-the two tests below, which are added to their rows. Both pass on the
+Rows M22, M23 and M26 survived the tests first listed for them and are
+killed by the tests below, which are added to their rows. They pass on the
 unmodified full build.
 
 =============================  ==============================================================
@@ -578,6 +579,10 @@ Test                           Stimulus and check
                                holds the sfence.vma back, so the flush lands before the walks
                                answer; a walk accepted before the flush and answered after it
                                must be followed by a new walk of its page
+``kill_sc_fill_snoops``        six lines of one stack-cache set through s0, half stored, so
+                               fills need victims, then read through another base, which moves
+                               them to the data cache, under frequent snoops and slow snoop
+                               responses; data from the model and the cache checkers
 =============================  ==============================================================
 
 Row M13 makes the load-queue kill a recovery and a full flush at once. That
