@@ -22,9 +22,7 @@ run. The row tests first run on an unmodified copy, and a test that fails
 there fails its rows.
 
 Mutant builds carry no coverage counters and compile at -O0. MUTANT_JOBS rows
-run side by side (default nproc / JOBS). MUTANT_HIER=1 verilates the units of
-HIER_BLOCKS as blocks of their own, so that the compiler cache holds every
-block a row leaves alone.
+run side by side (default nproc / JOBS).
 """
 import difflib
 import os
@@ -46,11 +44,6 @@ work = Path(os.environ.get("BUILD", root / "build")).resolve() / "mutants"
 MAX_WAIVERS = 2
 COPY_DIRS = ("rtl", "dv", "include")
 
-# Units verilated as blocks of their own in a mutant build, so that a row
-# recompiles only its own block. The cache and data-cache units stay in the
-# top block, because the exclusivity checker reads their tag arrays.
-HIER_BLOCKS = ("wd_rvt", "wd_ckpt", "wd_eau", "wd_lq", "wd_sq", "wd_cb",
-               "wd_dtlb", "wd_mhu", "wd_regs")
 
 # Fixed operator list: (name, pattern, replacement), applied to the first match
 OPERATORS = [
@@ -203,31 +196,6 @@ def mutate(row, line):
 # Preparing a copy
 # ----------------------------------------------------------------------------
 
-def hier_verilate(args):
-    """Stand-in for verilator in the hierarchical make of a mutant build.
-
-    A block is verilated without the testbench, because a block library
-    cannot hold timing controls. The top is verilated without the binds into
-    the blocks, which the blocks already carry.
-    """
-    path = Path(args[1])
-    text = path.read_text()
-    if "--hierarchical-child" in text:
-        text = re.sub(r'\S*dv/(tb|model)/\S*\.sv"?', "", text)
-    else:
-        blocks = set(re.findall(r"--hierarchical-block\s+(\w+),", text))
-        found = re.search(r'\S*dv/checkers/wd_binds\.sv', text)
-        if found:
-            binds = found.group(0).strip('"')
-            kept = re.sub(r"\bbind\s+(\w+)\b[^;]*;",
-                          lambda m: "" if m.group(1) in blocks else m.group(0),
-                          Path(binds).read_text())
-            (path.parent / "wd_binds_top.sv").write_text(kept)
-            text = text.replace(binds, str(path.parent / "wd_binds_top.sv"))
-    path.write_text(text)
-    os.execvp("verilator", ["verilator"] + args)
-
-
 def prepare(tree):
     """Copy the tree and set up its build for mutants."""
     for name in COPY_DIRS:
@@ -240,24 +208,6 @@ def prepare(tree):
     if listing.exists():
         lines = listing.read_text().splitlines()
         listing.write_text("\n".join(l for l in lines if not l.startswith("--coverage")) + "\n")
-
-    if os.environ.get("MUTANT_HIER", "0") != "1":
-        return
-    config = tree / "build/hier.vlt"
-    config.parent.mkdir(parents=True, exist_ok=True)
-    config.write_text("`verilator_config\n" +
-                      "".join(f'hier_block -module "{m}"\n' for m in HIER_BLOCKS))
-    runner = tree / "dv/tb/run.sh"
-    text = runner.read_text()
-    anchors = ('-MAKEFLAGS "', "--top-module wd_tb_top ")
-    if not all(text.count(a) == 1 for a in anchors):
-        raise RuntimeError("dv/tb/run.sh: build command not recognised")
-    stand_in = tree / "build/hier_verilator.sh"
-    stand_in.write_text(f'#!/bin/sh\nexec python3 {Path(__file__).resolve()} "$@"\n')
-    stand_in.chmod(0o755)
-    text = text.replace(anchors[0], f'{anchors[0]}VM_HIER_VERILATOR={stand_in} ')
-    text = text.replace(anchors[1], f"--hierarchical {config} {anchors[1]}")
-    runner.write_text(text)
 
 
 # ----------------------------------------------------------------------------
@@ -323,10 +273,10 @@ def judge(log, expected_fail):
 def cache_env(env):
     """Compiler cache and optimization of a mutant build.
 
-    The model is compiled at -O0, and every copy shares one cache, which the
-    unmodified copy fills first. A row then recompiles the block it changes
-    (the top block for the cache and data-cache units) and takes the other
-    blocks and the runtime from the cache.
+    The model is flattened into one root class, and a one-line fault changes
+    the header that every generated file includes, so the model objects always
+    recompile and the shared cache saves the Verilator runtime objects. The
+    model is compiled at -O0.
     """
     extra = {"OPT_FAST": env.get("OPT_FAST", "-O0"), "OPT_SLOW": env.get("OPT_SLOW", "-O0")}
     if "OBJCACHE" not in env and shutil.which("ccache"):
@@ -523,9 +473,7 @@ def run(selection):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) == 3 and sys.argv[1] == "-f":
-        hier_verilate(sys.argv[1:])
-    elif len(sys.argv) >= 5 and sys.argv[1] == "draw":
+    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5:])
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2:]))
