@@ -622,18 +622,22 @@ row M13 after that, same cache                     39 s       306 s       0.7 GB
 =================================================  =========  ==========  ===========
 
 Leaving out the coverage counters saves about a third of a row. Verilator's
-hierarchical mode was tried as well, with the units of the tracker,
+hierarchical mode was tried by hand as well, with the units of the tracker,
 checkpoints, early address unit, queues, commit buffer, DTLB, miss handling
-and registers as blocks of their own, so that a row recompiles only its own
-block. The cache and data-cache units stay in the top block, because the
+and registers as blocks of their own, so that a row would recompile only its
+own block. The cache and data-cache units stayed in the top block, because the
 exclusivity checker reads their tag arrays. A block library cannot hold the
-testbench's timing controls and the binds of the checkers must reach the
-blocks only once, so the blocks are verilated without the testbench and the
-top without the binds into the blocks. The unmodified copy built this way
-passed the 13 row tests of rows M11 to M25, but ran them 4 to 6 times slower
-than the flat build, and its first build took 544 s of user and 538 s of
-system CPU time. The cost of a row after it has not been measured.
-``MUTANT_HIER=1`` selects this mode, and ``make mutants`` does not use it.
+testbench's timing controls, so the blocks were verilated without the
+testbench, and the top without the binds into the blocks. The unmodified copy
+built this way passed the 13 row tests of rows M11 to M25, but ran them 4 to 6
+times slower than the flat build.
+
+Its first build took 544 s of user and 538 s of system CPU time. Row M13 built
+after it with the same cache took 469 s of user and 62 s of system CPU time
+(224 s of wall time on 3 jobs), and took 121 of its 252 compile units from the
+cache. The root header of the top block still changed with the mutant, because
+it still held nets of the load queue, so the top block recompiled. The mode
+saved no CPU time and was not kept.
 
 6. CI time
 ==========
