@@ -42,7 +42,7 @@ full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
   forward_window tlb_regimes sfence_forms page_fault_kinds amo_misaligned nc_errors
   replay_stale_base va_canonical sustained_throughput recovery_branch_commits"
 closure_tests="amo_kinds base_restore base_flush sc_paths and_idioms ctrl_writes nc_early wb_snoops atomic_mshr"
-kill_tests="kill_walk_across_sfence kill_sc_other_line"
+kill_tests="kill_walk_across_sfence kill_sc_other_line kill_sc_fill_snoops"
 full_tests="$full_tests $closure_tests $kill_tests"
 # Seeds that failed in make regress, run on the full build only
 seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)

@@ -25,5 +25,6 @@ package wd_tb_pkg;
 `include "wd_tb_streams.svh"
 `include "wd_tb_closure.svh"
 `include "wd_tb_kill.svh"
+`include "wd_tb_mutants.svh"
 
 endpackage
