@@ -525,8 +525,10 @@ rows M11 and M15 to M24 without coverage counters. Rows M01 to M06 run in CI
 through ``make mutants-gate``. The runs of rows M18 and M19 were stopped
 during their builds, which were then finished by hand in the same folders and
 the row tests run on them in order, so those rows have no time. Row M22
-survived its first three tests (340 s) and was then run by hand with the new
-test below. No complete ``make mutants`` run of all 30 rows has been made.
+survived its first three tests (340 s) and was killed by the new test below in
+a run of ``make mutants`` for that row alone, which took 291 s with the
+unmodified copy. No complete ``make mutants`` run of all 30 rows has been
+made.
 
 ===  ====  ===============================  =============  ===================================  ======
 Row  Unit  Line                             Verdict        Caught by                            Time s
@@ -553,7 +555,7 @@ M18  sq    ``rtl/sq/wd_sq.sv:739``          killed         ``forward_bytes``, as
 M19  cb    ``rtl/sq/wd_cb.sv:470``          killed         ``forward_bytes``
 M20  cb    ``rtl/sq/wd_cb.sv:469``          killed         ``forward_bytes``                    331
 M21  sc    ``rtl/sc/wd_sc_rd.sv:151``       killed         ``lrsc_migration``, assertion        1076
-M22  sc    ``rtl/sc/wd_sc_fill.sv:130``     killed         ``kill_sc_fill_snoops``, assertion
+M22  sc    ``rtl/sc/wd_sc_fill.sv:130``     killed         ``kill_sc_fill_snoops``, assertion   140
 M23  dc    ``rtl/dc/wd_dc_shared.sv:240``   killed         ``kill_sc_other_line``               501
 M24  dc    ``rtl/dc/wd_dc_shared.sv:144``   killed         ``dcache_hit_latency``, assertion    136
 M25  dc    ``rtl/dc/wd_dc.sv:157``          left, no       slang and Verilator ``-Wall``
