@@ -36,7 +36,7 @@ module wd_lq_order
   logic [LQ_ENTRIES-1:0] resolve_hit;
   logic [LQ_ENTRIES-1:0] inflight_hit;
   logic [LQ_ENTRIES-1:0] e3_hit;
-  logic [LQ_ENTRIES-1:0] candidate;
+  logic [LQ_ENTRIES-1:0] marked;
   logic [LQ_ENTRIES-1:0] pending_d;
   logic [LQ_ENTRIES-1:0] pending_q;
   logic [LQ_ENTRIES-1:0] at_or_after_head;
@@ -150,9 +150,12 @@ module wd_lq_order
     performed_now &= ~lq_order_read_empty;
   end
 
-  assign candidate = (pending_q | inval_hit | resolve_hit | inflight_hit) & performed_now
-                   & ~lq_order_kill & ~lq_order_commit;
-  assign pending_d = candidate | (e3_hit & ~lq_order_kill & ~lq_order_commit);
+  // Marks of this cycle's kill and commit reach the pick only through the
+  // flops, so neither the kill nor the commit count sits in front of the
+  // search. The kill is applied to the pending marks here and to the picks
+  // in the next cycle.
+  assign marked    = (pending_q | inval_hit | resolve_hit | inflight_hit) & performed_now;
+  assign pending_d = (marked | e3_hit) & ~lq_order_kill & ~lq_order_commit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,13 +168,16 @@ module wd_lq_order
   assign order_lq_pending = pending_q;
 
   // ==========================================================================
-  // Replay picks, one for each count of loads committed next cycle
+  // Replay picks
   // ==========================================================================
 
-  // Pick k is the oldest marked load that stays uncommitted when the core
-  // commits k loads in the next cycle. Each pick is a window compare, a
-  // prefix-OR priority search from the head and an AND-OR read of the ROB
-  // tag, and all picks run side by side.
+  // The load shown in the next cycle is the oldest marked load at least j
+  // places behind this cycle's head, where j is the number of loads
+  // committed in this cycle and the next, so j is at most 2 * DEC_WIDTH.
+  // The places in front of that are read one by one and the rest of the
+  // queue is searched once, so no pick depends on either commit count.
+  localparam int unsigned NEAR = 2 * DEC_WIDTH;
+  localparam int unsigned SLOTS = NEAR + 1;
   localparam int unsigned PICKS = DEC_WIDTH + 1;
 
   function automatic logic [LQ_ENTRIES-1:0] prefix_or(logic [LQ_ENTRIES-1:0] bits);
@@ -208,27 +214,109 @@ module wd_lq_order
     return tag;
   endfunction
 
-  lq_idx_t                              head_next;
-  logic     [PICKS-1:0][LQ_ENTRIES-1:0] pick_onehot;
-  logic     [PICKS-1:0]                 pick_found;
-  rob_tag_t [PICKS-1:0]                 pick_tag;
+  function automatic lq_idx_t index_of(logic [LQ_ENTRIES-1:0] onehot);
+    lq_idx_t idx;
+    idx = '0;
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      idx = idx | (LQ_IDX_W'(entry) & {LQ_IDX_W{onehot[entry]}});
+    end
+    return idx;
+  endfunction
 
-  assign head_next = lq_order_head[LQ_IDX_W-1:0] + LQ_IDX_W'(lq_order_commit_count);
+  lq_idx_t                   head_idx;
+  logic     [LQ_ENTRIES-1:0] far_set;
+  logic     [LQ_ENTRIES-1:0] far_onehot;
+  logic                      far_found;
+  logic     [      NEAR-1:0] near_marked;
+  rob_tag_t [      NEAR-1:0] near_tag;
+
+  assign head_idx = lq_order_head[LQ_IDX_W-1:0];
 
   always_comb begin
     for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      at_or_after_head[entry] = LQ_IDX_W'(entry) >= lq_order_head[LQ_IDX_W-1:0];
+      lq_idx_t from_head;
+      from_head               = LQ_IDX_W'(entry) - head_idx;
+      at_or_after_head[entry] = LQ_IDX_W'(entry) >= head_idx;
+      far_set[entry]          = marked[entry] && from_head >= LQ_IDX_W'(NEAR);
     end
-    for (int pick = 0; pick < PICKS; pick++) begin
-      logic [LQ_ENTRIES-1:0] beyond;
-      for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-        lq_idx_t from_next;
-        from_next     = LQ_IDX_W'(entry) - head_next;
-        beyond[entry] = {1'b0, from_next} >= (LQ_IDX_W + 1)'(pick);
+    far_onehot = oldest_of(far_set, at_or_after_head);
+    far_found  = |far_set;
+    for (int place = 0; place < NEAR; place++) begin
+      lq_idx_t idx;
+      idx                = head_idx + LQ_IDX_W'(place);
+      near_marked[place] = marked[idx];
+      near_tag[place]    = lq_order_static[idx].rob_tag;
+    end
+  end
+
+  // ==========================================================================
+  // Picks of the previous cycle
+  // ==========================================================================
+
+  logic                      far_found_q;
+  lq_idx_t                   far_idx_q;
+  rob_tag_t                  far_tag_q;
+  logic     [      NEAR-1:0] near_marked_q;
+  rob_tag_t [      NEAR-1:0] near_tag_q;
+  lq_idx_t                   head_prev_q;
+  logic     [           2:0] commit_prev_q;
+  logic     [LQ_ENTRIES-1:0] kill_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      far_found_q   <= 1'b0;
+      near_marked_q <= '0;
+      head_prev_q   <= '0;
+      commit_prev_q <= '0;
+      kill_prev_q   <= '0;
+    end else begin
+      far_found_q   <= far_found;
+      near_marked_q <= near_marked;
+      head_prev_q   <= head_idx;
+      commit_prev_q <= lq_order_commit_count;
+      kill_prev_q   <= lq_order_kill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (far_found) begin
+      far_idx_q <= index_of(far_onehot);
+      far_tag_q <= tag_of(far_onehot, lq_order_static);
+    end
+    for (int place = 0; place < NEAR; place++) begin
+      if (near_marked[place]) begin
+        near_tag_q[place] <= near_tag[place];
       end
-      pick_onehot[pick] = oldest_of(candidate & beyond, at_or_after_head);
-      pick_found[pick]  = |(candidate & beyond);
-      pick_tag[pick]    = tag_of(pick_onehot[pick], lq_order_static);
+    end
+  end
+
+  // A pick squashed in the previous cycle is dropped here. The kill takes
+  // every load from some place to the tail, so the loads behind a squashed
+  // pick are squashed too and nothing else is owed in its place.
+  logic     [SLOTS-1:0] slot_live;
+  rob_tag_t [SLOTS-1:0] slot_tag;
+  logic     [PICKS-1:0] pick_found;
+  rob_tag_t [PICKS-1:0] pick_tag;
+
+  always_comb begin
+    for (int place = 0; place < NEAR; place++) begin
+      slot_live[place] = near_marked_q[place] && !kill_prev_q[head_prev_q+LQ_IDX_W'(place)];
+      slot_tag[place]  = near_tag_q[place];
+    end
+    slot_live[NEAR] = far_found_q && !kill_prev_q[far_idx_q];
+    slot_tag[NEAR]  = far_tag_q;
+
+    for (int pick = 0; pick < PICKS; pick++) begin
+      logic [3:0] first;
+      first            = {1'b0, commit_prev_q} + 4'(pick);
+      pick_found[pick] = 1'b0;
+      pick_tag[pick]   = '0;
+      for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+        if (slot_live[slot] && 4'(slot) >= first) begin
+          pick_found[pick] = 1'b1;
+          pick_tag[pick]   = slot_tag[slot];
+        end
+      end
     end
   end
 
@@ -236,34 +324,16 @@ module wd_lq_order
   // Replay port
   // ==========================================================================
 
-  logic     [PICKS-1:0] pick_found_q;
-  rob_tag_t [PICKS-1:0] pick_tag_q;
-  logic     [      2:0] shown;
+  logic [2:0] shown;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_found_q <= '0;
-    end else begin
-      pick_found_q <= pick_found;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int pick = 0; pick < PICKS; pick++) begin
-      if (pick_found[pick]) begin
-        pick_tag_q[pick] <= pick_tag[pick];
-      end
-    end
-  end
-
-  // The commit count of this cycle only selects among registered picks, so
-  // a load committed now is never shown and the one behind it is.
+  // The commit count of this cycle only selects among the picks, so a load
+  // committed now is never shown and the one behind it is.
   assign shown = (lq_order_commit_count > 3'(DEC_WIDTH)) ? 3'(DEC_WIDTH) : lq_order_commit_count;
 
   always_comb begin
     order_core_replay         = '0;
-    order_core_replay.valid   = pick_found_q[shown];
-    order_core_replay.rob_tag = pick_tag_q[shown];
+    order_core_replay.valid   = pick_found[shown];
+    order_core_replay.rob_tag = pick_tag[shown];
   end
 
 endmodule
