@@ -107,27 +107,28 @@ module wd_lq
   // Commit and kill masks
   // ==========================================================================
 
-  lq_ptr_t    recover_span;
+  // Every entry is compared with one count of loads kept from the head, so
+  // the late recovery tail goes through a single subtract before the
+  // compares. A flush keeps only the loads committed in its cycle.
+  lq_ptr_t    kill_from;
   logic [2:0] commit_count;
 
   assign kill_any     = rvt_lq_kill.recover || rvt_lq_kill.flush;
   assign commit_count = core_lq_commit.ld_count;
-  assign recover_span = tail_q - rvt_lq_kill.tails.lq;
+  assign kill_from    = rvt_lq_kill.flush ? lq_ptr_t'(commit_count) : rvt_lq_kill.tails.lq - head_q;
+
+  function automatic lq_ptr_t from_head(lq_idx_t idx, lq_ptr_t head);
+    return {1'b0, idx - head[LQ_IDX_W-1:0]};
+  endfunction
+
+  function automatic logic killed(lq_idx_t idx, lq_ptr_t head, logic any, lq_ptr_t first);
+    return any && from_head(idx, head) >= first;
+  endfunction
 
   always_comb begin
     for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      lq_idx_t from_head;
-      lq_idx_t from_tail;
-      from_head          = LQ_IDX_W'(entry) - head_q[LQ_IDX_W-1:0];
-      from_tail          = LQ_IDX_W'(entry) - rvt_lq_kill.tails.lq[LQ_IDX_W-1:0];
-      commit_mask[entry] = {1'b0, from_head} < {{(LQ_IDX_W - 2) {1'b0}}, commit_count};
-      if (rvt_lq_kill.flush) begin
-        kill_mask[entry] = !commit_mask[entry];
-      end else if (rvt_lq_kill.recover) begin
-        kill_mask[entry] = {1'b0, from_tail} < recover_span;
-      end else begin
-        kill_mask[entry] = 1'b0;
-      end
+      commit_mask[entry] = from_head(LQ_IDX_W'(entry), head_q) < lq_ptr_t'(commit_count);
+      kill_mask[entry]   = killed(LQ_IDX_W'(entry), head_q, kill_any, kill_from);
     end
   end
 
@@ -281,6 +282,7 @@ module wd_lq
   logic             [NUM_LD_PIPES-1:0] early_fire;
   wd_lq_update_t    [NUM_LD_PIPES-1:0] pipe_update;
   logic             [NUM_LD_PIPES-1:0] pipe_e3_hit;
+  logic             [NUM_LD_PIPES-1:0] pipe_dropped;
   lq_idx_t          [NUM_LD_PIPES-1:0] pipe_e3_idx;
   wd_result_t       [NUM_LD_PIPES-1:0] pipe_result;
   wd_cache_rd_req_t [NUM_LD_PIPES-1:0] pipe_sc_req;
@@ -344,6 +346,7 @@ module wd_lq
         .sq_pipe_resolve      (sq_lq_resolve),
         .pipe_lq_update       (pipe_update[pipe]),
         .pipe_lq_e3_hit       (pipe_e3_hit[pipe]),
+        .pipe_lq_dropped      (pipe_dropped[pipe]),
         .pipe_lq_e3_idx       (pipe_e3_idx[pipe]),
         .pipe_lq_result       (pipe_result[pipe])
     );
@@ -372,9 +375,9 @@ module wd_lq
       window = sc_lq_rd_rsp[port].data >> {entry_data_q[idx].paddr[2:0], 3'b000};
       raw = window[XLEN-1:0];
 
+      // taken even when squashed now, since the kill clears the entry
       early_take[port] = STACK_CACHE && sc_lq_rd_rsp[port].valid && sc_lq_rd_rsp[port].tag.early
-                      && entry_ctrl_q[idx].valid && entry_ctrl_q[idx].state == ST_EARLY
-                      && !kill_mask[idx];
+                      && entry_ctrl_q[idx].valid && entry_ctrl_q[idx].state == ST_EARLY;
 
       early_result_d[port] = '0;
       early_result_d[port].valid = early_take[port] && sc_lq_rd_rsp[port].hit;
@@ -414,7 +417,8 @@ module wd_lq
       early_result_valid_q <= '0;
     end else begin
       for (int port = 0; port < NUM_SC_PORTS; port++) begin
-        early_result_valid_q[port] <= early_result_d[port].valid;
+        early_result_valid_q[port] <= early_result_d[port].valid
+                                   && !kill_mask[early_result_d[port].lq_idx];
       end
     end
   end
@@ -674,6 +678,29 @@ module wd_lq
   // First waiters of the MHU
   // ==========================================================================
 
+  // A read sent for a load squashed in E3 can still take an MSHR in E4, with
+  // the squashed entry as its first waiter. The entry can be allocated again
+  // by the time the MHU looks at it, so it is reported settled for that one
+  // cycle. The new load cannot have a miss of its own that early.
+  logic    [NUM_LD_PIPES-1:0] dropped_q;
+  lq_idx_t [NUM_LD_PIPES-1:0] dropped_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= pipe_dropped;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
+      if (pipe_dropped[pipe]) begin
+        dropped_idx_q[pipe] <= pipe_update[pipe].lq_idx;
+      end
+    end
+  end
+
   // The entry behind each load miss port in this cycle, and the entries that
   // have finished or are free, so that a held line can be released. A load
   // that crosses a line counts as finished once its first part is in, so
@@ -693,6 +720,11 @@ module wd_lq
                            || (entry_ctrl_q[entry].state == ST_DONE)
                            || ((entry_ctrl_q[entry].state == ST_WAIT)
                                && (entry_ctrl_q[entry].cause == WAIT_DATA));
+    end
+    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
+      if (dropped_q[pipe]) begin
+        lq_mhu_settled[dropped_idx_q[pipe]] = 1'b1;
+      end
     end
   end
 
@@ -743,7 +775,8 @@ module wd_lq
       lq_idx_t idx;
       idx = result_raw[port].lq_idx;
       lq_core_result[port] = result_raw[port];
-      lq_core_result[port].valid = result_raw[port].valid && !kill_mask[idx];
+      lq_core_result[port].valid = result_raw[port].valid &&
+          !killed(idx, head_q, kill_any, kill_from);
 
       lq_rvt_learn[port] = '0;
       lq_rvt_learn[port].valid    = lq_core_result[port].valid && !result_raw[port].exc

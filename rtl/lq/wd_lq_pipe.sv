@@ -57,6 +57,7 @@ module wd_lq_pipe
     // Entry update and result
     output wd_lq_update_t pipe_lq_update,
     output logic          pipe_lq_e3_hit,
+    output logic          pipe_lq_dropped,
     output lq_idx_t       pipe_lq_e3_idx,
     output wd_result_t    pipe_lq_result
 );
@@ -140,16 +141,27 @@ module wd_lq_pipe
                + {{(XLEN - IMM_W) {core_pipe_issue.imm[IMM_W-1]}}, core_pipe_issue.imm};
     end
 
-    if (lq_pipe_kill[e1_idx]) begin
-      e1.valid = 1'b0;
-    end
   end
+
+  // ==========================================================================
+  // Kill
+  // ==========================================================================
+
+  // An access squashed in this cycle still makes this cycle's requests, and
+  // its valid bit is cleared at the next stage's flop. This keeps the kill
+  // off the cache, translation and forwarding request paths. A result of a
+  // squashed load is dropped the same way before its result flop.
+  logic e2_valid_d;
+  logic e3_valid_d;
+  logic e4_valid_d;
+
+  assign e2_valid_d = e1.valid && !lq_pipe_kill[e1_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e2_valid_q <= 1'b0;
     end else begin
-      e2_valid_q <= e1.valid;
+      e2_valid_q <= e2_valid_d;
     end
   end
 
@@ -178,13 +190,12 @@ module wd_lq_pipe
   assign pipe_eau_e2_free = !e2_valid_q;
 
   always_comb begin
-    e2       = e2_q;
-    e2.valid = e2_q.valid && !lq_pipe_kill[e2_q.lq_idx];
+    e2 = e2_q;
 
     // early data-cache load fills an empty E2
     if (eau_pipe_early_fire) begin
       e2        = '0;
-      e2.valid  = !lq_pipe_kill[eau_pipe_early_req.lq_idx];
+      e2.valid  = 1'b1;
       e2.lq_idx = eau_pipe_early_req.lq_idx;
       e2.early  = 1'b1;
       e2.xlated = 1'b1;
@@ -217,11 +228,13 @@ module wd_lq_pipe
   // stack-cache port claimed for E3
   assign pipe_sc_busy = STACK_CACHE && e2_q.valid && e2_q.steer_sc && !e2_q.finish;
 
+  assign e3_valid_d   = e2.valid && !lq_pipe_kill[e2.lq_idx];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e3_valid_q <= 1'b0;
     end else begin
-      e3_valid_q <= e2.valid;
+      e3_valid_q <= e3_valid_d;
     end
   end
 
@@ -248,7 +261,6 @@ module wd_lq_pipe
 
   always_comb begin
     e3 = e3_q;
-    e3.valid = e3_q.valid && !lq_pipe_kill[e3_q.lq_idx];
 
     e3_translate = !e3_q.xlated && !e3_q.finish;
     e3_fault     = e3_translate && dtlb_pipe_rsp.valid
@@ -295,13 +307,23 @@ module wd_lq_pipe
     pipe_sq_fwd_req_e3.sq_tail = e3_static.sq_tail;
   end
 
+  // A read sent for a load squashed in E3 is answered in E4 with no live
+  // load behind it
+  logic e4_dropped_q;
+
+  assign e4_valid_d = e3.valid && !lq_pipe_kill[e3.lq_idx];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e4_valid_q <= 1'b0;
+      e4_valid_q   <= 1'b0;
+      e4_dropped_q <= 1'b0;
     end else begin
-      e4_valid_q <= e3.valid;
+      e4_valid_q   <= e4_valid_d;
+      e4_dropped_q <= e3.access && !e4_valid_d;
     end
   end
+
+  assign pipe_lq_dropped = e4_dropped_q;
 
   always_ff @(posedge clk_i) begin
     if (e3.valid) begin
@@ -344,8 +366,7 @@ module wd_lq_pipe
   assign e4_rsp    = (STACK_CACHE && e4_q.steer_sc) ? sc_pipe_rsp : dc_pipe_rsp_e4;
 
   always_comb begin
-    e4       = e4_q;
-    e4.valid = e4_q.valid && !lq_pipe_kill[e4_q.lq_idx];
+    e4 = e4_q;
 
     // byte merge
     for (int b = 0; b < WIN_BYTES; b++) begin
@@ -478,7 +499,7 @@ module wd_lq_pipe
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
     end else begin
-      result_valid_q <= result_d.valid;
+      result_valid_q <= result_d.valid && !lq_pipe_kill[e4.lq_idx];
     end
   end
 
