@@ -15,6 +15,8 @@ module wd_lq_checker
     input logic                                rst_ni,
     input logic                                active_q,
     input lq_ptr_t                             head_q,
+    input lq_ptr_t                             tail_q,
+    input wd_kill_t                            rvt_lq_kill,
     input lq_ptr_t                             occupancy,
     input logic             [             2:0] group_loads,
     input logic                                alloc_fire,
@@ -63,6 +65,23 @@ module wd_lq_checker
       in_range[entry]    = {1'b0, from_head} < occupancy;
       entry_valid[entry] = entry_ctrl_q[entry].valid;
       entry_done[entry]  = entry_ctrl_q[entry].valid && entry_ctrl_q[entry].state == ST_DONE;
+    end
+  end
+
+  // Squash range counted back from the tail
+  logic [LQ_ENTRIES-1:0] kill_expected;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      lq_idx_t from_tail;
+      from_tail = LQ_IDX_W'(entry) - rvt_lq_kill.tails.lq[LQ_IDX_W-1:0];
+      if (rvt_lq_kill.flush) begin
+        kill_expected[entry] = !commit_mask[entry];
+      end else if (rvt_lq_kill.recover) begin
+        kill_expected[entry] = {1'b0, from_tail} < lq_ptr_t'(tail_q - rvt_lq_kill.tails.lq);
+      end else begin
+        kill_expected[entry] = 1'b0;
+      end
     end
   end
 
@@ -183,6 +202,10 @@ module wd_lq_checker
     alloc_fire |-> {1'b0, occupancy} + 8'(group_loads) <= 8'(LQ_ENTRIES));
 
   // verilog_format: off
+  kill_covers_squashed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((kill_mask ^ kill_expected) & entry_valid) == '0);
+
   recover_tail_behind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     kill_any |=> occupancy <= $past(occupancy));
