@@ -11,42 +11,44 @@ module wd_lq_checker
   import wd_pkg::*;
   import wd_lq_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic                                active_q,
-    input lq_ptr_t                             head_q,
-    input lq_ptr_t                             tail_q,
-    input wd_kill_t                            rvt_lq_kill,
-    input lq_ptr_t                             occupancy,
-    input logic             [             2:0] group_loads,
-    input logic                                alloc_fire,
-    input logic                                kill_any,
-    input logic             [  LQ_ENTRIES-1:0] kill_mask,
-    input logic             [  LQ_ENTRIES-1:0] commit_mask,
-    input wd_lq_ctrl_t      [  LQ_ENTRIES-1:0] entry_ctrl_q,
-    input wd_lq_static_t    [  LQ_ENTRIES-1:0] entry_static_q,
-    input logic             [NUM_LD_PIPES-1:0] issue_fire,
-    input wd_ld_issue_t     [NUM_LD_PIPES-1:0] core_lq_ld_issue,
-    input logic             [NUM_LD_PIPES-1:0] lq_core_ld_issue_ready,
-    input logic                                lq_top_dec_ready_d,
-    input logic                                lq_eau_dc_ready,
-    input wd_early_dc_req_t                    eau_lq_dc_req,
-    input wd_claim_ld_t     [   DEC_WIDTH-1:0] eau_lq_claim_d4,
-    input wd_commit_t                          core_lq_commit,
-    input wd_result_t       [ NUM_RESULTS-1:0] lq_core_result,
-    input wd_learn_t        [ NUM_RESULTS-1:0] lq_rvt_learn,
-    input wd_replay_t                          lq_core_replay,
-    input wd_start_req_t                       lq_core_start_req,
-    input logic                                core_lq_start_grant,
-    input wd_nc_req_t                          lq_mhu_nc_req,
-    input logic                                mhu_lq_nc_ready,
-    input wd_nc_rsp_t                          mhu_lq_nc_rsp,
-    input logic                                nc_waiting,
-    input wd_cache_rd_req_t [NUM_SC_PORTS-1:0] lq_sc_rd_req,
-    input logic             [NUM_SC_PORTS-1:0] lq_eau_sc_busy,
-    input logic             [NUM_LD_PIPES-1:0] pipe_e3_hit,
-    input lq_idx_t          [NUM_LD_PIPES-1:0] pipe_e3_idx,
-    input logic             [  LQ_ENTRIES-1:0] replay_pending
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input logic                                             active_q,
+    input lq_ptr_t                                          head_q,
+    input lq_ptr_t                                          tail_q,
+    input wd_kill_t                                         rvt_lq_kill,
+    input lq_ptr_t                                          occupancy,
+    input logic             [                          2:0] group_loads,
+    input logic                                             alloc_fire,
+    input logic                                             kill_any,
+    input logic             [               LQ_ENTRIES-1:0] kill_mask,
+    input logic             [               LQ_ENTRIES-1:0] commit_mask,
+    input wd_lq_ctrl_t      [               LQ_ENTRIES-1:0] entry_ctrl_q,
+    input wd_lq_static_t    [               LQ_ENTRIES-1:0] entry_static_q,
+    input logic             [             NUM_LD_PIPES-1:0] issue_fire,
+    input wd_ld_issue_t     [             NUM_LD_PIPES-1:0] core_lq_ld_issue,
+    input logic             [             NUM_LD_PIPES-1:0] lq_core_ld_issue_ready,
+    input logic                                             lq_top_dec_ready_d,
+    input logic                                             lq_eau_dc_ready,
+    input wd_early_dc_req_t                                 eau_lq_dc_req,
+    input wd_claim_ld_t     [                DEC_WIDTH-1:0] eau_lq_claim_d4,
+    input wd_commit_t                                       core_lq_commit,
+    input wd_result_t       [              NUM_RESULTS-1:0] lq_core_result,
+    input wd_learn_t        [              NUM_RESULTS-1:0] lq_rvt_learn,
+    input wd_replay_t                                       lq_core_replay,
+    input wd_start_req_t                                    lq_core_start_req,
+    input logic                                             core_lq_start_grant,
+    input wd_nc_req_t                                       lq_mhu_nc_req,
+    input logic                                             mhu_lq_nc_ready,
+    input wd_nc_rsp_t                                       mhu_lq_nc_rsp,
+    input logic                                             nc_waiting,
+    input wd_cache_rd_req_t [             NUM_SC_PORTS-1:0] lq_sc_rd_req,
+    input logic             [             NUM_SC_PORTS-1:0] lq_eau_sc_busy,
+    input logic             [             NUM_LD_PIPES-1:0] pipe_e3_hit,
+    input lq_idx_t          [             NUM_LD_PIPES-1:0] pipe_e3_idx,
+    input logic             [             NUM_LD_PIPES-1:0] pipe_dropped,
+    input lq_idx_t          [NUM_LD_PIPES+NUM_SC_PORTS-1:0] lq_mhu_miss_idx,
+    input logic             [               LQ_ENTRIES-1:0] replay_pending
 );
 
 
@@ -290,6 +292,16 @@ module wd_lq_checker
     e3_hit_live_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       pipe_e3_hit[pipe] |-> entry_valid[pipe_e3_idx[pipe]]);
+  end
+
+  // A read answered in E4 for a load squashed in E3 names a freed entry
+  for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_dropped
+    dropped_entry_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pipe_dropped[pipe] |-> !entry_valid[lq_mhu_miss_idx[pipe]]);
+
+    cover_dropped_read :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) pipe_dropped[pipe]);
   end
 
   // A claimed load that faults late (L2 error on its fill) reports its
