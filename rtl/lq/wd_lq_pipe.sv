@@ -140,12 +140,7 @@ module wd_lq_pipe
       e1.vaddr = core_pipe_issue.base
                + {{(XLEN - IMM_W) {core_pipe_issue.imm[IMM_W-1]}}, core_pipe_issue.imm};
     end
-
   end
-
-  // ==========================================================================
-  // Kill
-  // ==========================================================================
 
   // An access squashed in this cycle still makes this cycle's requests, and
   // its valid bit is cleared at the next stage's flop. This keeps the kill
