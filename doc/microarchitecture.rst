@@ -302,19 +302,22 @@ load. The ordering search sees the cleared bit in the cycle of that answer.
 The mark is set by an event that meets the performed load and is kept while
 the bit stays set, until the entry is committed or squashed. A mark on a load
 in E3 is kept into E4 and dropped there unless the load performs. Every cycle the
-ordering search forms DEC_WIDTH+1 picks from the marks of the cycle, one for
-each number of loads (0 to 4) the core may commit in the next cycle. Pick k is
-the oldest marked entry at least k places behind the next head, and its ROB
-tag is registered. The next cycle's ``ld_count`` then selects the pick shown,
-so the replay output is a 5-input multiplexer after flops. Each pick is a
-window compare, a 64-bit prefix-OR priority search from the head with a
-wrap-around second search, and an AND-OR read of the tag, all picks side by
-side. The logic from the line compare to the tag flops is estimated at
-about 25 gate levels, not yet measured by ``make synth``: a 38-bit equality
-(7), the mark OR (2), the window mask (1), the priority search (7), the wrap
-select (1) and the tag read (7). It can be cut
-into a compare stage and a priority stage by registering the hit vector, at
-the cost of showing each replay a cycle later.
+ordering search reads the marks and ROB tags of the first eight places from
+the head one by one, and searches the rest of the queue once for its oldest
+marked entry, with a 64-bit prefix-OR priority search from the head, a
+wrap-around second search, an AND-OR read of the tag and an OR encode of the
+entry. These results, the head, the cycle's ``ld_count`` and the kill mask are
+registered. In the next cycle the load shown for a commit count k is the first
+one of the nine that is still live and at least the registered count plus k
+places behind the registered head, so the replay output is a 5-input
+multiplexer behind logic that reads only flops. Neither the kill nor the
+commit count of a cycle reaches the search. A pick squashed in its own cycle
+is dropped in the next cycle, and because a kill takes every load from some
+place to the tail, no other load is owed in its place. A load squashed in a
+cycle still makes that cycle's cache, translation and forwarding requests. It
+is dropped at the next stage's valid flop and before its result flop, and a
+read answered in E4 for a load squashed in E3 reports its entry settled to the
+MHU for one cycle.
 
 A search event in cycle c that hits a performed load, or a load in E4,
 marks it in c and shows its replay in c+1. A hit on a load in E3 shows it in
