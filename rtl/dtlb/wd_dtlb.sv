@@ -260,6 +260,28 @@ module wd_dtlb
   logic                        regime_change;
   logic                        satp_change;
 
+  // Misses are registered before the walk pick. A requester's valid carries
+  // its same-cycle kill, which must not reach the pick or the walk VPN, so a
+  // killed miss may start a walk a cycle later. Such a walk is harmless.
+  logic [NUM_PORTS-1:0]            miss_q;
+  logic [NUM_PORTS-1:0][VPN_W-1:0] miss_vpn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_q <= '0;
+    end else begin
+      miss_q <= port_miss;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port_miss[port]) begin
+        miss_vpn_q[port] <= port_req[port].vaddr[12+:VPN_W];
+      end
+    end
+  end
+
   // Walk starts rotate over the ports, so that no requester is starved
   logic        [NUM_PORTS-1:0] walk_turn_q;
   logic        [NUM_PORTS-1:0] walk_pick;
@@ -268,13 +290,13 @@ module wd_dtlb
     logic found;
     found          = 1'b0;
     walk_pick      = '0;
-    walk_start_vpn = port_req[0].vaddr[12+:VPN_W];
+    walk_start_vpn = miss_vpn_q[0];
     for (int pass = 0; pass < 2; pass++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (!found && port_miss[port] && ((pass == 1) || walk_turn_q[port])) begin
+        if (!found && miss_q[port] && ((pass == 1) || walk_turn_q[port])) begin
           found           = 1'b1;
           walk_pick[port] = 1'b1;
-          walk_start_vpn  = port_req[port].vaddr[12+:VPN_W];
+          walk_start_vpn  = miss_vpn_q[port];
         end
       end
     end
