@@ -41,7 +41,7 @@ module wd_sq_checker
     input logic            [SQ_ENTRIES-1:0] live,
     input logic            [SQ_ENTRIES-1:0] keep,
     input wd_sq_pipe_res_t                  res_e3,
-    input logic                             res_keep,
+    input logic                             res_kill,
     input wd_sq_cmpl_t                      cmpl_stage2_q,
     input logic                             cmpl_keep,
     input wd_sq_entry_t                     entry_q        [SQ_ENTRIES],
@@ -157,8 +157,9 @@ module wd_sq_checker
       rvt_sq_kill.tails.sq, head_q
   ) <= occupancy));
 
-  a_res_keep_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) res_keep == keep[res_e3.idx]);
+  a_res_kill_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live[res_e3.idx] |-> (res_kill == !keep[res_e3.idx]));
 
   a_cmpl_keep_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_keep == keep[cmpl_stage2_q.idx]);

@@ -115,6 +115,7 @@ module wd_sq
   sq_ptr_t                  kill_tail;
   logic    [SQ_ENTRIES-1:0] live;
   logic    [SQ_ENTRIES-1:0] keep;
+  logic    [SQ_ENTRIES-1:0] kill_mask;
 
   assign occupancy       = sq_ptr_diff(tail_q, head_q);
   assign committed_count = sq_ptr_diff(cmt_q, head_q);
@@ -139,17 +140,21 @@ module wd_sq
     return sq_idx_in_range(idx, head, recover_tail);
   endfunction
 
+  // The kill mask reaches flop inputs and port valids only. Picks and
+  // searches run over live entries, and live follows the restored tail from
+  // the next cycle, so a stage that took a killed entry is dropped then.
   always_comb begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       live[entry] = sq_idx_in_range(SQ_IDX_W'(entry), head_q, tail_q);
-      keep[entry] = live[entry] & (~kill_any | kill_survives(
+      kill_mask[entry] = kill_any & ~kill_survives(
         SQ_IDX_W'(entry),
         head_q,
         cmt_q,
         core_sq_commit.st_count,
         rvt_sq_kill.flush,
         rvt_sq_kill.tails.sq
-      ));
+      );
+      keep[entry] = live[entry] & ~kill_mask[entry];
     end
   end
 
@@ -239,7 +244,7 @@ module wd_sq
       .sq_core_st_issue_ready(sq_core_st_issue_ready),
       .ent_pipe_ctrl         (entry_q),
       .ent_pipe_vaddr        (vaddr_q),
-      .ent_pipe_keep         (keep),
+      .ent_pipe_live         (live),
       .ent_pipe_retry        (retry_vec),
       .pipe_ent_issue_e1     (pipe_issue_e1),
       .pipe_ent_retry_take   (pipe_retry_take),
@@ -258,7 +263,7 @@ module wd_sq
   /* verilator lint_off UNUSEDSIGNAL */
   wd_sq_entry_t       res_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               res_keep;
+  logic               res_kill;
   logic               res_live;
   logic               res_ok;
   logic         [1:0] res_parts_needed;
@@ -267,14 +272,15 @@ module wd_sq
   logic               pipe_done;
   logic               res_first_data;
 
-  // The kill of the E3 result is evaluated for its own index instead of being
-  // selected from the survivor vector. This keeps the kill and commit inputs
-  // off a 48-way select in front of the data wake to the load queue.
+  // The E3 result updates its entry without this cycle's kill, because a
+  // killed entry is no longer live in the next cycle and is rewritten when it
+  // is allocated again. Only the resolve and data-wake valids see the kill,
+  // evaluated for the result's own index.
   assign res_entry = entry_q[res_e3.idx];
-  assign res_keep = live[res_e3.idx] & (~kill_any | kill_survives(
+  assign res_kill = kill_any & ~kill_survives(
       res_e3.idx, head_q, cmt_q, core_sq_commit.st_count, rvt_sq_kill.flush, rvt_sq_kill.tails.sq
-  ));
-  assign res_live = res_e3.valid & res_keep & ~res_entry.done;
+  );
+  assign res_live = res_e3.valid & live[res_e3.idx] & ~res_entry.done;
   assign res_ok = res_live & ~res_e3.miss & ~res_e3.fault;
   assign res_parts_needed = res_entry.split ? 2'b11 : 2'b01;
   assign res_parts_after = res_entry.pa_valid | (res_e3.part ? 2'b10 : 2'b01);
@@ -307,7 +313,8 @@ module wd_sq
       .ent_atom_head_vaddr      (vaddr_q[head_idx]),
       .ent_atom_head_data       (data_q[head_idx]),
       .ent_atom_head_line       (pa_q[head_idx].line0),
-      .ent_atom_keep            (keep),
+      .ent_atom_live            (live),
+      .ent_atom_kill            (kill_mask),
       .cb_atom_empty            (cb_empty),
       .core_sq_commit           (core_sq_commit),
       .sq_core_start_req        (sq_core_start_req),
@@ -346,7 +353,7 @@ module wd_sq
   wd_sq_cmpl_t  cmpl_stage2_q;
   wd_sq_cmpl_t  cmpl_stage2_d;
   logic         cmpl_keep;
-  logic         cmpl_out;
+  logic         cmpl_pending;
 
   always_comb begin
     cmpl_e3         = '0;
@@ -360,7 +367,7 @@ module wd_sq
 
   always_comb begin
     cmpl_stage2_d       = cmpl_stage1_q;
-    cmpl_stage2_d.valid = cmpl_stage1_q.valid & keep[cmpl_stage1_q.idx];
+    cmpl_stage2_d.valid = cmpl_stage1_q.valid & live[cmpl_stage1_q.idx];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,7 +386,8 @@ module wd_sq
     end
   end
 
-  // Completion kill, as at E3
+  // Completion kill, as at E3. The port is arbitrated without the kill, so a
+  // completion killed in this cycle leaves the port idle.
   assign cmpl_keep = live[cmpl_stage2_q.idx] & (~kill_any | kill_survives(
       cmpl_stage2_q.idx,
       head_q,
@@ -388,47 +396,59 @@ module wd_sq
       rvt_sq_kill.flush,
       rvt_sq_kill.tails.sq
   ));
-  assign cmpl_out = cmpl_stage2_q.valid & cmpl_keep;
+  assign cmpl_pending = cmpl_stage2_q.valid & live[cmpl_stage2_q.idx];
 
   // The store pipe owns the completion port; the sequencer waits for a gap
-  assign atom_done_accept = atom_done.valid & ~cmpl_out;
+  logic atom_done_kill;
+
+  assign atom_done_accept = atom_done.valid & ~cmpl_pending;
+  assign atom_done_kill = kill_any & ~kill_survives(
+      atom_done.idx, head_q, cmt_q, core_sq_commit.st_count, rvt_sq_kill.flush, rvt_sq_kill.tails.sq
+  );
   assign atom_data_wake_accept = atom_data_wake.valid & ~res_first_data;
 
   // A fence completes at the head once every older store is in a cache, and
   // the core commits it only after that, so no younger load commits early
   logic fence_done_q;
+  logic fence_ready;
   logic fence_done;
+  logic head_kill;
 
-  assign fence_done = (occupancy != '0) & (committed_count == '0)
-                    & (head_entry.kind == SQ_FENCE) & cb_empty & ~move_q.valid
-                    & ~fence_done_q & ~kill_any & ~cmpl_out & ~atom_done.valid;
+  assign head_kill = kill_any & ~kill_survives(
+      head_idx, head_q, cmt_q, core_sq_commit.st_count, rvt_sq_kill.flush, rvt_sq_kill.tails.sq
+  );
+  assign fence_ready = (occupancy != '0) & (committed_count == '0)
+                     & (head_entry.kind == SQ_FENCE) & cb_empty & ~move_q.valid
+                     & ~fence_done_q & ~cmpl_pending & ~atom_done.valid;
+  assign fence_done = fence_ready & ~kill_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fence_done_q <= 1'b0;
-    end else if (entry_free || (kill_any && !keep[head_idx])) begin
+    end else if (entry_free || head_kill) begin
       fence_done_q <= 1'b0;
     end else if (fence_done) begin
       fence_done_q <= 1'b1;
     end
   end
 
+  // Sources are chosen without the kill, which only drops the valid
   always_comb begin
     sq_core_st_done = '0;
     sq_rvt_learn    = '0;
-    if (cmpl_out) begin
-      sq_core_st_done.valid   = 1'b1;
+    if (cmpl_pending) begin
+      sq_core_st_done.valid   = cmpl_keep;
       sq_core_st_done.rob_tag = cmpl_stage2_q.rob_tag;
       sq_core_st_done.sq_idx  = cmpl_stage2_q.idx;
       sq_core_st_done.exc     = cmpl_stage2_q.fault;
       sq_core_st_done.cause   = cmpl_stage2_q.cause;
       sq_core_st_done.tval    = cmpl_stage2_q.tval;
-    end else if (fence_done) begin
-      sq_core_st_done.valid   = 1'b1;
+    end else if (fence_ready) begin
+      sq_core_st_done.valid   = ~kill_any;
       sq_core_st_done.rob_tag = head_entry.rob_tag;
       sq_core_st_done.sq_idx  = head_idx;
     end else if (atom_done_accept) begin
-      sq_core_st_done.valid    = 1'b1;
+      sq_core_st_done.valid    = ~atom_done_kill;
       sq_core_st_done.rob_tag  = atom_done.rob_tag;
       sq_core_st_done.sq_idx   = atom_done.idx;
       sq_core_st_done.has_data = atom_done.has_data & ~atom_done.exc;
@@ -436,7 +456,8 @@ module wd_sq
       sq_core_st_done.exc      = atom_done.exc;
       sq_core_st_done.cause    = atom_done.cause;
       sq_core_st_done.tval     = atom_done.exc ? atom_done.tval : '0;
-      sq_rvt_learn.valid       = atom_done.has_data & ~atom_done.exc & (atom_done.rd != '0);
+      sq_rvt_learn.valid       = atom_done.has_data & ~atom_done.exc & (atom_done.rd != '0)
+                               & ~atom_done_kill;
       sq_rvt_learn.rob_tag     = atom_done.rob_tag;
       sq_rvt_learn.rd          = atom_done.rd;
       sq_rvt_learn.value       = atom_done.data;
@@ -445,7 +466,7 @@ module wd_sq
 
   always_comb begin
     sq_all_resolve = '0;
-    sq_all_resolve.valid = res_ok & (res_entry.kind != SQ_LR);
+    sq_all_resolve.valid = res_ok & ~res_kill & (res_entry.kind != SQ_LR);
     sq_all_resolve.sq_idx = res_e3.idx;
     sq_all_resolve.sq_ptr = {
       (res_e3.idx >= head_idx) ? head_q[SQ_IDX_W] : ~head_q[SQ_IDX_W], res_e3.idx
@@ -456,7 +477,7 @@ module wd_sq
 
   always_comb begin
     if (res_first_data) begin
-      sq_lq_data.valid  = 1'b1;
+      sq_lq_data.valid  = ~res_kill;
       sq_lq_data.sq_idx = res_e3.idx;
     end else begin
       sq_lq_data = atom_data_wake;

@@ -18,7 +18,8 @@ module wd_sq_atomic
     input xlen_t                         ent_atom_head_vaddr,
     input xlen_t                         ent_atom_head_data,
     input line_addr_t                    ent_atom_head_line,
-    input logic         [SQ_ENTRIES-1:0] ent_atom_keep,
+    input logic         [SQ_ENTRIES-1:0] ent_atom_live,
+    input logic         [SQ_ENTRIES-1:0] ent_atom_kill,
     input logic                          cb_atom_empty,
 
     // Core
@@ -113,7 +114,20 @@ module wd_sq_atomic
   // Every older store must have left the store queue and the commit buffer
   assign start_ok = (state_q == ST_IDLE) & ent_atom_head_valid & ~ent_atom_head.done
                   & ~ent_atom_head.fault & (head_atomic | head_device) & head_resolved
-                  & cb_atom_empty & head_oldest & ent_atom_keep[ent_atom_head_idx];
+                  & cb_atom_empty & head_oldest;
+
+  // ==========================================================================
+  // Squash of the current uop
+  // ==========================================================================
+
+  // The kill of this cycle ends the sequence and drops the port valids, but
+  // it stays off the perform and completion strobes, which update the entry
+  // array. Those strobes see the entry no longer live in the next cycle.
+  logic op_live;
+  logic op_keep;
+
+  assign op_live = ent_atom_live[op_q.idx] & ~squashed_q;
+  assign op_keep = op_live & ~ent_atom_kill[op_q.idx];
 
   // ==========================================================================
   // Response decode
@@ -184,7 +198,7 @@ module wd_sq_atomic
         end
       end
       ST_START: begin
-        if (squashed_q || !ent_atom_keep[op_q.idx]) begin
+        if (!op_keep) begin
           state_d = ST_IDLE;
         end else if (core_sq_start_grant) begin
           state_d = (op_q.kind == SQ_STORE) ? ST_NC_SEND : ST_SEND;
@@ -243,7 +257,7 @@ module wd_sq_atomic
         end
       end
       ST_DONE: begin
-        if (squashed_q || !ent_atom_keep[op_q.idx] || ent_atom_done_accept) begin
+        if (!op_keep || ent_atom_done_accept) begin
           state_d = ST_IDLE;
         end
       end
@@ -280,7 +294,7 @@ module wd_sq_atomic
           op_q.paddr   <= {ent_atom_head_line, ent_atom_head_vaddr[LINE_OFF_W-1:0]};
           op_q.wdata   <= rotate_from_lane(ent_atom_head_data, ent_atom_head_vaddr[2:0]);
         end
-      end else if (!ent_atom_keep[op_q.idx]) begin
+      end else if (!op_keep) begin
         // A squash after the grant breaks the start contract. Finish quietly.
         squashed_q <= 1'b1;
       end
@@ -302,7 +316,7 @@ module wd_sq_atomic
   // Requests
   // ==========================================================================
 
-  assign sq_core_start_req.valid = (state_q == ST_START) & ~squashed_q & ent_atom_keep[op_q.idx];
+  assign sq_core_start_req.valid = (state_q == ST_START) & op_keep;
   assign sq_core_start_req.rob_tag = op_q.rob_tag;
 
   assign sq_dc_amo_req.valid = state_q == ST_SEND;
@@ -324,7 +338,7 @@ module wd_sq_atomic
   // Completion
   // ==========================================================================
 
-  assign atom_ent_done.valid = (state_q == ST_DONE) & ~squashed_q & ent_atom_keep[op_q.idx];
+  assign atom_ent_done.valid = (state_q == ST_DONE) & op_live;
   assign atom_ent_done.idx = op_q.idx;
   assign atom_ent_done.rob_tag = op_q.rob_tag;
   assign atom_ent_done.rd = op_q.rd;
@@ -335,8 +349,7 @@ module wd_sq_atomic
   assign atom_ent_done.tval = op_q.vaddr;
 
   // Atomics stop covering their bytes when they perform
-  assign atom_ent_perform = (finish_ok | finish_fault) & (op_q.kind != SQ_STORE) & ~squashed_q
-                          & ent_atom_keep[op_q.idx];
+  assign atom_ent_perform = (finish_ok | finish_fault) & (op_q.kind != SQ_STORE) & op_live;
   assign atom_ent_perform_idx = op_q.idx;
 
   // ==========================================================================
@@ -353,7 +366,7 @@ module wd_sq_atomic
       wake_stage0_q <= '0;
       wake_stage1_q <= '0;
     end else begin
-      wake_stage0_q.valid  <= atom_ent_perform;
+      wake_stage0_q.valid  <= atom_ent_perform & ~ent_atom_kill[op_q.idx];
       wake_stage0_q.sq_idx <= atom_ent_perform_idx;
       if (wake_stage0_q.valid) begin
         wake_stage1_q <= wake_stage0_q;

@@ -17,7 +17,7 @@ module wd_sq_pipe
     // Entry view
     input wd_sq_entry_t                  ent_pipe_ctrl [SQ_ENTRIES],
     input xlen_t                         ent_pipe_vaddr[SQ_ENTRIES],
-    input logic         [SQ_ENTRIES-1:0] ent_pipe_keep,
+    input logic         [SQ_ENTRIES-1:0] ent_pipe_live,
     input logic         [SQ_ENTRIES-1:0] ent_pipe_retry,
 
     // Entry updates
@@ -77,7 +77,7 @@ module wd_sq_pipe
   assign issue_bytes0 = issue_cross ? 4'(7'd64 - {1'b0, issue_vaddr[5:0]}) : issue_size_bytes;
   assign issue_low_mask = issue_size_bytes[2:0] - 3'd1;
 
-  assign pipe_ent_issue_e1.valid = issue_fire_e1 & ent_pipe_keep[core_sq_st_issue.sq_idx];
+  assign pipe_ent_issue_e1.valid = issue_fire_e1 & ent_pipe_live[core_sq_st_issue.sq_idx];
   assign pipe_ent_issue_e1.idx = core_sq_st_issue.sq_idx;
   assign pipe_ent_issue_e1.vaddr = issue_vaddr;
   assign pipe_ent_issue_e1.data = rotate_to_lane(core_sq_st_issue.data, issue_vaddr[2:0]);
@@ -99,7 +99,7 @@ module wd_sq_pipe
   logic               retry_part;
   logic         [2:0] retry_low_mask;
 
-  assign retry_pick = lowest_set64(64'(ent_pipe_retry & ent_pipe_keep));
+  assign retry_pick = lowest_set64(64'(ent_pipe_retry));
   assign retry_idx = retry_pick[SQ_IDX_W-1:0];
   assign pipe_ent_retry_take = retry_pick[6] & ~slot_busy & ~issue_fire_e1;
   assign pipe_ent_retry_idx = retry_idx;
@@ -127,7 +127,7 @@ module wd_sq_pipe
   always_comb begin
     e2_d = '0;
     if (slot_busy) begin
-      e2_d.valid      = ent_pipe_keep[e2_q.idx];
+      e2_d.valid      = ent_pipe_live[e2_q.idx];
       e2_d.idx        = e2_q.idx;
       e2_d.part       = 1'b1;
       e2_d.then_part1 = 1'b0;
@@ -136,7 +136,7 @@ module wd_sq_pipe
       e2_d.vaddr      = {e2_q.vaddr[XLEN-1:LINE_OFF_W] + 1'b1, {LINE_OFF_W{1'b0}}};
       e2_d.bytes      = e2_size_bytes - e2_q.bytes;
     end else if (issue_fire_e1) begin
-      e2_d.valid      = ent_pipe_keep[core_sq_st_issue.sq_idx];
+      e2_d.valid      = ent_pipe_live[core_sq_st_issue.sq_idx];
       e2_d.idx        = core_sq_st_issue.sq_idx;
       e2_d.part       = 1'b0;
       e2_d.then_part1 = issue_cross & (issue_entry.kind == SQ_STORE);
@@ -169,14 +169,18 @@ module wd_sq_pipe
 
   assign e2_atomic = (e2_q.kind == SQ_AMO) | (e2_q.kind == SQ_LR) | (e2_q.kind == SQ_SC);
 
-  // Misaligned atomics fault at E3 without a lookup
-  assign sq_dtlb_req.valid    = e2_q.valid & ~(e2_atomic & e2_q.misaligned);
+  // Misaligned atomics fault at E3 without a lookup. A stage whose entry
+  // was killed in the previous cycle is dropped here and at E3.
+  logic e2_live;
+
+  assign e2_live              = e2_q.valid & ent_pipe_live[e2_q.idx];
+  assign sq_dtlb_req.valid    = e2_live & ~(e2_atomic & e2_q.misaligned);
   assign sq_dtlb_req.vaddr    = e2_q.vaddr;
   assign sq_dtlb_req.is_store = e2_q.kind != SQ_LR;
 
   always_comb begin
     e3_d           = e2_q;
-    e3_d.valid     = e2_q.valid & ent_pipe_keep[e2_q.idx];
+    e3_d.valid     = e2_live;
     e3_d.wake_seen = dtlb_sq_wake;
   end
 
@@ -198,7 +202,7 @@ module wd_sq_pipe
 
   always_comb begin
     pipe_ent_res_e3       = '0;
-    // The store queue applies this cycle's kill to the result
+    // The store queue drops a result whose entry is no longer live
     pipe_ent_res_e3.valid = e3_q.valid;
     pipe_ent_res_e3.idx   = e3_q.idx;
     pipe_ent_res_e3.part  = e3_q.part;
