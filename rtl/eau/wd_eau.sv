@@ -206,6 +206,7 @@ module wd_eau
   // ==========================================================================
 
   wd_eau_dec_t  [DEC_WIDTH-1:0]                 dec_d3;
+  logic         [DEC_WIDTH-1:0]                 live_d3;
   logic         [DEC_WIDTH-1:0]                 valid_d3;
   logic         [DEC_WIDTH-1:0]                 known_d3;
   logic         [DEC_WIDTH-1:0]                 line_cross_d3;
@@ -215,10 +216,15 @@ module wd_eau
 
   assign dec_d3 = dec_pipe_q[PIPE_STAGES-1];
 
+  // Translation, the port pick and the disambiguator see D+3 uops without the
+  // kill of this cycle. The kill clears them on the way into D+4 and drops
+  // their stack-cache reads.
+
   always_comb begin
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      valid_d3[slot] = rvt_eau_mem_t2[slot].valid && dec_d3[slot].valid && !kill_any;
-      known_d3[slot] = valid_d3[slot] && rvt_eau_mem_t2[slot].addr_known;
+      live_d3[slot]  = rvt_eau_mem_t2[slot].valid && dec_d3[slot].valid;
+      valid_d3[slot] = live_d3[slot] && !kill_any;
+      known_d3[slot] = live_d3[slot] && rvt_eau_mem_t2[slot].addr_known;
       end_off_d3[slot]    = LINE_END_W'(rvt_eau_mem_t2[slot].vaddr[LINE_OFF_W-1:0]) +
                             LINE_END_W'(size_bytes(rvt_eau_mem_t2[slot].size));
       line_cross_d3[slot] = end_off_d3[slot] > LINE_END_W'(LINE_BYTES);
@@ -242,6 +248,7 @@ module wd_eau
   );
 
   // Stack-cache port pick from virtual-address facts
+  logic          [NUM_SC_PORTS-1:0]                eiq_sc_pick;
   logic          [NUM_SC_PORTS-1:0]                eiq_sc_take;
   wd_eiq_entry_t [NUM_SC_PORTS-1:0]                eiq_sc_entry;
   logic          [   DEC_WIDTH-1:0]                port_cand_d3;
@@ -252,7 +259,7 @@ module wd_eau
   always_comb begin
     logic [NUM_SC_PORTS-1:0] avail;
     logic [      RANK_W-1:0] rank;
-    avail = ~lq_eau_sc_busy & ~eiq_sc_take;
+    avail = ~lq_eau_sc_busy & ~eiq_sc_pick;
     rank  = '0;
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       port_cand_d3[slot]  = STACK_CACHE && known_d3[slot] && rvt_eau_mem_t2[slot].is_load &&
@@ -285,8 +292,8 @@ module wd_eau
     for (int port = 0; port < NUM_SC_PORTS; port++) begin
       sc_req_d[port] = '0;
       sc_src_d[port] = '0;
-      if (eiq_sc_take[port]) begin
-        sc_req_d[port].valid      = 1'b1;
+      if (eiq_sc_pick[port]) begin
+        sc_req_d[port].valid      = eiq_sc_take[port];
         sc_req_d[port].paddr      = eiq_sc_entry[port].paddr;
         sc_req_d[port].size       = eiq_sc_entry[port].size;
         sc_req_d[port].tag.lq_idx = eiq_sc_entry[port].lq_idx;
@@ -296,7 +303,7 @@ module wd_eau
       end
       for (int slot = 0; slot < DEC_WIDTH; slot++) begin
         if (port_valid_d3[slot] && (port_idx_d3[slot] == SC_PORT_W'(port))) begin
-          sc_req_d[port].valid      = 1'b1;
+          sc_req_d[port].valid      = !kill_any;
           sc_req_d[port].paddr      = utlb_rsp_d3[slot].paddr;
           sc_req_d[port].size       = rvt_eau_mem_t2[slot].size;
           sc_req_d[port].tag.lq_idx = rvt_eau_mem_t2[slot].lq_idx;
@@ -363,18 +370,21 @@ module wd_eau
   // D+4: disambiguation and claim
   // ==========================================================================
 
+  // The range compares, the probe and the EIQ entry write run without the
+  // kill, which is applied to the claim and the EIQ valid bits last
   logic [DEC_WIDTH-1:0] load_d4;
   logic [DEC_WIDTH-1:0] resolved_d4;
+  logic [DEC_WIDTH-1:0] checked_live_d4;
   logic [DEC_WIDTH-1:0] checked_d4;
 
   always_comb begin
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       load_d4[slot] = d4_q[slot].valid && d4_q[slot].is_load && !kill_any;
       resolved_d4[slot] = load_d4[slot] && d4_q[slot].addr_known;
-      checked_d4[slot]  = resolved_d4[slot] && regs_eau_ctrl.early_en && !holdoff_q &&
-                          !d4_q[slot].crosses && d4_q[slot].tlb_hit && !d4_q[slot].fault &&
-                          !d4_q[slot].noncache;
-
+      checked_live_d4[slot] = d4_q[slot].valid && d4_q[slot].is_load && d4_q[slot].addr_known &&
+                              regs_eau_ctrl.early_en && !holdoff_q && !d4_q[slot].crosses &&
+                              d4_q[slot].tlb_hit && !d4_q[slot].fault && !d4_q[slot].noncache;
+      checked_d4[slot] = checked_live_d4[slot] && !kill_any;
     end
   end
 
@@ -438,7 +448,7 @@ module wd_eau
         fed_ld_valid_d3[slot] = known_d3[slot] && rvt_eau_mem_t2[slot].is_load;
         fed_ld_tail_d3[slot] = dec_d3[slot].fed_tail;
 
-        ld_range_d4[slot].valid = checked_d4[slot];
+        ld_range_d4[slot].valid = checked_live_d4[slot];
         ld_range_d4[slot].span.line = d4_q[slot].paddr[PALEN-1:LINE_OFF_W];
         ld_range_d4[slot].span.first = d4_q[slot].paddr[LINE_OFF_W-1:0];
         ld_range_d4[slot].span.last  = LINE_END_W'(d4_q[slot].paddr[LINE_OFF_W-1:0]) +
@@ -473,14 +483,14 @@ module wd_eau
 
     always_comb begin
       for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-        eau_cb_probe_d4[slot].valid = checked_d4[slot];
+        eau_cb_probe_d4[slot].valid = checked_live_d4[slot];
         eau_cb_probe_d4[slot].paddr = d4_q[slot].paddr;
         eau_cb_probe_d4[slot].size  = d4_q[slot].size;
       end
     end
 
     assign store_open_d4     = fed_unresolved_d4;
-    assign store_overlap_d4  = fed_overlap_d4 | (cb_eau_probe_hit_d4 & checked_d4);
+    assign store_overlap_d4  = fed_overlap_d4 | (cb_eau_probe_hit_d4 & checked_live_d4);
     assign store_overflow_d4 = fed_overflow_d4;
   end else begin : g_no_fed
     // Without the disambiguator a load waits for every store to be written
@@ -500,6 +510,7 @@ module wd_eau
 
   // Claim and drop cause
   logic      [DEC_WIDTH-1:0] eiq_room_d4;
+  logic      [DEC_WIDTH-1:0] claim_live_d4;
   logic      [DEC_WIDTH-1:0] claim_d4;
   wd_claim_e [DEC_WIDTH-1:0] cause_d4;
 
@@ -528,6 +539,7 @@ module wd_eau
       end else begin
         cause_d4[slot] = CLM_CLAIMED;
       end
+      claim_live_d4[slot] = checked_live_d4[slot] && (cause_d4[slot] == CLM_CLAIMED);
       claim_d4[slot] = checked_d4[slot] && (cause_d4[slot] == CLM_CLAIMED);
     end
   end
@@ -557,7 +569,7 @@ module wd_eau
 
   always_comb begin
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      eiq_push_d4[slot]             = claim_d4[slot] && !d4_q[slot].port_valid;
+      eiq_push_d4[slot]             = claim_live_d4[slot] && !d4_q[slot].port_valid;
       eiq_rank_d4[slot]             = d4_q[slot].eiq_rank;
       eiq_entry_d4[slot].lq_idx     = d4_q[slot].lq_idx;
       eiq_entry_d4[slot].rob_tag    = d4_q[slot].rob_tag;
@@ -571,11 +583,13 @@ module wd_eau
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .eau_eiq_push_d4   (eiq_push_d4),
+      .eau_eiq_push_en   (!kill_any),
       .eau_eiq_rank_d4   (eiq_rank_d4),
       .eau_eiq_entry_d4  (eiq_entry_d4),
       .eiq_eau_room_d4   (eiq_room_d4),
       .eau_eiq_pick_en   (!kill_any),
       .lq_eiq_sc_busy    (lq_eau_sc_busy),
+      .eiq_eau_sc_pick   (eiq_sc_pick),
       .eiq_eau_sc_take   (eiq_sc_take),
       .eiq_eau_sc_entry  (eiq_sc_entry),
       .eau_lq_dc_req     (eau_lq_dc_req),

@@ -11,6 +11,7 @@ module wd_eau_eiq
 
     // Claimed loads without a port, D+4
     input  logic          [DEC_WIDTH-1:0]             eau_eiq_push_d4,
+    input  logic                                      eau_eiq_push_en,
     input  logic          [DEC_WIDTH-1:0][RANK_W-1:0] eau_eiq_rank_d4,
     input  wd_eiq_entry_t [DEC_WIDTH-1:0]             eau_eiq_entry_d4,
     output logic          [DEC_WIDTH-1:0]             eiq_eau_room_d4,
@@ -18,6 +19,7 @@ module wd_eau_eiq
     // Stack-cache ports for the next cycle
     input  logic                             eau_eiq_pick_en,
     input  logic          [NUM_SC_PORTS-1:0] lq_eiq_sc_busy,
+    output logic          [NUM_SC_PORTS-1:0] eiq_eau_sc_pick,
     output logic          [NUM_SC_PORTS-1:0] eiq_eau_sc_take,
     output wd_eiq_entry_t [NUM_SC_PORTS-1:0] eiq_eau_sc_entry,
 
@@ -95,7 +97,10 @@ module wd_eau_eiq
     end
   end
 
+  // Entry data and age are written for every push, and the push enable, low
+  // in a kill cycle, only gates the valid bit
   eiq_mask_t                           push_mask;
+  eiq_mask_t                           push_valid;
   logic      [ENTRIES-1:0][RANK_W-1:0] push_slot;
 
   always_comb begin
@@ -110,6 +115,8 @@ module wd_eau_eiq
       end
     end
   end
+
+  assign push_valid = push_mask & {ENTRIES{eau_eiq_push_en}};
 
   // ==========================================================================
   // Kill
@@ -130,6 +137,9 @@ module wd_eau_eiq
   // Stack-cache pick
   // ==========================================================================
 
+  // The pick runs over the stored entries. The enable, low in a kill cycle,
+  // only drops the take, so an entry picked then stays queued.
+
   eiq_mask_t                    stack_set;
   eiq_mask_t                    stack_first;
   eiq_mask_t                    stack_second;
@@ -137,7 +147,7 @@ module wd_eau_eiq
   eiq_mask_t [NUM_SC_PORTS-1:0] port_sel;
   eiq_mask_t                    sc_issue;
 
-  assign stack_set    = valid_q & {ENTRIES{eau_eiq_pick_en}} & stack_bits(entry_q);
+  assign stack_set    = valid_q & stack_bits(entry_q);
   assign stack_first  = oldest_of(stack_set, older_q);
   assign stack_second = oldest_of(stack_set & ~stack_first, older_q);
   assign port_free    = ~lq_eiq_sc_busy;
@@ -147,9 +157,10 @@ module wd_eau_eiq
     port_sel[1] = port_free[1] ? (port_free[0] ? stack_second : stack_first) : '0;
     sc_issue    = '0;
     for (int port = 0; port < NUM_SC_PORTS; port++) begin
-      eiq_eau_sc_take[port]  = |port_sel[port];
+      eiq_eau_sc_pick[port]  = |port_sel[port];
+      eiq_eau_sc_take[port]  = eiq_eau_sc_pick[port] & eau_eiq_pick_en;
       eiq_eau_sc_entry[port] = entry_mux(port_sel[port], entry_q);
-      sc_issue               = sc_issue | port_sel[port];
+      sc_issue               = sc_issue | (port_sel[port] & {ENTRIES{eau_eiq_pick_en}});
     end
   end
 
@@ -183,7 +194,7 @@ module wd_eau_eiq
       valid_q <= '0;
       older_q <= '0;
     end else begin
-      valid_q <= (valid_q & ~sc_issue & ~dc_issue & ~squash) | push_mask;
+      valid_q <= (valid_q & ~sc_issue & ~dc_issue & ~squash) | push_valid;
       for (int row = 0; row < ENTRIES; row++) begin
         for (int col = 0; col < ENTRIES; col++) begin
           if (push_mask[col]) begin
