@@ -262,7 +262,9 @@ module wd_dtlb
 
   // Misses are registered before the walk pick. A requester's valid carries
   // its same-cycle kill, which must not reach the pick or the walk VPN, so a
-  // killed miss may start a walk a cycle later. Such a walk is harmless.
+  // killed miss may start a walk a cycle later. Such a walk is harmless. A
+  // miss looked up while a walk ends is dropped, because it may be for the
+  // page being installed, and its requester retries on the wake.
   logic [NUM_PORTS-1:0]            miss_q;
   logic [NUM_PORTS-1:0][VPN_W-1:0] miss_vpn_q;
 
@@ -270,7 +272,7 @@ module wd_dtlb
     if (!rst_ni) begin
       miss_q <= '0;
     end else begin
-      miss_q <= port_miss;
+      miss_q <= walk_end ? '0 : port_miss;
     end
   end
 
