@@ -248,25 +248,25 @@ module wd_dtlb
   // Page walker
   // ==========================================================================
 
-  walk_state_e                 walk_state_q;
-  logic        [    VPN_W-1:0] walk_vpn_q;
-  logic        [   ASID_W-1:0] walk_asid_q;
-  logic                        walk_sv48_q;
-  logic                        walk_stale_q;
-  logic                        walk_start;
-  logic        [    VPN_W-1:0] walk_start_vpn;
-  logic                        walk_end;
-  logic        [          1:0] wake_q;
-  logic                        regime_change;
-  logic                        satp_change;
+  walk_state_e                            walk_state_q;
+  logic        [    VPN_W-1:0]            walk_vpn_q;
+  logic        [   ASID_W-1:0]            walk_asid_q;
+  logic                                   walk_sv48_q;
+  logic                                   walk_stale_q;
+  logic                                   walk_start;
+  logic        [    VPN_W-1:0]            walk_start_vpn;
+  logic                                   walk_end;
+  logic        [          1:0]            wake_q;
+  logic                                   regime_change;
+  logic                                   satp_change;
 
   // Misses are registered before the walk pick. A requester's valid carries
   // its same-cycle kill, which must not reach the pick or the walk VPN, so a
   // killed miss may start a walk a cycle later. Such a walk is harmless. A
   // miss looked up while a walk ends is dropped, because it may be for the
   // page being installed, and its requester retries on the wake.
-  logic [NUM_PORTS-1:0]            miss_q;
-  logic [NUM_PORTS-1:0][VPN_W-1:0] miss_vpn_q;
+  logic        [NUM_PORTS-1:0]            miss_q;
+  logic        [NUM_PORTS-1:0][VPN_W-1:0] miss_vpn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,8 +285,8 @@ module wd_dtlb
   end
 
   // Walk starts rotate over the ports, so that no requester is starved
-  logic        [NUM_PORTS-1:0] walk_turn_q;
-  logic        [NUM_PORTS-1:0] walk_pick;
+  logic [NUM_PORTS-1:0] walk_turn_q;
+  logic [NUM_PORTS-1:0] walk_pick;
 
   always_comb begin
     logic found;

@@ -222,7 +222,7 @@ module wd_eau
 
   always_comb begin
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      live_d3[slot]  = rvt_eau_mem_t2[slot].valid && dec_d3[slot].valid;
+      live_d3[slot] = rvt_eau_mem_t2[slot].valid && dec_d3[slot].valid;
       valid_d3[slot] = live_d3[slot] && !kill_any;
       known_d3[slot] = live_d3[slot] && rvt_eau_mem_t2[slot].addr_known;
       end_off_d3[slot]    = LINE_END_W'(rvt_eau_mem_t2[slot].vaddr[LINE_OFF_W-1:0]) +

@@ -448,19 +448,19 @@ module wd_sq
       sq_core_st_done.rob_tag = head_entry.rob_tag;
       sq_core_st_done.sq_idx  = head_idx;
     end else if (atom_done_accept) begin
-      sq_core_st_done.valid    = ~atom_done_kill;
-      sq_core_st_done.rob_tag  = atom_done.rob_tag;
-      sq_core_st_done.sq_idx   = atom_done.idx;
+      sq_core_st_done.valid = ~atom_done_kill;
+      sq_core_st_done.rob_tag = atom_done.rob_tag;
+      sq_core_st_done.sq_idx = atom_done.idx;
       sq_core_st_done.has_data = atom_done.has_data & ~atom_done.exc;
-      sq_core_st_done.data     = atom_done.data;
-      sq_core_st_done.exc      = atom_done.exc;
-      sq_core_st_done.cause    = atom_done.cause;
-      sq_core_st_done.tval     = atom_done.exc ? atom_done.tval : '0;
+      sq_core_st_done.data = atom_done.data;
+      sq_core_st_done.exc = atom_done.exc;
+      sq_core_st_done.cause = atom_done.cause;
+      sq_core_st_done.tval = atom_done.exc ? atom_done.tval : '0;
       sq_rvt_learn.valid       = atom_done.has_data & ~atom_done.exc & (atom_done.rd != '0)
                                & ~atom_done_kill;
-      sq_rvt_learn.rob_tag     = atom_done.rob_tag;
-      sq_rvt_learn.rd          = atom_done.rd;
-      sq_rvt_learn.value       = atom_done.data;
+      sq_rvt_learn.rob_tag = atom_done.rob_tag;
+      sq_rvt_learn.rd = atom_done.rd;
+      sq_rvt_learn.value = atom_done.data;
     end
   end
 
