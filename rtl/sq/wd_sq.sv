@@ -294,6 +294,7 @@ module wd_sq
   // ==========================================================================
 
   wd_sq_done_t atom_done;
+  logic        atom_done_kill;
   logic        atom_done_accept;
   logic        atom_perform;
   sq_idx_t     atom_perform_idx;
@@ -303,6 +304,13 @@ module wd_sq
   sq_idx_t     head_idx;
 
   assign head_idx = head_q[SQ_IDX_W-1:0];
+
+  // Kill of the sequencer's uop, compared for its own index rather than
+  // selected from the kill mask, so the tails reach the start request and
+  // the completion through one range compare
+  assign atom_done_kill = kill_any & ~kill_survives(
+      atom_done.idx, head_q, cmt_q, core_sq_commit.st_count, rvt_sq_kill.flush, rvt_sq_kill.tails.sq
+  );
 
   wd_sq_atomic u_atomic (
       .clk_i                    (clk_i),
@@ -314,7 +322,7 @@ module wd_sq
       .ent_atom_head_data       (data_q[head_idx]),
       .ent_atom_head_line       (pa_q[head_idx].line0),
       .ent_atom_live            (live),
-      .ent_atom_kill            (kill_mask),
+      .ent_atom_op_kill         (atom_done_kill),
       .cb_atom_empty            (cb_empty),
       .core_sq_commit           (core_sq_commit),
       .sq_core_start_req        (sq_core_start_req),
@@ -399,12 +407,7 @@ module wd_sq
   assign cmpl_pending = cmpl_stage2_q.valid & live[cmpl_stage2_q.idx];
 
   // The store pipe owns the completion port; the sequencer waits for a gap
-  logic atom_done_kill;
-
   assign atom_done_accept = atom_done.valid & ~cmpl_pending;
-  assign atom_done_kill = kill_any & ~kill_survives(
-      atom_done.idx, head_q, cmt_q, core_sq_commit.st_count, rvt_sq_kill.flush, rvt_sq_kill.tails.sq
-  );
   assign atom_data_wake_accept = atom_data_wake.valid & ~res_first_data;
 
   // A fence completes at the head once every older store is in a cache, and

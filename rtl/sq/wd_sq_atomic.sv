@@ -19,7 +19,7 @@ module wd_sq_atomic
     input xlen_t                         ent_atom_head_data,
     input line_addr_t                    ent_atom_head_line,
     input logic         [SQ_ENTRIES-1:0] ent_atom_live,
-    input logic         [SQ_ENTRIES-1:0] ent_atom_kill,
+    input logic                          ent_atom_op_kill,
     input logic                          cb_atom_empty,
 
     // Core
@@ -127,7 +127,7 @@ module wd_sq_atomic
   logic op_keep;
 
   assign op_live = ent_atom_live[op_q.idx] & ~squashed_q;
-  assign op_keep = op_live & ~ent_atom_kill[op_q.idx];
+  assign op_keep = op_live & ~ent_atom_op_kill;
 
   // ==========================================================================
   // Response decode
@@ -366,7 +366,7 @@ module wd_sq_atomic
       wake_stage0_q <= '0;
       wake_stage1_q <= '0;
     end else begin
-      wake_stage0_q.valid  <= atom_ent_perform & ~ent_atom_kill[op_q.idx];
+      wake_stage0_q.valid  <= atom_ent_perform & ~ent_atom_op_kill;
       wake_stage0_q.sq_idx <= atom_ent_perform_idx;
       if (wake_stage0_q.valid) begin
         wake_stage1_q <= wake_stage0_q;
