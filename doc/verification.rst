@@ -21,8 +21,8 @@ handshakes, queues and invariants, and the cover points of section 2.2.
 
 The make targets below make up the verification. Each target fails when any
 check in it fails or cannot run. CI runs ``lint``, ``elab``, ``test``,
-``formal`` and ``mutants-gate``. ``coverage`` and the full ``mutants`` run
-are not yet in CI, for the reasons given in the README's known issues.
+``coverage``, ``formal`` and ``mutants-gate``. The full ``mutants`` run is
+not yet in CI, for the reason given in the README's known issues.
 
 ================  ============================================================
 Target            Content
@@ -139,6 +139,16 @@ Test                               Stimulus
 ``atomic_mshr``                    AMO and SC behind a long producer while
                                    younger misses take every MSHR, and AMOs
                                    failed by the L2
+``recovery_positions``             recoveries released 2 cycles before to 2
+                                   cycles after decode, issue, claim, snoop,
+                                   replay, walk start, ROB head and full-queue
+                                   events, some followed by a flush
+``recovery_full_queues``           load or store queue filled by a wrong path,
+                                   recovery 1 to 3 cycles later, allocation in
+                                   the next cycle
+``recovery_sequences``             back-to-back recoveries, branches that
+                                   commit in their own recovery cycle, flushes
+                                   1 and 2 cycles after a recovery
 =================================  ===========================================
 
 The core model checks that a replay never names a load already committed.
@@ -213,9 +223,13 @@ replay, and the claimed load was decoded while that replay was shown. The
 block formed its address from the stale sp, as section 4.4 of the Interface
 Specification allows, and that address does not cross a line. The check took
 the address from the commit log. It now forms the address from the
-delivered base when the base's producer has written back. After that change
-12 of the 13 seeds pass in ``make test``, and seed 86 of ``random_stream``
-still fails and has not been traced. The failing top-level seeds run in
+delivered base when the base's producer has written back. Seed 86 of
+``random_stream`` then still failed. There, two ``addi sp`` had passed T2
+before the learn of a stale sp from a load later replayed, so sp was PENDING
+with a delta, and the claimed load's address was formed from the learned value
+plus that delta (sections 4.2 and 4.4 of the Interface Specification). The
+check now takes the claimed load's address from the reference model's T2
+address, and all 13 seeds pass in ``make test``. The failing top-level seeds run in
 ``make test`` as ``random_stream+29`` and so on, listed in
 ``dv/tests/seeds.txt``. The other top-level seeds have not been rerun.
 
@@ -716,16 +730,3 @@ with two drivers failed it. A latch failed it as a logic loop, not as a latch
 cell. An undriven variable feeding a submodule input passed, because the slang
 frontend drives an undriven variable with a constant x. That fault is found by
 ``make lint`` instead, where Verilator ``-Wall`` stops on ``UNDRIVEN``.
-
-A mutant build cannot reuse the objects of the unmodified build. Verilator
-flattens the design into one root class, and a one-line RTL fault changes the
-header of that class, which every generated file includes (rows M07 and M13
-change 11 and 20 of the 207 generated files, the root header in both). The
-compiler cache therefore saves only the Verilator runtime objects (9 of the 13
-compile units), and the four model units are compiled again for every row.
-``make mutants`` compiles the model at ``-O0``, which took a row from 712 s
-and 793 s (rows M09 and M10 at ``-O1``) to 501 s to 718 s under the same load.
-A top-level row costs about 4 to 6 CPU minutes, so the 24 top-level rows need
-about two CPU hours. That is about 15 minutes of the 8-core machine with four
-rows side by side, on top of the stages above, and about an hour on a 2-core
-machine, so all 30 rows do not fit in the two-hour limit there.
