@@ -115,7 +115,7 @@ they are for the full build.
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | first run: `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; after the testbench fixes: the 13 failing top-level seeds pass (`make test`), all 400 unit seeds pass; the other 387 top-level seeds have not been rerun since | `make regress` |
 | units alone, ASAP7 slow corner before placement, 30 % port budgets: worst setup slack, cells | 2.5 ns | see the synthesis table below | `make synth`, `syn/run.sh unit` |
 | clock, whole block (full build), before placement | 2.5 ns | WC setup slack -829.0 ps, BC setup slack +134.5 ps; hold -18.9 ps (WC) and -10.0 ps (BC) at ports with a 0 ps minimum input delay; 1,390,444 cells | `make synth` |
-| mutant rows killed | 30 of 30, at most 2 waived | 18 killed of 19 run, 1 survivor that is equivalent (M13), 1 line gone (M14), 10 not run | `make mutants` (rows named) |
+| mutant rows killed | 30 of 30, at most 2 waived | 27 killed of the 28 rows left in the table (M22 by the new test `kill_sc_fill_snoops`), M13 waived as equivalent at the ports, M14 (line gone) and M25 (does not build under slang and Verilator -Wall) left the table; rows run one or two at a time on the RTL before the timing changes, no complete run | `make mutants` (rows named) |
 | wd_regs alone, routed | 2.5 ns | setup slack +887 ps (slow), +1340 ps (fast), hold met, 0 DRC | `make pnr` |
 | line and branch coverage of `rtl/`, every unit | 90 % each | builds 111, 110 and 011 merged: 100 % of lines and branches in every unit but the store queue (97.3 % of lines, 92.0 % of branches); full build alone: at least 97.3 % of lines and 92.0 % of branches in every unit | `make coverage` (`COVERAGE_COMBOS="111 110 011"`) |
 | cover points hit | every point | 92 of 92 (full build alone 91, `c_res_untracked` needs reduced tracking) | `make coverage` (same run) |
@@ -198,9 +198,11 @@ failing it.
   about 2 h 25 min for the tracker and 3 h for the load queue on a loaded
   machine, and the units were synthesized from the RTL before the timing
   changes below.
-- The gate-level reset check at the end of `make synth` did not run for the
-  block: Icarus Verilog was compiling the 1.39 million-cell netlist at 14 GB
-  of memory and was stopped, so the target ends in a failure.
+- No gate-level reset check of the block has run. Icarus Verilog was
+  compiling the 1.39 million-cell netlist at 14 GB of memory and was
+  stopped, so `make synth` no longer runs it. It is meant to run in the
+  layout flow on a reduced-size netlist, which is not yet written
+  (`syn/run.sh gate` runs it for one unit).
 - The tracker at full size fails 2.5 ns in the `make synth` run by 788.1 ps
   (`core_rvt_recover` through the learn aging and the T2 add to
   `rvt_core_elim_t2`, 35 levels; the checkpoint base capture at -715.2 ps and
@@ -230,15 +232,17 @@ failing it.
   (depths 7 and 8). k-induction fails for both without further invariants,
   which are not written for the tracker. For the disambiguator they were
   written, but no solver finished the induction step within 4 minutes.
-- Mutants: `make mutants` runs all 30 rows, but CI runs only the 6 tracker and
-  checkpoint rows. Of the 24 others, 12 were run and killed (M23 and M26 by
-  the new tests `kill_sc_other_line` and `kill_walk_across_sfence`), M14's
-  line is gone, and M11, M15 to M20, M22, M24 and M25 have not been run.
-  M13 survives and cannot be killed, because decode ready is already low in
-  every recovery and flush cycle, so it needs an equivalence proof or a waiver.
-  M25 selects past the physical address and is cut back to the tag width, so
-  it is equivalent too. A top-level row takes 4 to 6 CPU minutes, so all rows
-  do not fit into the two-hour limit on a 2-core machine.
+- Mutants: CI runs only `make mutants-gate` (the 6 tracker and checkpoint
+  rows), and no complete `make mutants` run has been made. The other rows
+  were run one or two at a time on the RTL before this round's timing
+  changes to the load queue, store queue, caches, DTLB and tracker, and have
+  not been run since. Each top-level row rebuilds the whole flattened model
+  (about 340 CPU seconds), so a full run is estimated at 30 to 35 minutes on
+  8 cores and about 90 minutes on 2 cores, which does not fit a two-hour CI
+  on 2 cores. Verilator's hierarchical mode saved no CPU time.
+- M13 is waived without an equivalence proof, because the argument needs the
+  decode-ready logic of the whole block (Interface Specification, section
+  3.1).
 - The core model dates when the load queue saw a snoop invalidation from the
   first replay of a load of that line, skipping loads that an older
   overlapping store could replay. A store-load replay that the model cannot
