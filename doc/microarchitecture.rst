@@ -84,6 +84,10 @@ cycle itself cannot be used, because a branch that commits in its own recovery
 cycle would leave every younger tag looking older than the branch, and those
 entries would survive.
 
+The kill reaches flop inputs and port valids only. Picks and searches run over
+the state at the start of the cycle, and work picked from an entry killed in
+that cycle is dropped in the next cycle, when the entry is no longer live.
+
 3.3 Tracker to early address unit
 ---------------------------------
 
@@ -124,9 +128,10 @@ pipe that no issue or reissue uses in that cycle.
 ---------------
 
 ``lq_dtlb_req`` and ``sq_dtlb_req`` are presented in E2 with the virtual
-address. ``dtlb_lq_rsp`` and ``dtlb_sq_rsp`` are registered and valid in E3. A
-miss starts a walk, or waits on the walk of the same page, and the requester
-waits for ``dtlb_all_wake``, which pulses when a walk ends. A walk that ends in
+address. ``dtlb_lq_rsp`` and ``dtlb_sq_rsp`` are registered and valid in E3. A miss is registered and starts a walk in the next cycle when no walk is in
+flight, or else waits for the wake of the walk in flight. A miss looked up in
+the cycle a walk ends starts no walk. The requester waits for
+``dtlb_all_wake``, which pulses when a walk ends. A walk that ends in
 a fault leaves a record, so the retried lookup returns the fault.
 ``eau_dtlb_refill_req`` is a lookup only: a miss starts no walk. The response is
 registered and carries the generation of the request. ``dtlb_eau_flush`` and

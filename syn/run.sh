@@ -19,7 +19,7 @@ export NUM_CORES=${NUM_CORES:-3}
 
 # Units laid out one by one, since the full block is far past 40,000 cells.
 # Only units under 40,000 cells after synthesis are listed. The store queue
-# (199,182 cells), the early address unit (84,172), the data cache (43,085),
+# (201,995 cells), the early address unit (84,933), the data cache (43,085),
 # the stack cache (about 63,000) and the tracker are too large to be laid
 # out whole.
 PNR_UNITS=(wd_regs)
