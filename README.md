@@ -114,7 +114,7 @@ they are for the full build.
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 785 and 512, GetM 1,027 and 1,680, PutM 847 and 1,813, clean evictions 452 and 187 | `make test` (`programs`) |
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | first run: `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; after the testbench fixes: the 13 failing top-level seeds pass (`make test`), all 400 unit seeds pass; the other 387 top-level seeds have not been rerun since | `make regress` |
 | units alone, ASAP7 slow corner before placement, 30 % port budgets: worst setup slack, cells | 2.5 ns | see the synthesis table below | `make synth`, `syn/run.sh unit` |
-| clock, whole block (full build), before placement | 2.5 ns | WC setup slack -829.0 ps, BC setup slack +134.5 ps; hold -18.9 ps (WC) and -10.0 ps (BC) at ports with a 0 ps minimum input delay; 1,390,444 cells | `make synth` |
+| clock, whole block (full build), before placement | 2.5 ns | on the RTL before the recovery-kill changes (not run since): WC setup slack -829.0 ps, BC setup slack +134.5 ps; hold -18.9 ps (WC) and -10.0 ps (BC) at ports with a 0 ps minimum input delay; 1,390,444 cells | `make synth` |
 | mutant rows killed | 30 of 30, at most 2 waived | 27 killed of the 28 rows left in the table (M22 by the new test `kill_sc_fill_snoops`), M13 waived as equivalent at the ports, M14 (line gone) and M25 (does not build under slang and Verilator -Wall) left the table; rows run one or two at a time on the RTL before the timing changes, no complete run | `make mutants` (rows named) |
 | wd_regs alone, routed | 2.5 ns | setup slack +887 ps (slow), +1340 ps (fast), hold met, 0 DRC | `make pnr` |
 | line and branch coverage of `rtl/`, every unit | 90 % each | builds 111, 110 and 011 merged: 100 % of lines and branches in every unit but the store queue (97.3 % of lines, 92.0 % of branches); full build alone: at least 97.3 % of lines and 92.0 % of branches in every unit | `make coverage` (`COVERAGE_COMBOS="111 110 011"`) |
@@ -140,26 +140,39 @@ and `pipe_stall`, the longest 138 s).
 `make synth` synthesizes each unit as its own top with the block's SDC
 (ports at 30 % of the period), joins the unit netlists under the block, and
 times the block before placement at the slow (WC) and fast (BC) corners,
-data pins only. The run below took the RTL as it was before the tracker and
-miss-handling unit changes listed in the last column, whose figures come from
-runs of the unit alone (`syn/run.sh unit`, and for the 2-checkpoint tracker
-the flow's synthesis with `VERILOG_TOP_PARAMS="NUM_CKPT 2"` timed with
-`syn/sta.tcl`). The block column gives each unit's worst setup path
-inside the joined block, and the column alone gives the unit's `make synth`
-netlist timed by itself with `syn/sta.tcl` at its own port budgets. Hold misses before placement are all ports with a 0 ps minimum
-input delay driving a flop under an ideal clock.
+data pins only. The run below took the RTL as it was before the recovery-kill
+changes to the tracker, checkpoints, load queue, store queue, caches, DTLB and
+early address unit, and before two tracker and miss-handling unit changes.
+The last column gives runs of the unit alone on the RTL after those changes
+(`syn/run.sh unit`; for the 2-checkpoint tracker the flow's synthesis with
+`VERILOG_TOP_PARAMS="NUM_CKPT 2"` timed with `syn/sta.tcl`). The block column
+gives each unit's worst setup path inside the joined block, and the column
+alone gives the unit's `make synth` netlist timed by itself with `syn/sta.tcl`
+at its own port budgets. Hold misses before placement are all ports with a
+0 ps minimum input delay driving a flop under an ideal clock.
 
 | Unit | Cells | Area (um2) | WC setup, in the block | WC setup, alone | After the timing changes, alone |
 |---|---|---|---|---|---|
-| wd_rvt (tracker) | 458,644 | 53,086 | -788.1 ps | -788.1 ps | +186.1 ps with 2 checkpoints instead of 24 (170,021 cells); full size not timed |
-| wd_lq | 287,895 | 33,896 | -829.0 ps | -259.3 ps (`rvt_lq_kill` to `pick_tag_q`, 43 levels) | replay search `wd_lq_order` alone: +571.9 ps |
-| wd_sq | 198,344 | 24,336 | -366.7 ps | +72.5 ps | |
-| wd_mhu | 183,487 | 22,502 | +22.4 ps | -54.4 ps | +174.1 ps (185,569 cells) after two changes |
-| wd_eau | 84,172 | 10,801 | +300.5 ps | +291.5 ps | |
-| wd_sc | 67,554 | 12,024 | -397.2 ps | +711.2 ps | |
-| wd_dtlb | 56,929 | 7,800 | -283.1 ps | +679.8 ps | |
-| wd_dc | 43,085 | 20,535 | -457.4 ps | +772.0 ps | |
+| wd_rvt (tracker) | 458,644 | 53,086 | -788.1 ps | -788.1 ps | +186.1 ps with 2 checkpoints instead of 24 (170,021 cells), before the last recovery change; full size not timed |
+| wd_lq | 287,895 | 33,896 | -829.0 ps | -259.3 ps (`rvt_lq_kill` to `pick_tag_q`, 43 levels) | not timed (the run did not finish) |
+| wd_sq | 198,344 | 24,336 | -366.7 ps | +72.5 ps | +280.2 ps (201,995 cells, `eau_cb_probe_d4` to `cb_eau_probe_hit_d4`), timed before the last sequencer change |
+| wd_mhu | 183,487 | 22,502 | +22.4 ps | -54.4 ps | +174.1 ps (185,569 cells) |
+| wd_eau | 84,172 | 10,801 | +300.5 ps | +291.5 ps | +319.8 ps (84,933 cells) |
+| wd_sc | 67,554 | 12,024 | -397.2 ps | +711.2 ps | +706.5 ps |
+| wd_dtlb | 56,929 | 7,800 | -283.1 ps | +679.8 ps | +800.5 ps (54,014 cells) |
+| wd_dc | 43,085 | 20,535 | -457.4 ps | +772.0 ps | +770.5 ps |
 | wd_regs | 10,308 | 1,376 | +1295.3 ps | +1295.3 ps | |
+
+In the block the kill arrives later than at a unit's own port, after the
+checkpoint row read that gives the restored tails. The unit runs after the
+changes were also timed with the kill inputs given a later arrival (an SDC
+used for that run only, not committed): with the load-queue kill at 2,200 ps
+the cache kill inputs reach only valid flops (+239.5 ps in the data cache,
++246.2 ps in the stack cache); with `rvt_sq_kill` at 1,250 ps the store queue
+failed by 140.9 ps at `sq_core_start_req` through a 48-entry kill-mask select,
+which the last sequencer change replaces by a compare on the sequencer's own
+index (not timed); with `rvt_eau_kill` at 1,250 ps the early address unit
+meets at +245.9 ps.
 
 The RAM macros in the joined netlist of `make synth` are listed below. It
 contains no other macro instance.
@@ -186,34 +199,46 @@ failing it.
 - A claimed load waiting in the early-issue queue counts as performed from
   its claim, so an invalidation before its read marks it and it may be
   replayed when it did not need to be. No loop was seen.
-- `make synth` fails the whole block at 2.5 ns by 829.0 ps at the slow
-  corner before placement. Every failing unit path in the block starts at
-  the recovery input `core_lsu_recover`, which arrives at 30 % of the period
-  and is followed by the kill logic of each unit in the same cycle: into the
-  load-queue replay search (`pick_tag_q`, 56 levels, -829.0 ps), the
-  tracker's T2 result and checkpoint capture, the data-cache and
-  stack-cache RAM addresses, the store queue and the DTLB walk register.
-  The fix, registering the recovery kill outside the tracker and holding the
-  affected entries for that cycle, has not been tried. The unit runs took
-  about 2 h 25 min for the tracker and 3 h for the load queue on a loaded
-  machine, and the units were synthesized from the RTL before the timing
-  changes below.
+- `make synth` failed the whole block at 2.5 ns by 829.0 ps at the slow
+  corner before placement, on the RTL before this round's changes. Every
+  failing unit path started at the recovery input `core_lsu_recover`, which
+  arrives at 30 % of the period, and ran into the same-cycle kill logic of
+  each unit. The kill is now taken off every pick, search, RAM address and
+  port select in the load queue, store queue, data cache, stack cache, DTLB,
+  early address unit, tracker and checkpoints, and reaches only flop inputs
+  and port valids. The whole block has not been synthesized since: a
+  `make synth` run started this round was stopped when the machine ran out
+  of memory, and the unit runs of the load queue and the full-size tracker
+  did not finish. The result, learn and ordered-start ports still check the
+  kill of their cycle, as the Interface Specification requires, so a path
+  from the recovery input through the checkpoint tails to those outputs
+  remains and is not timed at block level.
+- The store queue has not been timed alone since its sequencer kill became a
+  per-index compare. With the kill input at 1,250 ps, the earlier netlist
+  failed the start-request output by 140.9 ps through the 48-entry kill mask.
+- A load squashed in a cycle still makes that cycle's cache, DTLB and
+  forwarding requests, so it can start a page walk or move a line to the
+  other cache. About 4 to 6 walks a run of the recovery tests start within 2
+  cycles after a recovery for a page that only squashed loads wanted. This
+  costs performance only. The one-cycle settled report to the MHU for such a
+  read assumes the caches present a load miss exactly one cycle after the E3
+  request.
 - No gate-level reset check of the block has run. Icarus Verilog was
   compiling the 1.39 million-cell netlist at 14 GB of memory and was
   stopped, so `make synth` no longer runs it. It is meant to run in the
   layout flow on a reduced-size netlist, which is not yet written
   (`syn/run.sh gate` runs it for one unit).
-- The tracker at full size fails 2.5 ns in the `make synth` run by 788.1 ps
+- The tracker at full size failed 2.5 ns in the `make synth` run by 788.1 ps
   (`core_rvt_recover` through the learn aging and the T2 add to
   `rvt_core_elim_t2`, 35 levels; the checkpoint base capture at -715.2 ps and
-  the register table at -499.7 ps follow). Two changes took the recovery
-  aging off the T2 add and the T1 bypass and replaced the learn priority
-  chain with an AND-OR select. With 2 checkpoints the tracker then closes at
-  +186.1 ps (the flow's synthesis of `wd_rvt` with
-  `VERILOG_TOP_PARAMS="NUM_CKPT 2"`, timed with `syn/sta.tcl`). The
-  full-size tracker has not been timed since, and the checkpoint base capture, which
-  still takes the learns aged by the recovery of the same cycle, is the
-  path most at risk.
+  the register table at -499.7 ps followed). Since then a learn is dropped
+  only by a recovery in the cycle it arrives, the T2 add, the T1 bypass and
+  the checkpoint captures take unaged learns, the learn select is an AND-OR
+  select, the restore is a one-hot row read and the kill tails have a read mux
+  of their own, so no learn path depends on the recovery any more. With 2
+  checkpoints and the earlier of these changes the tracker closed at
+  +186.1 ps. The full-size tracker has not been timed since: two runs did not
+  finish in the time available.
 - `make pnr` covers `wd_regs` only. The store queue, early address unit and
   data cache are above 40,000 cells and can be laid out only at reduced size,
   which is not yet written.
