@@ -76,13 +76,14 @@ make ci
 It runs `make lint` (Verilator -Wall and slang on the eight builds),
 `make elab` (Yosys structural checks on the eight builds), `make test` (the
 tracker unit testbench in both tracking builds and the whole top-level suite
-on every one of the eight builds), `make formal` (the three SymbiYosys proofs)
-and `make mutants-gate` (the mutant rows of the tracker and checkpoints).
-Parallel jobs are sized from `nproc`.
+on every one of the eight builds), `make coverage` (line, branch and
+cover-point coverage merged from the databases `make test` leaves),
+`make formal` (the three SymbiYosys proofs) and `make mutants-gate` (the
+mutant rows of the tracker and checkpoints). Parallel jobs are sized from
+`nproc`, and each stage prints its wall and CPU time.
 
-Outside CI, `make coverage` reports line, branch and cover-point coverage,
-`make mutants` runs all 30 mutant
-rows, `make regress` runs the random tests and the tracker unit testbench over
+Outside CI, `make mutants` runs every row of the mutant table,
+`make regress` runs the random tests and the tracker unit testbench over
 200 seeds, `make model` runs the Rumur protocol models, and `make synth` and
 `make pnr` run the ASAP7 flow. The verification plan, cover points, proofs
 and mutants are described in `doc/verification.rst`.
