@@ -155,7 +155,7 @@ at its own port budgets. Hold misses before placement are all ports with a
 | Unit | Cells | Area (um2) | WC setup, in the block | WC setup, alone | After the timing changes, alone |
 |---|---|---|---|---|---|
 | wd_rvt (tracker) | 458,644 | 53,086 | -788.1 ps | -788.1 ps | +186.1 ps with 2 checkpoints instead of 24 (170,021 cells), before the last recovery change; full size not timed |
-| wd_lq | 287,895 | 33,896 | -829.0 ps | -259.3 ps (`rvt_lq_kill` to `pick_tag_q`, 43 levels) | not timed (the run did not finish) |
+| wd_lq | 287,895 | 33,896 | -829.0 ps | -259.3 ps (`rvt_lq_kill` to `pick_tag_q`, 43 levels) | -103.0 ps (293,220 cells; `sq_lq_fwd_rsp_e4` through the E4 outcome into the ordering search's `far_tag_q`, 42 levels); worst path from the kill input +87.8 ps (`rvt_lq_kill` to `lq_core_start_req`), was -259.3 ps |
 | wd_sq | 198,344 | 24,336 | -366.7 ps | +72.5 ps | +280.2 ps (201,995 cells, `eau_cb_probe_d4` to `cb_eau_probe_hit_d4`), timed before the last sequencer change |
 | wd_mhu | 183,487 | 22,502 | +22.4 ps | -54.4 ps | +174.1 ps (185,569 cells) |
 | wd_eau | 84,172 | 10,801 | +300.5 ps | +291.5 ps | +319.8 ps (84,933 cells) |
@@ -209,8 +209,11 @@ failing it.
   early address unit, tracker and checkpoints, and reaches only flop inputs
   and port valids. The whole block has not been synthesized since: a
   `make synth` run started this round was stopped when the machine ran out
-  of memory, and the unit runs of the load queue and the full-size tracker
-  did not finish. The result, learn and ordered-start ports still check the
+  of memory, and the unit run of the full-size tracker did not finish. The load queue alone now fails by 103.0 ps on a path that
+  does not involve the kill: the store queue's forwarding response in E4,
+  through the load's E4 outcome and its performed bit, into the ordering
+  search (`syn/run.sh unit wd_lq`, input at the 30 % port budget; in the
+  block it comes from the store queue's E4 logic). The result, learn and ordered-start ports still check the
   kill of their cycle, as the Interface Specification requires, so a path
   from the recovery input through the checkpoint tails to those outputs
   remains and is not timed at block level.
