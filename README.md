@@ -209,14 +209,17 @@ failing it.
   early address unit, tracker and checkpoints, and reaches only flop inputs
   and port valids. The whole block has not been synthesized since: a
   `make synth` run started this round was stopped when the machine ran out
-  of memory, and the unit run of the full-size tracker did not finish. The load queue alone now fails by 103.0 ps on a path that
-  does not involve the kill: the store queue's forwarding response in E4,
-  through the load's E4 outcome and its performed bit, into the ordering
-  search (`syn/run.sh unit wd_lq`, input at the 30 % port budget; in the
-  block it comes from the store queue's E4 logic). The result, learn and ordered-start ports still check the
-  kill of their cycle, as the Interface Specification requires, so a path
-  from the recovery input through the checkpoint tails to those outputs
-  remains and is not timed at block level.
+  of memory, and the unit run of the full-size tracker did not finish. The
+  result, learn and ordered-start ports still check the kill of their cycle,
+  as the Interface Specification requires, so a path from the recovery input
+  through the checkpoint tails to those outputs remains and is not timed at
+  block level.
+- The load queue alone fails 2.5 ns by 103.0 ps on a path that does not
+  involve the kill: the store queue's forwarding response in E4, through the
+  load's E4 outcome and its performed bit, into the ordering search
+  (`syn/run.sh unit wd_lq`, with the input at the 30 % port budget; in the
+  block it comes from the store queue's E4 logic). It was found after the
+  second change to the load queue's timing and has not been worked on.
 - The store queue has not been timed alone since its sequencer kill became a
   per-index compare. With the kill input at 1,250 ps, the earlier netlist
   failed the start-request output by 140.9 ps through the 48-entry kill mask.
