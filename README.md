@@ -272,6 +272,13 @@ failing it.
   (about 340 CPU seconds), so a full run is estimated at 30 to 35 minutes on
   8 cores and about 90 minutes on 2 cores, which does not fit a two-hour CI
   on 2 cores. Verilator's hierarchical mode saved no CPU time.
+- `kill_sc_fill_snoops` fails on every build: with the recovery-kill changes
+  merged, its stimulus (six lines of one stack-cache set under frequent
+  snoops) sends no eviction to the L2, below the test's floor of one, because
+  the snoops invalidate the lines before a victim is needed. The test was
+  written for mutant row M22, which it killed on the RTL before those
+  changes through the stack cache's `a_unique_tag` assertion; since it now
+  fails unmodified, `make mutants` counts M22 as not killed.
 - M13 is waived without an equivalence proof, because the argument needs the
   decode-ready logic of the whole block (Interface Specification, section
   3.1).
