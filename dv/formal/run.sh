@@ -39,8 +39,10 @@ prove() {
     echo "FORMAL $dir $task FAIL (not started, $limit s limit reached)"
     return 1
   fi
+  # Each task gets a work directory of its own. With --prefix, the tasks of
+  # one file share a status database, and two of them side by side race on it.
   (cd "$root/dv/formal/$dir" &&
-    timeout --kill-after=10 "$left" sby -f --prefix "$out/$dir" "$file" "$task") >"$log" 2>&1
+    timeout --kill-after=10 "$left" sby -f -d "$out/${dir}_$task" "$file" "$task") >"$log" 2>&1
   local status=$?
   local seconds=$((SECONDS - start))
   local result
