@@ -118,8 +118,8 @@ they are for the full build.
 | clock, whole block (full build), before placement | 2.5 ns | on the RTL before the recovery-kill changes (not run since): WC setup slack -829.0 ps, BC setup slack +134.5 ps; hold -18.9 ps (WC) and -10.0 ps (BC) at ports with a 0 ps minimum input delay; 1,390,444 cells | `make synth` |
 | mutant rows killed | 30 of 30, at most 2 waived | 27 killed of the 28 rows left in the table (M22 by the new test `kill_sc_fill_snoops`), M13 waived as equivalent at the ports, M14 (line gone) and M25 (does not build under slang and Verilator -Wall) left the table; rows run one or two at a time on the RTL before the timing changes, no complete run | `make mutants` (rows named) |
 | wd_regs alone, routed | 2.5 ns | setup slack +887 ps (slow), +1340 ps (fast), hold met, 0 DRC | `make pnr` |
-| line and branch coverage of `rtl/`, every unit | 90 % each | builds 111, 110 and 011 merged: 100 % of lines and branches in every unit but the store queue (97.3 % of lines, 92.0 % of branches); full build alone: at least 97.3 % of lines and 92.0 % of branches in every unit | `make coverage` (`COVERAGE_COMBOS="111 110 011"`) |
-| cover points hit | every point | 92 of 92 (full build alone 91, `c_res_untracked` needs reduced tracking) | `make coverage` (same run) |
+| line and branch coverage of `rtl/`, every unit | 90 % each | all eight builds merged (480 runs): 100 % of lines and branches in every unit but the store queue (97.3 % of lines, 92.0 % of branches) | `make coverage` after `make test` |
+| cover points hit | every point | 93 of 93 | `make coverage` (same run) |
 
 The secondary-miss and migration counts that `programs` prints for the large
 programs are estimates made by the testbench from the L2 port and the steering
@@ -249,10 +249,6 @@ failing it.
 - `make pnr` covers `wd_regs` only. The store queue, early address unit and
   data cache are above 40,000 cells and can be laid out only at reduced size,
   which is not yet written.
-- `make coverage` has been run by itself on builds 111, 110 and 011 only,
-  where it passes. The other five builds were not run through it outside CI,
-  because each instrumented test build took 10 to 35 minutes on the shared
-  machine.
 - Ten store-queue lines stay uncovered (`wd_sq_atomic.sv` 204-208,
   `wd_cb.sv` 350-355): a miss that joins an MSHR in the cycle it wakes.
   `drain_on_fill` and `atomic_on_fill` did not reach them, and whether they
