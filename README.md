@@ -116,7 +116,7 @@ they are for the full build.
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | first run: `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; after the testbench fixes: the 13 failing top-level seeds pass (`make test`), all 400 unit seeds pass; the other 387 top-level seeds have not been rerun since | `make regress` |
 | units alone, ASAP7 slow corner before placement, 30 % port budgets: worst setup slack, cells | 2.5 ns | see the synthesis table below | `make synth`, `syn/run.sh unit` |
 | clock, whole block (full build), before placement | 2.5 ns | on the RTL before the recovery-kill changes (not run since): WC setup slack -829.0 ps, BC setup slack +134.5 ps; hold -18.9 ps (WC) and -10.0 ps (BC) at ports with a 0 ps minimum input delay; 1,390,444 cells | `make synth` |
-| mutant rows killed | 30 of 30, at most 2 waived | 27 killed of the 28 rows left in the table (M22 by the new test `kill_sc_fill_snoops`), M13 waived as equivalent at the ports, M14 (line gone) and M25 (does not build under slang and Verilator -Wall) left the table; rows run one or two at a time on the RTL before the timing changes, no complete run | `make mutants` (rows named) |
+| mutant rows killed | 30 of 30, at most 2 waived | complete run on the current RTL: 27 killed (M13 by the load-queue checker), M14 (line gone) and M25 (does not build under slang and Verilator -Wall) left the table, M22 cannot run because its test `kill_sc_fill_snoops` fails unmodified; 0 waived; 2,336 s with two rows side by side | `make mutants` |
 | wd_regs alone, routed | 2.5 ns | setup slack +887 ps (slow), +1340 ps (fast), hold met, 0 DRC | `make pnr` |
 | line and branch coverage of `rtl/`, every unit | 90 % each | all eight builds merged (480 runs): 100 % of lines and branches in every unit but the store queue (97.3 % of lines, 92.0 % of branches) | `make coverage` after `make test` |
 | cover points hit | every point | 93 of 93 | `make coverage` (same run) |
@@ -261,13 +261,12 @@ failing it.
   which are not written for the tracker. For the disambiguator they were
   written, but no solver finished the induction step within 4 minutes.
 - Mutants: CI runs only `make mutants-gate` (the 6 tracker and checkpoint
-  rows), and no complete `make mutants` run has been made. The other rows
-  were run one or two at a time on the RTL before this round's timing
-  changes to the load queue, store queue, caches, DTLB and tracker, and have
-  not been run since. Each top-level row rebuilds the whole flattened model
-  (about 340 CPU seconds), so a full run is estimated at 30 to 35 minutes on
-  8 cores and about 90 minutes on 2 cores, which does not fit a two-hour CI
-  on 2 cores. Verilator's hierarchical mode saved no CPU time.
+  rows). `make mutants` ran all 30 rows once on the current RTL and failed
+  only because row M22 cannot run (see `kill_sc_fill_snoops` below). Each
+  top-level row rebuilds the whole flattened model (about 340 CPU seconds),
+  so the full run took 83 CPU minutes, 2,336 s with two rows side by side on
+  8 cores. Added to CI it would take CI past two hours on a 2-core machine.
+  Verilator's hierarchical mode and the compiler cache saved no CPU time.
 - `kill_sc_fill_snoops` fails on every build: with the recovery-kill changes
   merged, its stimulus (six lines of one stack-cache set under frequent
   snoops) sends no eviction to the L2, below the test's floor of one, because
@@ -275,9 +274,6 @@ failing it.
   written for mutant row M22, which it killed on the RTL before those
   changes through the stack cache's `a_unique_tag` assertion; since it now
   fails unmodified, `make mutants` counts M22 as not killed.
-- M13 is waived without an equivalence proof, because the argument needs the
-  decode-ready logic of the whole block (Interface Specification, section
-  3.1).
 - The core model dates when the load queue saw a snoop invalidation from the
   first replay of a load of that line, skipping loads that an older
   overlapping store could replay. A store-load replay that the model cannot
