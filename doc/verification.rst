@@ -698,8 +698,11 @@ elaboration runs at most four at once. Test builds run ``nproc / 2`` at a
 time with two compile jobs each, and every build goes through a compiler
 cache (ccache). The proofs and the mutants run side by side at the end.
 
-The time of a complete ``make ci`` with these stages has not been measured
-yet. Single steps were timed by hand with ``/usr/bin/time`` on a machine that
+A complete ``.ci/run`` on a clean clone took 2,647 s on the 8-core machine
+while a full ``make mutants`` ran beside it. ``make ci`` prints each stage's
+wall and CPU time: lint 25 s (129 CPU s), elab 965 s (3,605 CPU s), test
+1,325 s (5,999 CPU s), coverage 23 s, formal 49 s and mutants-gate 259 s
+(845 CPU s). Single steps were timed by hand with ``/usr/bin/time`` on a machine that
 other jobs kept at a load of about 25 on its 8 cores, so only CPU time (user
 plus system) is comparable. The results are listed below.
 

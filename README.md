@@ -291,11 +291,18 @@ failing it.
   drives an undriven variable with a constant x. `make lint` finds it instead
   (Verilator `UNDRIVEN`). A latch fails `make elab` as a logic loop rather
   than as a latch cell, since the frontend builds a latch as mux feedback.
-- CI took 2,176 s on 8 cores (`.ci/run` on a clean clone, with `make
-  formal` now in it), above the half-hour aim, mostly the eight
-  coverage-instrumented testbench builds and the Yosys elaborations. It has
-  not been run on a 2-core machine. Timed by hand with `/usr/bin/time`, one
-  test build (combo 000) takes 490 s of CPU time, and one `make elab` build
-  (combo 111) 532 s, three quarters of it in the Yosys `check` pass, so by
-  estimate the eight of each need over an hour on 2 cores and the whole of
-  CI over two hours there. The test builds have not been made cheaper.
+- The last `.ci/run` rehearsal on a clean clone took 2,647 s on 8 cores,
+  above the half-hour aim, while a full `make mutants` ran beside it. Its
+  stages, as `make ci` prints them, took: lint 25 s (129 CPU s), elab 965 s
+  (3,605 CPU s), test 1,325 s (5,999 CPU s), coverage 23 s, formal 49 s and
+  mutants-gate 259 s (845 CPU s). About 10,700 CPU seconds in all, so CI on a
+  2-core machine would take about an hour and a half at best, and more with
+  the test runs that wait on single builds. Three quarters of each Yosys
+  elaboration is its `check` pass, whose cost grows with the square of cell
+  port width (39 load-queue muxes of 14,336 bits dominate); retyping the wide
+  muxes did not make it cheaper. That rehearsal failed on three faults fixed
+  after it: seven coverage exclusions that no longer matched their lines, a
+  status database shared by two SymbiYosys tasks run side by side, and
+  `kill_sc_fill_snoops`, now a known failure. Each fix was checked by itself
+  (`make coverage` over that run's databases, `make formal`), but CI was not
+  run again as a whole.
