@@ -154,7 +154,7 @@ at its own port budgets. Hold misses before placement are all ports with a
 
 | Unit | Cells | Area (um2) | WC setup, in the block | WC setup, alone | After the timing changes, alone |
 |---|---|---|---|---|---|
-| wd_rvt (tracker) | 458,644 | 53,086 | -788.1 ps | -788.1 ps | +186.1 ps with 2 checkpoints instead of 24 (170,021 cells), before the last recovery change; full size not timed |
+| wd_rvt (tracker) | 458,644 | 53,086 | -788.1 ps | -788.1 ps | +198.1 ps at full size (387,886 cells, 46,815 um2; learn flop through the T2 add to `rvt_core_elim_t2`, 32 levels); BC setup +795.5 ps, hold met at both corners |
 | wd_lq | 287,895 | 33,896 | -829.0 ps | -259.3 ps (`rvt_lq_kill` to `pick_tag_q`, 43 levels) | -103.0 ps (293,220 cells; `sq_lq_fwd_rsp_e4` through the E4 outcome into the ordering search's `far_tag_q`, 42 levels); worst path from the kill input +87.8 ps (`rvt_lq_kill` to `lq_core_start_req`), was -259.3 ps |
 | wd_sq | 198,344 | 24,336 | -366.7 ps | +72.5 ps | +280.2 ps (201,995 cells, `eau_cb_probe_d4` to `cb_eau_probe_hit_d4`), timed before the last sequencer change |
 | wd_mhu | 183,487 | 22,502 | +22.4 ps | -54.4 ps | +174.1 ps (185,569 cells) |
@@ -235,17 +235,6 @@ failing it.
   stopped, so `make synth` no longer runs it. It is meant to run in the
   layout flow on a reduced-size netlist, which is not yet written
   (`syn/run.sh gate` runs it for one unit).
-- The tracker at full size failed 2.5 ns in the `make synth` run by 788.1 ps
-  (`core_rvt_recover` through the learn aging and the T2 add to
-  `rvt_core_elim_t2`, 35 levels; the checkpoint base capture at -715.2 ps and
-  the register table at -499.7 ps followed). Since then a learn is dropped
-  only by a recovery in the cycle it arrives, the T2 add, the T1 bypass and
-  the checkpoint captures take unaged learns, the learn select is an AND-OR
-  select, the restore is a one-hot row read and the kill tails have a read mux
-  of their own, so no learn path depends on the recovery any more. With 2
-  checkpoints and the earlier of these changes the tracker closed at
-  +186.1 ps. The full-size tracker has not been timed since: two runs did not
-  finish in the time available.
 - `make pnr` covers `wd_regs` only. The store queue, early address unit and
   data cache are above 40,000 cells and can be laid out only at reduced size,
   which is not yet written.
