@@ -209,8 +209,9 @@ failing it.
   early address unit, tracker and checkpoints, and reaches only flop inputs
   and port valids. The whole block has not been synthesized since: a
   `make synth` run started this round was stopped when the machine ran out
-  of memory, and the unit run of the full-size tracker did not finish. The
-  result, learn and ordered-start ports still check the kill of their cycle,
+  of memory. The units were timed alone after the change (see the synthesis
+  table; the full-size tracker now meets 2.5 ns at +198.1 ps). The result,
+  learn and ordered-start ports still check the kill of their cycle,
   as the Interface Specification requires, so a path from the recovery input
   through the checkpoint tails to those outputs remains and is not timed at
   block level.
