@@ -145,8 +145,7 @@ data pins only. The run below took the RTL as it was before the recovery-kill
 changes to the tracker, checkpoints, load queue, store queue, caches, DTLB and
 early address unit, and before two tracker and miss-handling unit changes.
 The last column gives runs of the unit alone on the RTL after those changes
-(`syn/run.sh unit`; for the 2-checkpoint tracker the flow's synthesis with
-`VERILOG_TOP_PARAMS="NUM_CKPT 2"` timed with `syn/sta.tcl`). The block column
+(`syn/run.sh unit`). The block column
 gives each unit's worst setup path inside the joined block, and the column
 alone gives the unit's `make synth` netlist timed by itself with `syn/sta.tcl`
 at its own port budgets. Hold misses before placement are all ports with a
