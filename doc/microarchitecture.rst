@@ -194,6 +194,9 @@ the start. The data cache obtains the line in M, performs the operation and
 answers with the old value or the SC result. The reservation is held in the
 data cache by physical line address, is set by LR and is cleared by SC and by
 every ``mhu_all_inval`` of its line. Migration of the line does not clear it.
+An atomic whose miss is answered by an L2 error wake completes with an access
+fault and no data, and the store queue pulses ``sq_dc_resv_clear`` in the next
+cycle, which clears the reservation whatever its line.
 
 3.9 Miss handling
 -----------------

@@ -251,6 +251,11 @@ module wd_sq_checker
     sq_rvt_learn.valid |-> sq_core_st_done.valid && sq_core_st_done.has_data
                            && (sq_rvt_learn.rob_tag == sq_core_st_done.rob_tag));
 
+  a_fault_without_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sq_core_st_done.valid && sq_core_st_done.exc)
+      |-> !sq_core_st_done.has_data && (sq_core_st_done.data == '0));
+
   a_resolve_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sq_all_resolve.valid |-> live[sq_all_resolve.sq_idx]

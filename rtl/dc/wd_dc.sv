@@ -23,6 +23,7 @@ module wd_dc
     input  wd_amo_req_t                    sq_dc_amo_req,
     output logic                           dc_sq_amo_ready,
     output wd_amo_rsp_t                    dc_sq_amo_rsp,
+    input  logic                           sq_dc_resv_clear,
     input  wd_line_inval_t [NUM_INVAL-1:0] mhu_dc_inval,
 
     // Miss ports 0 to 2
@@ -471,6 +472,7 @@ module wd_dc
       .sq_dc_amo_req     (sq_dc_amo_req),
       .dc_sq_amo_ready   (dc_sq_amo_ready),
       .dc_sq_amo_rsp     (dc_sq_amo_rsp),
+      .sq_dc_resv_clear  (sq_dc_resv_clear),
       .amo_sh_op         (amo_sh_op),
       .sh_amo_op_ready   (sh_amo_op_ready),
       .sh_amo_result     (sh_amo_result),

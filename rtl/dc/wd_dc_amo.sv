@@ -14,6 +14,7 @@ module wd_dc_amo
     input  wd_amo_req_t sq_dc_amo_req,
     output logic        dc_sq_amo_ready,
     output wd_amo_rsp_t dc_sq_amo_rsp,
+    input  logic        sq_dc_resv_clear,
 
     // Shared pipe
     output sh_op_t         amo_sh_op,
@@ -228,6 +229,9 @@ module wd_dc_amo
       end
     end
     if (look_done && req_q.is_sc && sh_amo_result.done) begin
+      res_clear = 1'b1;
+    end
+    if (sq_dc_resv_clear) begin
       res_clear = 1'b1;
     end
   end

@@ -61,6 +61,7 @@ module wd_sq
     output wd_amo_req_t sq_dc_amo_req,
     input  logic        dc_sq_amo_ready,
     input  wd_amo_rsp_t dc_sq_amo_rsp,
+    output logic        sq_dc_resv_clear,
 
     // Miss handling
     input  wd_mshr_wake_t                  mhu_sq_wake,
@@ -348,6 +349,7 @@ module wd_sq
       .sq_dc_amo_req            (sq_dc_amo_req),
       .dc_sq_amo_ready          (dc_sq_amo_ready),
       .dc_sq_amo_rsp            (dc_sq_amo_rsp),
+      .sq_dc_resv_clear         (sq_dc_resv_clear),
       .sq_mhu_nc_req            (sq_mhu_nc_req),
       .mhu_sq_nc_ready          (mhu_sq_nc_ready),
       .mhu_sq_nc_rsp            (mhu_sq_nc_rsp),
@@ -473,7 +475,7 @@ module wd_sq
       sq_core_st_done.rob_tag = atom_done.rob_tag;
       sq_core_st_done.sq_idx = atom_done.idx;
       sq_core_st_done.has_data = atom_done.has_data & ~atom_done.exc;
-      sq_core_st_done.data = atom_done.data;
+      sq_core_st_done.data = atom_done.has_data ? atom_done.data : '0;
       sq_core_st_done.exc = atom_done.exc;
       sq_core_st_done.cause = atom_done.cause;
       sq_core_st_done.tval = atom_done.exc ? atom_done.tval : '0;

@@ -36,6 +36,7 @@ module wd_sq_atomic
     output wd_amo_req_t sq_dc_amo_req,
     input  logic        dc_sq_amo_ready,
     input  wd_amo_rsp_t dc_sq_amo_rsp,
+    output logic        sq_dc_resv_clear,
 
     // Device stores and miss handling
     output wd_nc_req_t    sq_mhu_nc_req,
@@ -337,6 +338,25 @@ module wd_sq_atomic
   assign sq_mhu_nc_req.write = 1'b1;
   assign sq_mhu_nc_req.size = op_q.size;
   assign sq_mhu_nc_req.wdata = op_q.wdata;
+
+  // ==========================================================================
+  // Reservation clear
+  // ==========================================================================
+
+  // An atomic failed by the L2 writes nothing and drops any LR reservation.
+  // The clear is registered, and the core takes the fault before any younger
+  // SC can start.
+  logic resv_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_clear_q <= 1'b0;
+    end else begin
+      resv_clear_q <= finish_fault & (op_q.kind != SQ_STORE);
+    end
+  end
+
+  assign sq_dc_resv_clear = resv_clear_q;
 
   // ==========================================================================
   // Completion

@@ -175,6 +175,7 @@ module wd_lsu
   wd_amo_req_t                       sq_dc_amo_req;
   logic                              dc_sq_amo_ready;
   wd_amo_rsp_t                       dc_sq_amo_rsp;
+  logic                              sq_dc_resv_clear;
   wd_buserr_t                        sq_regs_buserr;
   wd_start_req_t                     lq_top_start_req;
   wd_start_req_t                     sq_top_start_req;
@@ -368,6 +369,7 @@ module wd_lsu
     .sq_dc_amo_req           (sq_dc_amo_req),
     .dc_sq_amo_ready         (dc_sq_amo_ready),
     .dc_sq_amo_rsp           (dc_sq_amo_rsp),
+    .sq_dc_resv_clear        (sq_dc_resv_clear),
     .mhu_sq_wake             (mhu_all_wake),
     .mhu_sq_mshr_free        (mhu_all_mshr_free),
     .mhu_sq_inval            (mhu_all_inval),
@@ -438,6 +440,7 @@ module wd_lsu
     .sq_dc_amo_req     (sq_dc_amo_req),
     .dc_sq_amo_ready   (dc_sq_amo_ready),
     .dc_sq_amo_rsp     (dc_sq_amo_rsp),
+    .sq_dc_resv_clear  (sq_dc_resv_clear),
     .mhu_dc_inval      (mhu_all_inval),
     .dc_mhu_miss       (cache_mhu_miss[2:0]),
     .mhu_dc_miss_rsp   (mhu_cache_miss_rsp[2:0]),
