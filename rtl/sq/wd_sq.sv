@@ -310,15 +310,16 @@ module wd_sq
   // Oldest-uop sequencer
   // ==========================================================================
 
-  wd_sq_done_t atom_done;
-  logic        atom_done_kill;
-  logic        atom_done_accept;
-  logic        atom_perform;
-  sq_idx_t     atom_perform_idx;
-  wd_st_data_t atom_data_wake;
-  logic        atom_data_wake_accept;
-  logic        cb_empty;
-  sq_idx_t     head_idx;
+  wd_start_req_t atom_start_req;
+  wd_sq_done_t   atom_done;
+  logic          atom_done_kill;
+  logic          atom_done_accept;
+  logic          atom_perform;
+  sq_idx_t       atom_perform_idx;
+  wd_st_data_t   atom_data_wake;
+  logic          atom_data_wake_accept;
+  logic          cb_empty;
+  sq_idx_t       head_idx;
 
   assign head_idx = head_q[SQ_IDX_W-1:0];
 
@@ -344,7 +345,7 @@ module wd_sq
       .ent_atom_op_kill         (atom_done_kill),
       .cb_atom_empty            (cb_empty),
       .core_sq_commit           (core_sq_commit),
-      .sq_core_start_req        (sq_core_start_req),
+      .atom_ent_start_req       (atom_start_req),
       .core_sq_start_grant      (core_sq_start_grant),
       .sq_dc_amo_req            (sq_dc_amo_req),
       .dc_sq_amo_ready          (dc_sq_amo_ready),
@@ -362,6 +363,12 @@ module wd_sq
       .atom_ent_data_wake       (atom_data_wake),
       .ent_atom_data_wake_accept(atom_data_wake_accept)
   );
+
+  // The start request leaves through one gate after the kill compare
+  always_comb begin
+    sq_core_start_req       = atom_start_req;
+    sq_core_start_req.valid = atom_start_req.valid & ~atom_done_kill;
+  end
 
   // ==========================================================================
   // Completion, learn, resolve and data wake

@@ -29,7 +29,7 @@ module wd_sq_atomic
     /* verilator lint_off UNUSEDSIGNAL */
     input  wd_commit_t    core_sq_commit,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wd_start_req_t sq_core_start_req,
+    output wd_start_req_t atom_ent_start_req,
     input  logic          core_sq_start_grant,
 
     // Data cache
@@ -125,9 +125,11 @@ module wd_sq_atomic
   // Squash of the current uop
   // ==========================================================================
 
-  // The kill of this cycle ends the sequence and drops the port valids, but
-  // it stays off the perform and completion strobes, which update the entry
-  // array. Those strobes see the entry no longer live in the next cycle.
+  // The kill of this cycle ends the sequence. It stays off the start,
+  // perform and completion strobes, which the store queue drops for the
+  // kill on its own, so that the late kill meets its ports through one
+  // gate. The perform and completion strobes update the entry array and see
+  // the entry no longer live in the next cycle.
   logic op_live;
   logic op_keep;
 
@@ -321,8 +323,8 @@ module wd_sq_atomic
   // Requests
   // ==========================================================================
 
-  assign sq_core_start_req.valid = (state_q == ST_START) & op_keep;
-  assign sq_core_start_req.rob_tag = op_q.rob_tag;
+  assign atom_ent_start_req.valid = (state_q == ST_START) & op_live;
+  assign atom_ent_start_req.rob_tag = op_q.rob_tag;
 
   assign sq_dc_amo_req.valid = state_q == ST_SEND;
   assign sq_dc_amo_req.paddr = op_q.paddr;
