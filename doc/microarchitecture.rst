@@ -198,6 +198,13 @@ An atomic whose miss is answered by an L2 error wake completes with an access
 fault and no data, and the store queue pulses ``sq_dc_resv_clear`` in the next
 cycle, which clears the reservation whatever its line.
 
+The data cache registers its atomic response, so the MSHR an atomic joins can
+wake in the cycle the response arrives, and the sequencer checks that wake as
+well as later ones. The commit buffer gets its drain responses in the cycle
+the MHU takes the miss, and an MSHR refuses misses from its wake until it is
+released, so a drain response never names an MSHR that woke in that cycle or
+the one before. The commit buffer still handles both cases.
+
 3.9 Miss handling
 -----------------
 

@@ -139,6 +139,10 @@ Test                               Stimulus
 ``atomic_mshr``                    AMO and SC behind a long producer while
                                    younger misses take every MSHR, and AMOs
                                    failed by the L2
+``atomic_join_wake``               an AMO held at its start for a swept
+                                   number of cycles misses into a younger
+                                   load's MSHR around its wake, with an L2
+                                   error on the line or a stack-cache fill
 ``recovery_positions``             recoveries released 2 cycles before to 2
                                    cycles after decode, issue, claim, snoop,
                                    replay, walk start, ROB head and full-queue
@@ -408,8 +412,10 @@ the source line it names.
 
 An exclusion is allowed only for code that cannot be reached. Each one is
 listed in ``dv/coverage/exclusions.tsv`` with the text of its first line and
-the reason. All of them are default arms of a ``case`` whose listed items
-cover every value the selector can take. The tracker unit testbench is not
+the reason. All but one are default arms of a ``case`` whose listed items
+cover every value the selector can take. The other is the commit buffer's
+handling of a drain response that names an MSHR woken in the same or the
+previous cycle, which the MHU never gives (section 4.2). The tracker unit testbench is not
 instrumented, so its runs do not count.
 
 4.2 Results
@@ -446,7 +452,7 @@ sq        362 / 372, 97.3 %   46 / 50, 92.0 %     362 / 372, 97.3 %   46 / 50, 9
 top       15 / 15, 100.0 %    none                15 / 15, 100.0 %    none
 ========  ==================  ==================  ==================  ==================
 
-The lines and branches still open are listed below.
+The lines and branches that were still open in that run are listed below.
 
 ===============================  ===========  =============================================
 File                             Lines        Missing stimulus
@@ -458,15 +464,28 @@ File                             Lines        Missing stimulus
                                               the cycle that MSHR wakes or the cycle after
 ===============================  ===========  =============================================
 
-The tests ``drain_on_fill`` and ``atomic_on_fill`` aim at these lines. They
-sweep the start of a store drain or an atomic over the fill of a younger
-load's miss to the same line, with a fixed L2 latency. Run on the full build
-alone, both pass, but all 78 commit-buffer misses and all 113 atomic misses
-that joined an MSHR did so before its wake, so the lines stay open. An MSHR
-wakes in its hold phase, in which it refuses new misses to its line, so these
-lines can be reached only if a cache passes the MHU's answer on a cycle or
-more after the MHU gave it. That latency has not been analysed, so the lines
-are not excluded.
+An MSHR wakes in its hold phase, in which it refuses new misses to its line,
+and it stays there until it is released, so a miss can be answered with an
+MSHR that wakes in the same cycle only when the cache passes the MHU's answer
+on a cycle or more after the MHU gave it. Both caches answer a commit-buffer
+write in the cycle the MHU takes its miss, so the commit-buffer lines cannot
+be reached. They are excluded, and the commit-buffer checker asserts
+(``a_dc_join_not_woken``, ``a_sc_join_not_woken``) that no drain response
+names an MSHR that woke in its own or the previous cycle.
+
+The data cache registers its atomic response, so an atomic that misses into
+an MSHR in the cycle the MHU installs its line (or takes an error grant for
+it) sees the wake together with its response. ``drain_on_fill`` and
+``atomic_on_fill`` did not reach this because a data-cache fill holds the
+shared pipe, which the atomic also uses, until the install cycle.
+``atomic_join_wake`` reaches it in the full build: the atomic is swept over
+the error grant of a younger load's miss, and over the stack-cache fill of a
+younger s0-based load, with the core model's decode bubbles, issue delays and
+start-grant delays off. In one run of that test on the full build every line
+of the sequencer was covered (its coverage file read with
+``verilator_coverage``). The sequencer's test of a wake one cycle before its
+response can never be met, for the same reason as in the commit buffer, but
+it is one term of a condition and not a line of its own.
 
 The load-queue exclusions named two lines that an edit of the load queue had
 moved, so they excluded two covered lines and left the two default arms

@@ -25,11 +25,14 @@ module wd_cb_checker
     input wd_buserr_t       cb_regs_buserr,
 
     // Internal state
-    input wd_cb_entry_t                entry_q     [CB_DEPTH],
-    input logic         [CB_DEPTH-1:0] live,
-    input wd_cb_out_t                  out_q,
-    input logic         [ CB_FIFO_W:0] credit_q    [       2],
-    input cb_idx_t                     report_entry
+    input wd_cb_entry_t                 entry_q     [CB_DEPTH],
+    input logic          [CB_DEPTH-1:0] live,
+    input wd_cb_out_t                   out_q,
+    input logic          [ CB_FIFO_W:0] credit_q    [       2],
+    input cb_idx_t                      report_entry,
+    input wd_mshr_wake_t                mhu_cb_wake,
+    input logic                         wake_valid_q,
+    input mshr_idx_t                    wake_mshr_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -73,6 +76,25 @@ module wd_cb_checker
 
   a_accept_needs_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cb_sq_merge_accept |-> sq_cb_merge.valid);
+
+  // ==========================================================================
+  // Misses and wakes
+  // ==========================================================================
+
+  // Both caches answer a drain write in the cycle the MHU takes its miss, and
+  // the MHU refuses a miss on an MSHR from its wake until it is released, so
+  // no answer names an MSHR that woke in that cycle or the one before
+  a_dc_join_not_woken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dc_cb_wr_rsp.valid && dc_cb_wr_rsp.miss_accepted)
+      |-> !(mhu_cb_wake.valid && (mhu_cb_wake.mshr == dc_cb_wr_rsp.mshr))
+          && !(wake_valid_q && (wake_mshr_q == dc_cb_wr_rsp.mshr)));
+
+  a_sc_join_not_woken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sc_cb_wr_rsp.valid && sc_cb_wr_rsp.miss_accepted)
+      |-> !(mhu_cb_wake.valid && (mhu_cb_wake.mshr == sc_cb_wr_rsp.mshr))
+          && !(wake_valid_q && (wake_mshr_q == sc_cb_wr_rsp.mshr)));
 
   // ==========================================================================
   // Drain handshakes

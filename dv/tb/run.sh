@@ -41,7 +41,7 @@ full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
   p6_downgrade_putm migration_progress wrong_side_snoops snoop_migrating_claimed
   forward_window tlb_regimes sfence_forms page_fault_kinds amo_misaligned nc_errors
   replay_stale_base va_canonical sustained_throughput recovery_branch_commits"
-closure_tests="amo_kinds base_restore base_flush sc_paths and_idioms ctrl_writes nc_early wb_snoops atomic_mshr drain_on_fill atomic_on_fill"
+closure_tests="amo_kinds base_restore base_flush sc_paths and_idioms ctrl_writes nc_early wb_snoops atomic_mshr drain_on_fill atomic_on_fill atomic_join_wake"
 kill_tests="kill_walk_across_sfence kill_sc_other_line kill_sc_fill_snoops"
 recovery_tests="recovery_positions recovery_full_queues recovery_sequences"
 full_tests="$full_tests $closure_tests $kill_tests $recovery_tests"

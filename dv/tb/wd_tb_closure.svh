@@ -21,6 +21,7 @@ class wd_tb_closure extends wd_tb_streams;
       "atomic_mshr":   test_atomic_mshr();
       "drain_on_fill": test_drain_on_fill();
       "atomic_on_fill": test_atomic_on_fill();
+      "atomic_join_wake": test_atomic_join_wake();
       default:         super.dispatch(name);
     endcase
   endtask
@@ -590,6 +591,74 @@ class wd_tb_closure extends wd_tb_streams;
     run_program(800000);
     expect_at_least("uops committed", core.committed, gen.trace.insns.size());
     $display("measure: %0d atomics started against fills", atomics);
+    finish_counters();
+  endtask
+
+  // ==========================================================================
+  // Atomics that join an MSHR in the cycle it wakes
+  // ==========================================================================
+
+  // The data cache registers its atomic response, so the MSHR an atomic
+  // joins can wake in the cycle the response arrives. A younger load opens
+  // the MSHR and the atomic, held at its start for a swept number of cycles,
+  // misses into it. A data-cache fill holds the shared pipe until the
+  // install, so the first kind of round fails the line at the L2 instead and
+  // the second sends the load through s0, whose fill goes to the stack cache
+  // when it is built.
+  task test_atomic_join_wake();
+    wd_tb_gen    gen = new("atomic_join_wake");
+    logic [63:0] region = wd_tb_ptw::RAM_VA + 64'h0008_0000;
+    logic [37:0] error_lines[$];
+    int          cleared = 0;
+    watchdog = 800000;
+    gen.setup();
+    for (int k = 0; k < 8; k++) seed_page(gen, region + 64'(4096 * k));
+    for (int hold = 0; hold < 48; hold++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        logic [63:0] line = region + 64'(64 * (2 * hold + kind));
+        void'(gen.load_address(20, line));
+        if (kind == 1) void'(gen.addi(8, 20, 0));
+        pause(gen);
+        void'(hold_commit(gen, 6 + hold));
+        if (kind == 0) begin
+          // Two errors cover the load's request and a request of the atomic
+          // that missed alone
+          l2.error_count[line_of(line)] = 2;
+          error_lines.push_back(line_of(line));
+          void'(atomic_fault(gen, "amo", "amoadd.d", 22, 20, 11, 3, 7));
+          void'(gen.load(14, 20, 32));
+        end else begin
+          void'(gen.amo_add(22, 20, 11));
+          void'(gen.load(14, 8, 32));
+        end
+      end
+    end
+
+    // The load runs again after the atomic's trap, so an error the atomic
+    // did not take is withdrawn once the trap has committed
+    fork
+      while (cleared < error_lines.size()) begin
+        @(posedge vif.clk_i);
+        while (cleared < core.exceptions_checked && cleared < error_lines.size()) begin
+          l2.error_count.delete(error_lines[cleared]);
+          cleared++;
+        end
+      end
+    join_none
+
+    // No decode bubble, issue delay or start-grant delay, so that each hold
+    // moves the atomic by exactly one cycle
+    start_block();
+    busy_system(0);
+    core.bubble_pct = 0;
+    core.issue_delay_pct = 0;
+    core.grant_delay_max = 0;
+    l2.min_latency = 12;
+    l2.max_latency = 12;
+    load_program(gen.trace);
+    run_program(800000);
+    expect_at_least("faults checked", core.exceptions_checked, error_lines.size());
+    expect_at_least("uops committed", core.committed, gen.trace.insns.size() - error_lines.size());
     finish_counters();
   endtask
 
