@@ -6,6 +6,7 @@ package wd_model_pkg;
 
 `include "wd_model_mem.svh"
 `include "wd_model_tracker.svh"
+`include "wd_model_atomic.svh"
 
   // ==========================================================================
   // Store-to-load forwarding

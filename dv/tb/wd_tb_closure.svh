@@ -29,32 +29,6 @@ class wd_tb_closure extends wd_tb_streams;
   // Helpers
   // ==========================================================================
 
-  // RISC-V AMO semantics on the generator's memory. A word AMO compares and
-  // returns the sign-extended low word.
-  function int amo(wd_tb_gen gen, string op, int rd, int rs1, int rs2, int size);
-    logic [63:0] address = gen.regs[rs1];
-    logic [63:0] raw = gen.read_memory(address, size);
-    logic [63:0] old = wd_tb_core::extend(raw, size, 1);
-    logic [63:0] operand = wd_tb_core::extend(gen.regs[rs2], size, 1);
-    logic [63:0] result;
-    case (op)
-      "amoswap": result = operand;
-      "amoadd":  result = old + operand;
-      "amoxor":  result = old ^ operand;
-      "amoand":  result = old & operand;
-      "amoor":   result = old | operand;
-      "amomin":  result = $signed(old) < $signed(operand) ? old : operand;
-      "amomax":  result = $signed(old) > $signed(operand) ? old : operand;
-      "amominu": result = wd_tb_core::extend(raw, size, 0) < wd_tb_core::extend(gen.regs[rs2], size, 0) ?
-                          old : operand;
-      default:   result = wd_tb_core::extend(raw, size, 0) > wd_tb_core::extend(gen.regs[rs2], size, 0) ?
-                          old : operand;
-    endcase
-    gen.write_memory(address, size, result);
-    return gen.emit("amo", {op, size == 3 ? ".d" : ".w"}, rd, rs1, rs2, 0, size, 1, old, address,
-                    raw);
-  endfunction
-
   function void seed_word(wd_tb_gen gen, logic [63:0] address, logic [63:0] value);
     gen.memory.write_word(address, value);
     gen.trace.initial_memory.write_word(address, value);
@@ -113,12 +87,12 @@ class wd_tb_closure extends wd_tb_streams;
             default: ;
           endcase
 
-          void'(amo(gen, ops[k], 22, 20, 21, size));
+          void'(gen.amo(ops[k], 22, 20, 21, size));
           amos++;
           void'(gen.load(23, 20, 0, size, round % 2));
           void'(gen.load(23, 20, -(offset % 8), 3));
           if (round % 5 == 0) begin
-            void'(amo(gen, ops[k], 26, 20, 22, size));
+            void'(gen.amo(ops[k], 26, 20, 22, size));
             amos++;
             void'(gen.load(23, 20, 0, size, 1));
           end
@@ -130,8 +104,8 @@ class wd_tb_closure extends wd_tb_streams;
     void'(gen.load_address(20, region + 64'h1000));
     foreach (ops[k]) begin
       void'(gen.load(21, 25, 8 * k));
-      void'(amo(gen, ops[k], 22, 20, 21, 3));
-      void'(amo(gen, ops[(k + 4) % 9], 21, 20, 22, 2));
+      void'(gen.amo(ops[k], 22, 20, 21, 3));
+      void'(gen.amo(ops[(k + 4) % 9], 21, 20, 22, 2));
       amos += 2;
     end
     void'(gen.load(23, 20, 0));

@@ -15,13 +15,13 @@ class wd_tb_gen;
   localparam logic [63:0] HEAP       = 64'h8002_0000;
   localparam logic [63:0] HEAP_SIZE  = 64'h0000_4000;
 
-  wd_tb_trace  trace;
-  logic [63:0] regs[32];
-  wd_model_mem memory;
-  logic [63:0] pc;
-  logic [63:0] mscratch;
-  logic [63:0] remap[logic [63:0]];
-  bit          reserved;
+  wd_tb_trace     trace;
+  logic [63:0]    regs[32];
+  wd_model_mem    memory;
+  logic [63:0]    pc;
+  logic [63:0]    mscratch;
+  logic [63:0]    remap[logic [63:0]];
+  wd_model_atomic atomics;
 
   // Page-walk mappings as the program sees them, with its ASID and mode
   wd_tb_vmap     vmap;
@@ -36,6 +36,7 @@ class wd_tb_gen;
   function new(string name);
     trace = new(name);
     memory = new();
+    atomics = new();
     pc = 64'h8000_0000;
     foreach (regs[i]) regs[i] = '0;
     mscratch = KSTACK_TOP;
@@ -175,20 +176,38 @@ class wd_tb_gen;
   function int lr(int rd, int rs1, int size = 3);
     logic [63:0] address = regs[rs1];
     logic [63:0] raw = read_memory(address, size);
-    reserved = 1;
+    atomics.load_reserved(address);
     return emit("lr", size == 3 ? "lr.d" : "lr.w", rd, rs1, 0, 0, size, 1,
                 wd_tb_core::extend(raw, size, 1), address, raw);
   endfunction
 
-  // Succeeds when the reservation is held, as the specification requires here
   function int sc(int rd, int rs1, int rs2, int size = 3);
     logic [63:0] address = regs[rs1];
     logic [63:0] value = size == 3 ? regs[rs2] : regs[rs2] & 64'hffff_ffff;
-    bit          success = reserved;
+    bit          success = atomics.store_conditional(address);
     if (success) write_memory(address, size, value);
-    reserved = 0;
     return emit("sc", size == 3 ? "sc.d" : "sc.w", rd, rs1, rs2, 0, size, 1, success ? 0 : 1,
                 address, value);
+  endfunction
+
+  // Any AMO function by name, word or doubleword
+  function int amo(string op, int rd, int rs1, int rs2, int size = 3);
+    logic [63:0] address = regs[rs1];
+    logic [63:0] raw = read_memory(address, size);
+    write_memory(address, size, wd_model_atomic::amo_value(op, raw, regs[rs2], size));
+    return emit("amo", {op, size == 3 ? ".d" : ".w"}, rd, rs1, rs2, 0, size, 1,
+                wd_tb_core::extend(raw, size, 1), address, raw);
+  endfunction
+
+  // An atomic whose fill the L2 fails: rd and memory keep their values
+  function int atomic_l2_error(string klass, string op, int rd, int rs1, int rs2, int size = 3);
+    logic [63:0] address = regs[rs1];
+    int          cause = atomics.l2_error(klass);
+    int          entry = emit(klass, {op, size == 3 ? ".d" : ".w"}, rd, rs1, rs2, 0, size, 1,
+                              regs[rd], address);
+    trace.insns[entry].exc_cause = cause;
+    trace.insns[entry].exc_tval = address;
+    return entry;
   endfunction
 
   // Swaps rd with mscratch, as a trap entry does
@@ -211,10 +230,7 @@ class wd_tb_gen;
   endfunction
 
   function int amo_add(int rd, int rs1, int rs2);
-    logic [63:0] address = regs[rs1];
-    logic [63:0] old = read_memory(address, 3);
-    write_memory(address, 3, old + regs[rs2]);
-    return emit("amo", "amoadd.d", rd, rs1, rs2, 0, 3, 1, old, address, old);
+    return amo("amoadd", rd, rs1, rs2);
   endfunction
 
   function int fence();

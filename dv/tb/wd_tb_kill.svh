@@ -97,17 +97,6 @@ class wd_tb_kill extends wd_tb_closure;
   // SC outside the reserved line
   // --------------------------------------------------------------------------
 
-  // An SC succeeds only while the reservation of the last LR is held and the
-  // SC falls in its line; any SC ends the reservation
-  function int sc_line(wd_tb_gen gen, int rd, int rs1, int rs2, logic [63:0] lr_address);
-    logic [63:0] address = gen.regs[rs1];
-    logic [63:0] value = gen.regs[rs2];
-    bit          success = gen.reserved && (address[63:6] == lr_address[63:6]);
-    if (success) gen.write_memory(address, 3, value);
-    gen.reserved = 0;
-    return gen.emit("sc", "sc.d", rd, rs1, rs2, 0, 3, 1, success ? 0 : 1, address, value);
-  endfunction
-
   // LR of one line, then an SC of the next line, which must fail and leave
   // memory alone; every third round SCs the reserved line as a control
   task test_kill_sc_other_line();
@@ -123,7 +112,7 @@ class wd_tb_kill extends wd_tb_closure;
       void'(gen.load(10, 21, 0));
       void'(gen.lr(22, 20));
       void'(gen.alu("add", 23, 22, 10));
-      void'(sc_line(gen, 24, control ? 20 : 21, 23, line_a));
+      void'(gen.sc(24, control ? 20 : 21, 23));
       void'(gen.load(11, 21, 0));
       void'(gen.load(12, 20, 0));
       void'(gen.alu("add", 25, 24, 11));
