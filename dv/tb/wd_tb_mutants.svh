@@ -19,28 +19,40 @@ class wd_tb_mutants extends wd_tb_recovery;
   // Stack-cache fills under snoops
   // --------------------------------------------------------------------------
 
-  // Six lines of one stack-cache set through s0, so every fill past the fourth
-  // needs a victim, half of them dirty. The same lines are then read through a
-  // non-stack base, which moves them to the data cache, while the L2 snoops
-  // often and takes its time with snoop responses.
+  // More lines of one stack-cache set than it has ways, touched through s0
+  // back to back, half of them stored, so that every pass picks victims while
+  // the L2 snoops often and takes its time with snoop responses. The first
+  // lines of each pass are then read through a non-stack base, which moves
+  // them to the data cache. The other lines are only ever reached through s0,
+  // so with the stack cache built each of their evictions is a stack-cache
+  // victim. Without it the lines are placed 4 KB apart instead, so that they
+  // overflow one data-cache set and the floor counts data-cache victims.
   task test_kill_sc_fill_snoops();
-    wd_tb_gen gen = new("kill_sc_fill_snoops");
+    localparam int MOVED = 3;
+    wd_tb_gen    gen = new("kill_sc_fill_snoops");
+    logic [63:0] region = wd_tb_ptw::RAM_VA + 64'h000a_0000;
+    int          lines = stack_cache ? 12 : 10;
+    int          stride = stack_cache ? 2048 : 4096;
+    int          victims = 0;
     watchdog = 600000;
     gen.setup();
+    for (int k = 0; k < lines * stride / 4096 + 1; k++) seed_page(gen, region + 64'(4096 * k));
+
     for (int round = 0; round < 12; round++) begin
-      logic [63:0] first = wd_tb_gen::STACK_LOW + 64'(64 * (round % 4));
+      logic [63:0] first = region + 64'(64 * (round % 4));
       void'(gen.load_address(8, first));
-      for (int i = 0; i < 6; i++) begin
+      for (int i = 0; i < lines; i++) begin
         if ((round + i) % 2 == 0) void'(gen.store(11 + i % 4, 8, 8 * (i % 8)));
         else void'(gen.load(11 + i % 4, 8, 8 * (i % 8)));
-        move(gen, 8, 2048);
+        move(gen, 8, stride);
       end
       void'(gen.load_address(20, first));
-      for (int i = 0; i < 3; i++) begin
+      for (int i = 0; i < MOVED; i++) begin
         void'(gen.load(15, 20, 8));
-        move(gen, 20, 2048);
+        move(gen, 20, stride);
       end
     end
+
     start_block();
     busy_system(1);
     l2.snoop_pct      = 40;
@@ -48,7 +60,18 @@ class wd_tb_mutants extends wd_tb_recovery;
     l2.srsp_ready_pct = 60;
     load_program(gen.trace);
     run_program(600000);
-    expect_at_least("evictions", l2.evictions, 1);
+
+    // Evictions of the lines that never leave the stack side
+    for (int set = 0; set < 4; set++)
+      for (int i = stack_cache ? MOVED : 0; i < lines; i++) begin
+        logic [37:0] line = line_of(region + 64'(64 * set + stride * i));
+        if (l2.line_evictions.exists(line)) victims += l2.line_evictions[line];
+      end
+    $display("measure: %0d evictions of the set's lines, %0d in all, %0d snoops answered", victims,
+             l2.evictions, l2.snoops_answered);
+    expect_at_least(stack_cache ? "stack-cache victims" : "data-cache victims", victims,
+                    stack_cache ? 16 : 8);
+    expect_at_least("snoops answered", l2.snoops_answered, 100);
     finish_counters();
   endtask
 
