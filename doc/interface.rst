@@ -537,10 +537,10 @@ uncommitted one, every older store has left the store queue and the commit
 buffer and has been written to a cache, and the core has granted the start
 (section 3.6). AMOs run in the data cache with the line held in M. The LR
 reservation is kept by physical address in the data cache. It is cleared by
-SC, by a snoop invalidation of its line and by an eviction of its line to the
-L2. Migration of the line between the two caches does not clear it, so an
-LR/SC loop whose line is touched by the core's own stack accesses still
-succeeds.
+SC, by a snoop invalidation of its line, by an eviction of its line to the
+L2 and by an atomic whose fill returns an L2 error (section 7). Migration of
+the line between the two caches does not clear it, so an LR/SC loop whose
+line is touched by the core's own stack accesses still succeeds.
 
 6.2 Meeting points
 ------------------
@@ -630,15 +630,36 @@ whose GetM fails cannot trap precisely, so its commit-buffer entry is dropped,
 its physical address is logged in ``BUSERR_ADDR`` and the bus-error interrupt is
 raised.
 
+An AMO, LR or SC whose fill returns an L2 error is not performed. It writes
+neither memory nor rd, clears the reservation whichever line it covers, and
+completes with an access fault (section 8). An SC without a reservation fails
+without a request, so an SC meets an L2 error only on the upgrade of its
+reserved line from S (after a snoop downgrade, for example). Because a grant
+with error installs nothing, the L2 keeps listing that S copy after a failed
+upgrade. This L1 may still hold it or may have dropped it silently as a
+victim under upgrade (Coherence Protocol document, section 1.2), so a later
+GetS of the line is legal.
+
 8. Errors
 =========
 
 Page faults and access faults are returned with their cause and tval on the
 result or store-completion port, and the core traps at commit. A PTE whose PPN
-does not fit in 44 bits, an L2 error and an AMO to non-cacheable memory raise an
-access fault. The DTLB never sets A or D: A clear, or D clear on a store,
-raises a page fault. Translation faults never reach a claimed load, because a
-load that would fault is dropped to the normal path.
+does not fit in 44 bits, an L2 error on the fill of a load or an atomic and an
+AMO to non-cacheable memory raise an access fault. The cause of an access
+fault depends on the uop, as listed below, and tval is always the virtual
+address of the access.
+
+==================  =====  ======================
+Uop                 Cause  Exception
+==================  =====  ======================
+load, LR            5      load access fault
+store, AMO, SC      7      store/AMO access fault
+==================  =====  ======================
+
+The DTLB never sets A or D: A clear, or D clear on a store, raises a page
+fault. Translation faults never reach a claimed load, because a load that
+would fault is dropped to the normal path.
 
 9. Registers
 ============

@@ -44,7 +44,8 @@ full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
 closure_tests="amo_kinds base_restore base_flush sc_paths and_idioms ctrl_writes nc_early wb_snoops atomic_mshr drain_on_fill atomic_on_fill"
 kill_tests="kill_walk_across_sfence kill_sc_other_line kill_sc_fill_snoops"
 recovery_tests="recovery_positions recovery_full_queues recovery_sequences"
-full_tests="$full_tests $closure_tests $kill_tests $recovery_tests"
+atomic_tests="atomic_l2_error"
+full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests"
 # Seeds that failed in make regress, run on the full build only
 seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)
 all_combos="111 110 101 100 011 010 001 000"

@@ -48,8 +48,10 @@ class wd_tb_l2;
   int              race_hint_pct  = 0;
   bit              strict_hint;
 
-  // Fills of these lines answer with an error this many times
+  // Fills of these lines answer with an error this many times, on any
+  // request or on upgrades only (a GetM while this L1 is listed in S)
   int              error_count[logic [37:0]];
+  int              upgrade_error_count[logic [37:0]];
 
   // Directory: what this L1 holds, as the L2 sees it
   wd_mesi_e        holds[logic [37:0]];
@@ -114,6 +116,10 @@ class wd_tb_l2;
   longint          inval_answered[logic [37:0]];
   bit              dirty_downgraded[logic [37:0]];
 
+  // Lines listed in S whose upgrade the L2 failed. The S copy may have left
+  // silently while it was being upgraded, so a GetS of such a line is legal.
+  bit              upgrade_failed[logic [37:0]];
+
   function new(virtual wd_tb_if vif, wd_tb_log log);
     this.vif = vif;
     this.log = log;
@@ -137,6 +143,7 @@ class wd_tb_l2;
     byte_values.delete();
     byte_floor.delete();
     byte_unknown.delete();
+    upgrade_failed.delete();
     nc_requests = 0;
     last_req = '0;
     last_srsp = '0;
@@ -622,7 +629,7 @@ class wd_tb_l2;
           log.error("l2", $sformatf("request for line %h with its eviction unacknowledged", line));
         if (grant_open.exists(line) || pending_grant(line))
           log.error("l2", $sformatf("request for line %h with a grant outstanding", line));
-        if (req.op == L2_GETS && state != MESI_I)
+        if (req.op == L2_GETS && state != MESI_I && !(state == MESI_S && upgrade_failed.exists(line)))
           log.error("l2", $sformatf("GetS for line %h already held in %s (no eviction or snoop answer seen)",
                                     line, state.name()));
         if (req.op == L2_GETM && state inside {MESI_E, MESI_M})
@@ -637,13 +644,20 @@ class wd_tb_l2;
           rsp.ready_at += longint'(getm_extra);
         end
         // An error grant installs nothing and is not acknowledged
-        if (error_count.exists(line) && error_count[line] > 0) begin
-          error_count[line]--;
+        if (error_count.exists(line) && error_count[line] > 0 ||
+            req.op == L2_GETM && state == MESI_S && upgrade_error_count.exists(line) &&
+            upgrade_error_count[line] > 0) begin
+          if (error_count.exists(line) && error_count[line] > 0) error_count[line]--;
+          else upgrade_error_count[line]--;
           rsp.error = 1;
           errors_sent++;
           if (req.op == L2_GETS) holds.delete(line);
-        end else if (req.op == L2_GETS) holds[line] = rsp.op == RSP_GRANT_E ? MESI_E : MESI_S;
-        else holds[line] = MESI_M;
+          else if (state == MESI_S) upgrade_failed[line] = 1;
+        end else begin
+          upgrade_failed.delete(line);
+          if (req.op == L2_GETS) holds[line] = rsp.op == RSP_GRANT_E ? MESI_E : MESI_S;
+          else holds[line] = MESI_M;
+        end
         rsp.beats = 2;
         grants++;
       end

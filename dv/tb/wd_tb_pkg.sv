@@ -27,5 +27,6 @@ package wd_tb_pkg;
 `include "wd_tb_kill.svh"
 `include "wd_tb_recovery.svh"
 `include "wd_tb_mutants.svh"
+`include "wd_tb_atomic.svh"
 
 endpackage
