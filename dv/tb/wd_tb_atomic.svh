@@ -19,9 +19,10 @@ class wd_tb_atomic extends wd_tb_mutants;
   // AMO, LR and SC into L2 errors
   // --------------------------------------------------------------------------
 
-  // x26 becomes a copy of x20 that is ready only when rd of the atomic has
-  // been written. Younger accesses to the line go through it, because a load
-  // issued ahead of the atomic would take the line's one error response.
+  // x26 becomes a copy of x20 that waits for rd of the atomic, or for the
+  // restart after its trap. Younger accesses to the line go through it,
+  // because a load issued ahead of the atomic would take the line's one
+  // error response.
   function void after_atomic(wd_tb_gen gen, int rd);
     void'(gen.alu("sub", 27, rd, rd));
     void'(gen.alu("add", 26, 20, 27));

@@ -25,13 +25,14 @@ class wd_tb_mutants extends wd_tb_recovery;
   // lines of each pass are then read through a non-stack base, which moves
   // them to the data cache. The other lines are only ever reached through s0,
   // so with the stack cache built each of their evictions is a stack-cache
-  // victim. Without it the lines are placed 4 KB apart instead, so that they
-  // overflow one data-cache set and the floor counts data-cache victims.
+  // victim. Without it sixteen lines are placed 4 KB apart instead, so that
+  // they overflow one data-cache set and the floor counts data-cache victims.
+  // Ten were too few: the snoops emptied two of the eight ways in every pass.
   task test_kill_sc_fill_snoops();
     localparam int MOVED = 3;
     wd_tb_gen    gen = new("kill_sc_fill_snoops");
     logic [63:0] region = wd_tb_ptw::RAM_VA + 64'h000a_0000;
-    int          lines = stack_cache ? 12 : 10;
+    int          lines = stack_cache ? 12 : 16;
     int          stride = stack_cache ? 2048 : 4096;
     int          victims = 0;
     watchdog = 600000;
