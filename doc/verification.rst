@@ -149,7 +149,21 @@ Test                               Stimulus
 ``recovery_sequences``             back-to-back recoveries, branches that
                                    commit in their own recovery cycle, flushes
                                    1 and 2 cycles after a recovery
+``atomic_l2_error``                AMO, LR and SC whose fills the L2 fails (the
+                                   SC on the upgrade after a snoop downgrade),
+                                   then loads of the line and SCs of a line
+                                   reserved before the error
 =================================  ===========================================
+
+In ``atomic_l2_error`` younger accesses to the failed line take their base
+from the atomic's result, so that no load can reach the L2 ahead of the
+atomic and take its error response. On the current RTL each of its 36
+failed atomics takes the expected fault and tval, and the load after it
+returns the old value, in every build it ran on (111, 110, 101, 100, 011 and
+000). An AMO or LR failed by the L2 leaves the reservation of another line
+held, however, and a failed SC leaves its own, so the SCs after them
+succeed. These 36 checks fail in each of those builds, and the test is
+listed as a known failure.
 
 The core model checks that a replay never names a load already committed.
 The check was seen to fire in ``lq_order_four`` and ``lq_order_eight`` on a
@@ -566,7 +580,8 @@ during their builds, which were then finished by hand in the same folders and
 the row tests run on them in order, so those rows have no time. Row M22
 survived its first three tests (340 s) and was killed by the new test below in
 a run of ``make mutants`` for that row alone, which took 291 s with the
-unmodified copy. The table below gives those runs.
+unmodified copy. The table below gives those runs, except for row M22, whose
+entry is from the later run described below.
 
 A complete ``make mutants`` run of all 30 rows was then made on the RTL with
 the recovery-kill changes to the load queue, store queue, caches, DTLB, early
@@ -577,6 +592,28 @@ rows were killed, M13 among them, by the load-queue checker's new assertion
 withdrawn. M14 and M25 left the table as below. Row M22 could not run,
 because ``kill_sc_fill_snoops`` fails on the unmodified copy (it sends no
 eviction to the L2, below its own floor of one), so the run failed.
+
+The snoops of that test invalidated its six lines before a victim was
+needed. Its stimulus was reworked as described below, and row M22 was then
+run alone on the same RTL with ``scripts/mutants.py run M22``, beside other
+builds on the loaded machine. The unmodified copy passed the four row tests.
+The mutant passed ``early_stack_d6``, ``lrsc_migration`` and
+``snoop_migrating_early`` and was killed by ``kill_sc_fill_snoops``, in which
+the L2 model received a GetS for a line it still listed in S, so a
+stack-cache line had been lost without an eviction. The row took 326 s, and
+the run 472 s with the unmodified copy. Rows other than M22 were not run
+again.
+
+The reworked ``kill_sc_fill_snoops`` passes on the stack-cache builds 111,
+110 and 011, with 79 evictions (83 on 011) of the lines that only the stack
+cache holds and 444 to 468 snoops answered. Build 010 has not run it. In the
+builds without the stack cache the first versions saw no eviction at all:
+ten lines (101 and 100) and then sixteen lines (000) at the stack-cache
+snoop rate, where the invalidations emptied the data-cache set faster than
+the passes filled it. At the snoop rate of the other busy tests, with no
+second-agent writes, build 001 gave 200 evictions of the lines and 67 snoops
+answered, and failed only the snoop floor of 100, which is 20 for those
+builds since then. Builds 101 and 100 have not run that version.
 
 ===  ====  ===============================  =============  ===================================  ======
 Row  Unit  Line                             Verdict        Caught by                            Time s
@@ -603,7 +640,7 @@ M18  sq    ``rtl/sq/wd_sq.sv:739``          killed         ``forward_bytes``, as
 M19  cb    ``rtl/sq/wd_cb.sv:470``          killed         ``forward_bytes``
 M20  cb    ``rtl/sq/wd_cb.sv:469``          killed         ``forward_bytes``                    331
 M21  sc    ``rtl/sc/wd_sc_rd.sv:151``       killed         ``lrsc_migration``, assertion        1076
-M22  sc    ``rtl/sc/wd_sc_fill.sv:130``     killed         ``kill_sc_fill_snoops``, assertion   140
+M22  sc    ``rtl/sc/wd_sc_fill.sv:130``     killed         ``kill_sc_fill_snoops``, L2 model    326
 M23  dc    ``rtl/dc/wd_dc_shared.sv:240``   killed         ``kill_sc_other_line``               501
 M24  dc    ``rtl/dc/wd_dc_shared.sv:144``   killed         ``dcache_hit_latency``, assertion    136
 M25  dc    ``rtl/dc/wd_dc.sv:157``          left, no       slang and Verilator ``-Wall``
@@ -629,10 +666,17 @@ Test                           Stimulus and check
                                holds the sfence.vma back, so the flush lands before the walks
                                answer; a walk accepted before the flush and answered after it
                                must be followed by a new walk of its page
-``kill_sc_fill_snoops``        six lines of one stack-cache set through s0, half stored, so
-                               fills need victims, then read through another base, which moves
-                               them to the data cache, under frequent snoops and slow snoop
-                               responses; data from the model and the cache checkers
+``kill_sc_fill_snoops``        Twelve lines of one stack-cache set are touched back to back
+                               through s0, half of them stored, so victims are picked while
+                               snoops are in flight. Three of them are then read through
+                               another base and move to the data cache. Snoops are frequent
+                               and snoop responses slow. Data is checked by the model and the
+                               cache checkers, and at least 16 evictions of the lines that
+                               only the stack cache holds are required. Without the stack
+                               cache sixteen lines 4 KB apart overflow one data-cache set,
+                               snoops come at the rate of the other busy tests with no
+                               second-agent writes, and at least 8 of the lines' evictions
+                               are required.
 =============================  ==============================================================
 
 Row M13 makes the load-queue kill a recovery and a full flush at once. That

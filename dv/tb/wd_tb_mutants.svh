@@ -27,7 +27,10 @@ class wd_tb_mutants extends wd_tb_recovery;
   // so with the stack cache built each of their evictions is a stack-cache
   // victim. Without it sixteen lines are placed 4 KB apart instead, so that
   // they overflow one data-cache set and the floor counts data-cache victims.
-  // Ten were too few: the snoops emptied two of the eight ways in every pass.
+  // Those builds snoop at the rate of the other busy tests and without
+  // second-agent writes, because at the stack-cache rate the invalidations
+  // emptied the set faster than the slower data-cache passes filled it, and
+  // no eviction was seen.
   task test_kill_sc_fill_snoops();
     localparam int MOVED = 3;
     wd_tb_gen    gen = new("kill_sc_fill_snoops");
@@ -59,6 +62,10 @@ class wd_tb_mutants extends wd_tb_recovery;
     l2.snoop_pct      = 40;
     l2.snoop_free_pct = 10;
     l2.srsp_ready_pct = 60;
+    if (!stack_cache) begin
+      l2.snoop_pct = 3;
+      l2.write_pct = 0;
+    end
     load_program(gen.trace);
     run_program(600000);
 
@@ -72,7 +79,7 @@ class wd_tb_mutants extends wd_tb_recovery;
              l2.evictions, l2.snoops_answered);
     expect_at_least(stack_cache ? "stack-cache victims" : "data-cache victims", victims,
                     stack_cache ? 16 : 8);
-    expect_at_least("snoops answered", l2.snoops_answered, 100);
+    expect_at_least("snoops answered", l2.snoops_answered, stack_cache ? 100 : 20);
     finish_counters();
   endtask
 
