@@ -159,11 +159,10 @@ In ``atomic_l2_error`` younger accesses to the failed line take their base
 from the atomic's result, so that no load can reach the L2 ahead of the
 atomic and take its error response. On the current RTL each of its 36
 failed atomics takes the expected fault and tval, and the load after it
-returns the old value, in every build it ran on (111, 110, 101, 100, 011 and
-000). An AMO or LR failed by the L2 leaves the reservation of another line
-held, however, and a failed SC leaves its own, so the SCs after them
-succeed. These 36 checks fail in each of those builds, and the test is
-listed as a known failure.
+returns the old value, in every build it ran on (all but 010). An AMO or LR
+failed by the L2 leaves the reservation of another line held, however, and
+a failed SC leaves its own, so the SCs after them succeed. These 36 checks
+fail in each of those builds, and the test is listed as a known failure.
 
 The core model checks that a replay never names a load already committed.
 The check was seen to fire in ``lq_order_four`` and ``lq_order_eight`` on a
@@ -613,7 +612,9 @@ snoop rate, where the invalidations emptied the data-cache set faster than
 the passes filled it. At the snoop rate of the other busy tests, with no
 second-agent writes, build 001 gave 200 evictions of the lines and 67 snoops
 answered, and failed only the snoop floor of 100, which is 20 for those
-builds since then. Builds 101 and 100 have not run that version.
+builds since then. With that floor build 000 passes, with 167 evictions and
+69 snoops answered. Builds 101, 100 and 001 have not run this version, so
+they stay known failures.
 
 ===  ====  ===============================  =============  ===================================  ======
 Row  Unit  Line                             Verdict        Caught by                            Time s
