@@ -3,11 +3,13 @@
 # mutants.py  Draw and run one-line RTL mutants
 # ============================================================================
 """Usage:
-  mutants.py draw UNIT COUNT TEST FILE...   add COUNT rows for UNIT to the table
+  mutants.py draw [--class control|data] UNIT COUNT TEST FILE...
+                                            add COUNT rows for UNIT to the table
   mutants.py run [ID|UNIT...]               run every row, or the rows given
 
 Rows are drawn with shuf from the eligible lines of the files, half from lines
-of control logic and half from the rest, and each row's fault is the first
+of control logic and half from the rest (or all from the class given), and
+each row's fault is the first
 operator of the fixed list below that applies to the line. Draws only add rows.
 
 A row is applied to a copy of the tree and its test runs there. The line is
@@ -111,7 +113,7 @@ def shuf(items, seed):
     return [l for l in out.splitlines() if l]
 
 
-def draw(unit, count, test, files):
+def draw(unit, count, test, files, only=None):
     rows = read_table()
     taken = {(r[2], r[3]) for r in rows}
     pool = {True: [], False: []}
@@ -121,8 +123,10 @@ def draw(unit, count, test, files):
             if (rel, str(num)) not in taken:
                 pool[ctrl].append(f"{rel}\t{num}\t{op}")
     picks = []
-    want_ctrl = (count + 1) // 2
+    want_ctrl = (count + 1) // 2 if only is None else count * (only == "control")
     for ctrl, n in ((True, want_ctrl), (False, count - want_ctrl)):
+        if n == 0:
+            continue
         picks += [(p, ctrl) for p in shuf(pool[ctrl], f"{unit}-{len(rows)}-{ctrl}")[:n]]
     header = "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL.\n" \
              "# id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n"
@@ -473,8 +477,12 @@ def run(selection):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5:])
+    args = sys.argv[2:]
+    only = None
+    if args[:1] == ["--class"] and len(args) > 1 and args[1] in ("control", "data"):
+        only, args = args[1], args[2:]
+    if len(args) >= 4 and sys.argv[1] == "draw":
+        draw(args[0], int(args[1]), args[2], args[3:], only)
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2:]))
     else:
