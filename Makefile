@@ -25,14 +25,14 @@ export CCACHE_DIR     ?= $(BUILD)/ccache
 export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := include_file_mtime,include_file_ctime,pch_defines,time_macros
 
-.PHONY: ci lint test elab coverage formal mutants mutants-gate regress model synth pnr regs regs-check clean
+.PHONY: ci lint test elab coverage formal mutants regress model synth pnr regs regs-check clean
 
 # Every stage runs even when an earlier one fails, so that one run reports all.
 # Coverage follows the tests and merges the databases they leave.
 ci:
 	@status=0; \
 	TIMEFORMAT="ci stage %R s wall, %U s user, %S s system"; \
-	for target in lint elab test coverage formal mutants-gate; do \
+	for target in lint elab test coverage formal mutants; do \
 	  echo "ci stage $$target"; \
 	  time $(MAKE) --no-print-directory $$target || status=1; \
 	done; \
@@ -87,9 +87,6 @@ formal:
 
 mutants:
 	python3 scripts/mutants.py run
-
-mutants-gate:
-	python3 scripts/mutants.py run rvt ckpt
 
 regress:
 	bash dv/scripts/wd_regress.sh

@@ -27,6 +27,7 @@ Mutant builds carry no coverage counters and compile at -O0. MUTANT_JOBS rows
 run side by side (default nproc / JOBS).
 """
 import difflib
+import json
 import os
 import re
 import shutil
@@ -215,6 +216,170 @@ def prepare(tree):
 
 
 # ----------------------------------------------------------------------------
+# Mutant schema
+# ----------------------------------------------------------------------------
+
+SELECT = "wd_mutant_pkg::mutant_sel"
+SELECT_PACKAGE = """package wd_mutant_pkg;
+  function automatic int unsigned plusarg_select();
+    int unsigned value;
+    value = 0;
+    void'($value$plusargs("MUTANT=%d", value));
+    return value;
+  endfunction
+  int unsigned mutant_sel = plusarg_select();
+endpackage
+
+"""
+# Every file list of the copy starts with this package file
+SELECT_HOME = "rtl/common/wd_pkg.sv"
+
+# Nodes that are whole expressions, and nodes whose expressions must be constant
+EXPRESSION = {"kExpression", "kBinaryExpression", "kUnaryPrefixExpression",
+              "kConditionExpression", "kNumber", "kFunctionCall", "kReference",
+              "kParenGroup", "kConcatenationExpression"}
+CONSTANT = {"kLoopGenerateConstruct", "kGenerateIf", "kConditionalGenerateConstruct",
+            "kCaseGenerateConstruct", "kParamDeclaration", "kPackedDimensions",
+            "kUnpackedDimensions", "kDeclarationDimensions", "kDimensionRange",
+            "kDimensionSlice", "kDimensionScalar", "kTypeDeclaration", "kGenvarDeclaration"}
+STATEMENT = {"kBlockItemStatementList", "kGenerateItemList", "kModuleItemList",
+             "kContinuousAssignmentStatement", "kAlwaysStatement", "kFunctionItemList"}
+
+
+def syntax_nodes(text):
+    """(start, end, tag, ancestor tags) of every node of Verible's parse."""
+    sys.setrecursionlimit(max(sys.getrecursionlimit(), 20000))
+    res = subprocess.run(["verible-verilog-syntax", "--export_json", "--printtree", "-"],
+                         input=text, capture_output=True, text=True)
+    try:
+        tree = next(iter(json.loads(res.stdout).values()))["tree"]
+    except (ValueError, TypeError, KeyError, StopIteration):
+        return None
+    nodes = []
+
+    def walk(node, above):
+        if node is None:
+            return None
+        if "children" not in node:
+            return node["start"], node["end"]
+        spans = [s for s in (walk(c, above + (node["tag"],)) for c in node["children"]) if s]
+        if not spans:
+            return None
+        nodes.append((spans[0][0], spans[-1][1], node["tag"], above))
+        return spans[0][0], spans[-1][1]
+
+    walk(tree, ())
+    return nodes
+
+
+def guard(row, text, index):
+    """The row's guard in text: (start, end, guarded text), or a reason why not.
+
+    The guarded span is the smallest node that holds the fault and is a whole
+    expression in the parse of both the old and the new file, so that the
+    parentheses around either side change nothing.
+    """
+    lines = text.split("\n")
+    old = lines[index]
+    new = mutate(row, old)
+    head = 0
+    while head < min(len(old), len(new)) and old[head] == new[head]:
+        head += 1
+    tail = 0
+    while tail < min(len(old), len(new)) - head and old[-1 - tail] == new[-1 - tail]:
+        tail += 1
+    base = sum(len(l) + 1 for l in lines[:index])
+    first, last = base + head, base + len(old) - tail
+    shift = len(new) - len(old)
+    mutant = "\n".join(lines[:index] + [new] + lines[index + 1:])
+
+    before, after = syntax_nodes(text), syntax_nodes(mutant)
+    if before is None or after is None:
+        return "Verible does not parse the file"
+    after_spans = {(s, e) for s, e, tag, _ in after if tag in EXPRESSION}
+    for start, end, tag, above in sorted(before, key=lambda n: n[1] - n[0]):
+        if tag not in EXPRESSION or start > first or end < last or end == start:
+            continue
+        for outer in reversed(above):
+            if outer in CONSTANT:
+                return "the fault is in a constant expression"
+            if outer in STATEMENT:
+                break
+        if (start, end + shift) in after_spans:
+            old_expr, new_expr = text[start:end], mutant[start:end + shift]
+            return start, end, f"(({SELECT} == {int(row[0][1:])}) ? ({new_expr}) : ({old_expr}))"
+    return "no whole expression holds the fault"
+
+
+def build_schema(rows, tree):
+    """Copy the tree with every row that can be guarded behind the select.
+
+    Returns the guarded rows and, for each other row, its reason. Each guarded
+    row is checked in text: with its guard resolved to the new side and every
+    other guard to the old side, the file must equal the one-line mutant.
+    """
+    prepare(tree)
+    home = tree / SELECT_HOME
+    home.write_text(SELECT_PACKAGE + home.read_text())
+
+    guards, skipped, by_file = {}, {}, {}
+    for row in rows:
+        path = tree / row[2]
+        text = path.read_text() if path.exists() else ""
+        index = locate(row, text.split("\n")) if text else None
+        if index is None:
+            skipped[row[0]] = "old text not found"
+            continue
+        found = guard(row, text, index)
+        if isinstance(found, str):
+            skipped[row[0]] = found
+        else:
+            by_file.setdefault(row[2], []).append((row, index, found))
+
+    for rel, entries in by_file.items():
+        path = tree / rel
+        original = path.read_text()
+        text, taken = original, []
+        for row, index, (start, end, guarded) in sorted(entries, key=lambda e: -e[2][0]):
+            if any(start < e and s < end for s, e in taken):
+                skipped[row[0]] = "its expression holds another guarded row"
+                continue
+            text = text[:start] + guarded + text[end:]
+            taken.append((start, end))
+            guards[row[0]] = (row, index, guarded)
+        path.write_text(text)
+        with open(tree.parent / "guards.txt", "a") as listing:
+            for row, index, guarded in sorted(g for g in guards.values() if g[0][2] == rel):
+                listing.write(f"{row[0]}\t{rel}:{index + 1}\t{' '.join(guarded.split())}\n")
+
+        # Resolving the guards must give the unmodified file and each mutant
+        mine = [g for g in guards.values() if g[0][2] == rel]
+        for row, index, guarded in [(None, None, None)] + mine:
+            resolved = text
+            for other, _, other_guarded in mine:
+                side = 0 if other is row else 1
+                new_expr, old_expr = split_guard(other_guarded)
+                resolved = resolved.replace(other_guarded, (new_expr, old_expr)[side], 1)
+            lines = original.split("\n")
+            if row is not None:
+                lines[index] = mutate(row, lines[index])
+            if resolved != "\n".join(lines):
+                raise RuntimeError(f"{rel}: guard of {row[0] if row else 'no row'} does not resolve")
+    return guards, skipped
+
+
+def split_guard(guarded):
+    """New and old expressions of a guard."""
+    body = guarded[guarded.index(" ? (") + 4:-1]
+    depth = 0
+    for i, ch in enumerate(body):
+        depth += (ch == "(") - (ch == ")")
+        if depth < 0 and body[i:].startswith(") : ("):
+            return body[:i], body[i + 5:-1]
+    raise RuntimeError(f"guard not understood: {guarded}")
+
+
+# ----------------------------------------------------------------------------
 # Running
 # ----------------------------------------------------------------------------
 
@@ -235,10 +400,10 @@ def read_reasons(path):
     return reasons
 
 
-def steps(test):
+def steps(test, build="build/mutant"):
     """Row command split into one command per top-level test."""
-    command = test.replace("{build}", "build/mutant")
-    split = re.match(r"^(.*dv/tb/run\.sh build/mutant)\s+(\S.*)$", command)
+    command = test.replace("{build}", build)
+    split = re.match(rf"^(.*dv/tb/run\.sh {build})\s+(\S.*)$", command)
     if split:
         return [f"{split.group(1)} {name}" for name in split.group(2).split()]
     return [command]
@@ -268,7 +433,8 @@ def judge(log, expected_fail):
             continue
         return "killed", f"{name} {reason}"[:160]
     if re.search(r"^RUN \S+ FAIL", log, re.M):
-        return "killed", "unit testbench run failed"
+        first = re.search(r"^(?:\[\d+\] )?(%Error: \S+|ERROR .*)$", log, re.M)
+        return "killed", "unit testbench: " + (first.group(1) if first else "run failed")[:120]
     if timed_out:
         return "timeout", "wall-clock time-out in " + " ".join(timed_out)
     return "survived", ""
@@ -301,30 +467,28 @@ def row_env(jobs):
     return env
 
 
-def execute(commands, tree, env, expected_fail, stop):
+def execute(commands, tree, env, expected_fail, stop, build):
     log = ""
     verdict, detail = "survived", ""
     for step in commands:
         res = subprocess.run(step, shell=True, cwd=tree, env=env,
                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         log += f"$ {step}\n{res.stdout}"
-        if "build/mutant" in step:
-            for build_log in (tree / "build/mutant").glob("tb_*/build.log"):
-                if "%Error" in build_log.read_text(errors="replace"):
-                    log += build_log.read_text(errors="replace")[-4000:]
+        for build_log in build.glob("*/build.log"):
+            if "%Error" in build_log.read_text(errors="replace"):
+                log += build_log.read_text(errors="replace")[-4000:]
+        if res.returncode:
+            for run_log in build.glob("*/run.log"):
+                log += "".join(l + "\n" for l in run_log.read_text(errors="replace").splitlines()
+                               if re.match(r"^(ERROR|%Error|\[\d+\] %Error)", l))[:2000]
         verdict, detail = judge(log, expected_fail)
         if verdict in stop:
             break
     return verdict, detail, log
 
 
-def baseline(rows, expected_fail, jobs):
-    """Row tests on an unmodified copy: the tests that fail there."""
-    dest = work / "base"
-    if dest.exists():
-        shutil.rmtree(dest)
-    tree = dest / "tree"
-    prepare(tree)
+def baseline(rows, expected_fail, jobs, tree):
+    """Row tests on the schema copy with no row selected: the tests that fail."""
     top, other = [], []
     for row in rows:
         for step in steps(row[8]):
@@ -347,23 +511,39 @@ def baseline(rows, expected_fail, jobs):
         if verdict in ("nobuild", "error"):
             failing.add("*")
         failed = {m.group(1) for m in map(VERDICT.match, res.stdout.splitlines())
-                  if m and m.group(2) == "FAIL" and m.group(1) not in expected_fail}
+                  if m and m.group(2) == "FAIL"}
         failing |= failed
         if step in other and (failed or res.returncode):
             failing.add(step)
-    (dest / "log.txt").write_text(log)
+    (work / "baseline.txt").write_text(log)
     return failing
 
 
-def run_row(row, expected_fail, jobs, failing, listed):
+def link_models(source, target):
+    """Hard links to the schema models, so that rows run side by side."""
+    for path in source.rglob("*"):
+        if path.name in ("tb", "wd_rvt_tb", "rtl_dir", "stamp") and path.is_file():
+            link = target / path.relative_to(source)
+            link.parent.mkdir(parents=True, exist_ok=True)
+            if path.name in ("tb", "wd_rvt_tb"):
+                os.link(path, link)
+            else:
+                shutil.copy2(path, link)
+
+
+def run_row(row, expected_fail, jobs, failing, listed, schema):
     mid, rel, test = row[0], row[2], row[8]
     dest = work / mid
     start = time.time()
     if dest.exists():
         shutil.rmtree(dest)
     tree = dest / "tree"
+    guarded = mid in schema["guards"]
     try:
-        prepare(tree)
+        if guarded:
+            shutil.copytree(root / "rtl", tree / "rtl")
+        else:
+            prepare(tree)
     except (OSError, RuntimeError) as err:
         return "error", str(err), None, time.time() - start
     path = tree / rel
@@ -395,13 +575,26 @@ def run_row(row, expected_fail, jobs, failing, listed):
         return "error", "fails unmodified: " + " ".join(c.split()[-1] for c in bad), \
             index + 1, time.time() - start
 
+    # A guarded row runs the schema models with its own select
+    env = row_env(jobs)
+    if guarded:
+        shutil.rmtree(tree, ignore_errors=True)
+        tree = schema["tree"]
+        build = tree / "build" / mid
+        shutil.rmtree(build, ignore_errors=True)
+        link_models(tree / "build/mutant", build)
+        commands = steps(test, f"build/{mid}")
+        env["PLUSARGS"] = f"+MUTANT={int(mid[1:])}"
+
     # A row listed as not building only needs its build
     if listed == "nobuild":
         commands = commands[:1]
-    verdict, detail, log = execute(commands, tree, row_env(jobs), expected_fail,
-                                   ("killed", "nobuild", "error"))
+    verdict, detail, log = execute(commands, tree, env, expected_fail,
+                                   ("killed", "nobuild", "error"),
+                                   build if guarded else tree / "build/mutant")
     (dest / "log.txt").write_text(log)
-    shutil.rmtree(tree, ignore_errors=True)
+    if not guarded:
+        shutil.rmtree(tree, ignore_errors=True)
     return verdict, detail, index + 1, time.time() - start
 
 
@@ -435,13 +628,22 @@ def run(selection):
     expected_fail = known_failures()
     work.mkdir(parents=True, exist_ok=True)
 
+    # One copy holds every row that can be guarded, and the others get their own
     live = [r for r in rows if r[0] not in left]
-    failing = baseline(live, expected_fail, jobs) if live else set()
+    schema = {"tree": work / "schema/tree"}
+    shutil.rmtree(work / "schema", ignore_errors=True)
+    schema["guards"], own = build_schema(live, schema["tree"])
+    print(f"mutants: {len(schema['guards'])} rows guarded in one copy, each resolving to "
+          f"its own new line and the unmodified file; own copies: "
+          + ", ".join(f"{mid} ({reason})" for mid, reason in sorted(own.items())))
+
+    failing = baseline(live, expected_fail, jobs, schema["tree"]) if live else set()
     if failing:
         print("mutants: fails unmodified: " + " ".join(sorted(failing)))
     with ThreadPoolExecutor(max_workers=workers) as pool:
         verdicts = list(pool.map(
-            lambda r: run_row(r, expected_fail, jobs, failing, removal_kind(left.get(r[0], ""))),
+            lambda r: run_row(r, expected_fail, jobs, failing,
+                              removal_kind(left.get(r[0], "")), schema),
             rows))
 
     counts = {}

@@ -7,7 +7,7 @@
 # 111). A test named name+SEED runs with that seed. Without tests every test
 # of the suite runs on all eight builds.
 # RTL_DIR selects another rtl/ tree (mutant runs) and BUILD_DIR the build
-# folder. BUILD_PARALLEL builds run at once, and each runs its tests
+# folder. PLUSARGS are passed to every test. BUILD_PARALLEL builds run at once, and each runs its tests
 # TEST_JOBS at a time (by default the cores shared out between the builds).
 # Each test prints one verdict line, and the script exits non-zero on any
 # failure.
@@ -42,7 +42,7 @@ full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
   forward_window tlb_regimes sfence_forms page_fault_kinds amo_misaligned nc_errors
   replay_stale_base va_canonical sustained_throughput recovery_branch_commits"
 closure_tests="amo_kinds base_restore base_flush sc_paths and_idioms ctrl_writes nc_early wb_snoops atomic_mshr drain_on_fill atomic_on_fill"
-kill_tests="kill_walk_across_sfence kill_sc_other_line kill_sc_fill_snoops"
+kill_tests="kill_walk_across_sfence kill_sc_other_line kill_sc_fill_snoops kill_lq_dropped_miss"
 recovery_tests="recovery_positions recovery_full_queues recovery_sequences"
 full_tests="$full_tests $closure_tests $kill_tests $recovery_tests"
 # Seeds that failed in make regress, run on the full build only
@@ -105,7 +105,8 @@ run_test() {
   local start status seconds verdict reason
   [[ $name == *+* ]] && seed=(+SEED="${name#*+}")
   start=$(date +%s.%N)
-  timeout "$test_timeout" "$build_dir/tb_$combo/tb" +TEST="$test" "${seed[@]}" +verilator+coverage+file+"$build_dir/tb_$combo/$name.dat" >"$log" 2>&1
+  # shellcheck disable=SC2086
+  timeout "$test_timeout" "$build_dir/tb_$combo/tb" +TEST="$test" "${seed[@]}" ${PLUSARGS:-} +verilator+coverage+file+"$build_dir/tb_$combo/$name.dat" >"$log" 2>&1
   status=$?
   seconds=$(echo "$(date +%s.%N) - $start" | bc)
   verdict=$(grep -E "^TEST $test (PASS|FAIL)" "$log" | tail -1)

@@ -4,6 +4,7 @@
 # ============================================================================
 # Usage: dv/unit/rvt/run.sh [build-dir] [test-name]
 # Exits non-zero when a build fails, a test fails or a PASS line is missing.
+# PLUSARGS are passed to the testbench.
 
 set -u
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -29,7 +30,13 @@ for build in ${BUILDS:-full reduced}; do
   if [ "$build" = full ]; then track=1; else track=0; fi
   dir="$OUT/$build"
   mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+
+  # A model built from the same sources, build and seed is reused
+  stamp="$SRC $track $SEED"
+  if [ -x "$dir/obj/wd_rvt_tb" ] && [ "$(cat "$dir/obj/stamp" 2>/dev/null)" = "$stamp" ] &&
+     [ -z "$(find $RTL $TB -newer "$dir/obj/wd_rvt_tb")" ]; then
+    :
+  elif ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
        --top-module wd_rvt_tb -GTRACK_ALL=$track -GSEED=$SEED \
        $RTL $TB -Mdir "$dir/obj" -o wd_rvt_tb > "$dir/build.log" 2>&1; then
@@ -37,7 +44,10 @@ for build in ${BUILDS:-full reduced}; do
     status=1
     continue
   fi
-  "$dir/obj/wd_rvt_tb" +TEST="$TEST" > "$dir/run.log" 2>&1
+  echo "$stamp" > "$dir/obj/stamp"
+
+  # shellcheck disable=SC2086
+  "$dir/obj/wd_rvt_tb" +TEST="$TEST" ${PLUSARGS:-} > "$dir/run.log" 2>&1
   rc=$?
   sed "s/^TEST /TEST $build:/" "$dir/run.log" | grep -E "^TEST |SUMMARY"
   if [ $rc -ne 0 ] || grep -q "^TEST .* FAIL" "$dir/run.log" || \
