@@ -9,19 +9,23 @@
 
 Rows are drawn with shuf from the eligible lines of the files, half from lines
 of control logic and half from the rest (or all from the class given), and
-each row's fault is the first
-operator of the fixed list below that applies to the line. Draws only add rows.
+each row's fault is the first operator of the fixed list below that applies
+to the line. Draws only add rows.
 
-A row is applied to a copy of the tree and its test runs there. The line is
-found by its old text, so a row follows its line when other edits move it. A
-mutant is killed when a test of its row reports a failure (the cycle watchdog
-included) or an assertion fires. A build error or a wall-clock time-out kills
-nothing. A row leaves the table only when dv/mutants/removed.tsv names it
-with its reason (line gone, or no build), and the run checks that the reason
-still holds. Any other row whose text is not found, or whose mutant does not
-build, fails the run, as do a survivor without a waiver and a row that cannot
-run. The row tests first run on an unmodified copy, and a test that fails
-there fails its rows.
+Every row whose fault is not in a constant expression is applied to one
+schema copy of the tree, behind a select read from the plusarg +MUTANT=<row>,
+and the schema models are built once. Each guard must resolve in text to the
+unmodified line and to the row's new line. Any other row gets a copy and
+build of its own. The line is found by its old text, so a row follows its
+line when other edits move it. A mutant is killed when a test of its row
+reports a failure (the cycle watchdog included) or an assertion fires. A
+build error or a wall-clock time-out kills nothing. A row leaves the table
+only when dv/mutants/removed.tsv names it with its reason (line gone, or no
+build), and the run checks that the reason still holds. Any other row whose
+text is not found, or whose mutant does not build, fails the run, as do a
+survivor without a waiver and a row that cannot run. The row tests first run
+on the schema models with no row selected, and a test that fails there, a
+listed known failure included, fails its rows.
 
 Mutant builds carry no coverage counters and compile at -O0. MUTANT_JOBS rows
 run side by side (default nproc / JOBS).
