@@ -21,8 +21,7 @@ handshakes, queues and invariants, and the cover points of section 2.2.
 
 The make targets below make up the verification. Each target fails when any
 check in it fails or cannot run. CI runs ``lint``, ``elab``, ``test``,
-``coverage``, ``formal`` and ``mutants-gate``. The full ``mutants`` run is
-not yet in CI, for the reason given in the README's known issues.
+``coverage``, ``formal`` and ``mutants``.
 
 ================  ============================================================
 Target            Content
@@ -31,11 +30,10 @@ Target            Content
 ``elab``          Yosys structural checks on the eight builds
 ``test``          tracker unit testbench and the top-level suite on the eight
                   builds
-``mutants-gate``  the mutants of the tracker and checkpoint units (section 5)
 ``coverage``      line, branch and cover-point coverage of the suite
                   (section 4)
 ``formal``        the three proofs of section 3
-``mutants``       the 30 mutants of section 5
+``mutants``       every row of the mutant table (section 5)
 ``regress``       random tests and the tracker unit testbench over 200 seeds
 ================  ============================================================
 
@@ -524,100 +522,124 @@ No assertion failed in any test of the three builds, the new ones included.
 5. Mutants
 ==========
 
-The 30 rows of ``dv/mutants/table.tsv`` were drawn with shuf across the units
+The rows of ``dv/mutants/table.tsv`` were drawn with shuf across the units
 before any run, half of them in control logic. Each row holds the file, the
 line, the fault operator, the old and new text and the tests that must catch
-it. ``make mutants`` applies every row to a copy of the tree and runs its tests
-there, one at a time, until one of them kills the mutant.
+it. Rows M14 and M25 have left the table (section 5.2), so rows M31 (load
+queue) and M32 (data cache) were drawn from data logic with
+``scripts/mutants.py draw --class data``, and the table again holds 30 live
+rows. The two rows were committed before they were run.
 
-A row finds its line by the old text, so it follows the line when other edits
+``make mutants`` runs every row, and it is the last stage of ``make ci``. A
+row finds its line by the old text, so it follows the line when other edits
 move it. When the text occurs more than once in the file, the line is mapped
 from the file as it was when the row was drawn. A mutant is killed by a test
 failure, the testbench cycle watchdog or a failed assertion. A build error or
 a wall-clock time-out kills nothing. A mutant that Verilator or slang rejects
-does not build.
+does not build, and every mutant is put through slang on a copy of the RTL
+holding that row alone.
+
+5.1 Mutant schema
+-----------------
+
+Every row whose fault can be chosen at run time is applied to one shared copy
+of the tree, the schema copy. The smallest
+expression that holds the fault, and that parses as a whole expression in
+both the old and the new file (Verible), is replaced by
+
+.. code-block:: systemverilog
+
+   ((wd_mutant_pkg::mutant_sel == 12) ? (entry >= LQ_ENTRIES) : (entry < LQ_ENTRIES))
+
+where the select is read from the plusarg ``+MUTANT=<row number>`` and is 0
+without it. The select package exists only in the schema copy. Before the
+build the script checks in text that resolving every guard to its old side
+gives the unmodified file, and that resolving one row's guard to its new side
+and the others to their old side gives exactly that row's one-line mutant. A
+fault in a constant expression (a genvar loop bound, a generate condition or
+a dimension) cannot be selected at run time, so its row gets a copy and build
+of its own. Row M02 is the only such row. The guards of a run are listed in
+``mutants/schema/guards.txt`` in the build folder.
+
+The schema copy is built once for the top-level testbench and once for the
+tracker unit testbench. The row tests first run on these models with no row
+selected, which is the unmodified design, and a row whose test fails there (a
+listed known failure included) cannot run and fails the run. Each row then runs its tests on the same models
+with its own select, one test at a time, until one of them kills the mutant.
+Rows run ``nproc / JOBS`` at a time, each in a build folder of its own that
+links the schema models.
 
 A row leaves the table only when ``dv/mutants/removed.tsv`` names it with its
 reason, which must be a line that is gone or a mutant that does not build, and
 every run checks that the reason still holds. A row whose text is not found,
 or whose mutant does not build, and which is not listed there fails the run,
 so that an edit which moves a line out of reach is seen. At most two survivors
-may be waived, each with its reason in ``dv/mutants/waivers.tsv``. The row
-tests first run on an unmodified copy, and a row whose test fails there cannot
-run and fails too. The run prints one line for each row with its verdict and
-wall time, then a total.
+may be waived, each with its reason in ``dv/mutants/waivers.tsv``. None is
+waived. The run prints one line for each row with its verdict and wall time,
+then a total.
 
 Mutant builds leave out the coverage counters of the test builds, which no
-verdict reads, and compile the model at ``-O0``. Rows run ``nproc / JOBS`` at
-a time.
+verdict reads, and compile the model at ``-O0``.
 
-5.1 Results
+5.2 Results
 -----------
 
-The rows and their verdicts are listed below, each with its line in this tree,
-the test that killed it and the wall time of the row (copy, build and tests).
-The rows were run with ``scripts/mutants.py run`` and the rows named, on the
-full build, one or two rows side by side with two or three compile jobs each,
-on a shared 8-core machine whose load average stayed between 12 and 35. Rows
-M09 and M10 were compiled at ``-O1``, all other top-level rows at ``-O0``, and
-rows M11 and M15 to M24 without coverage counters. Rows M01 to M06 run in CI
-through ``make mutants-gate``. The runs of rows M18 and M19 were stopped
-during their builds, which were then finished by hand in the same folders and
-the row tests run on them in order, so those rows have no time. Row M22
-survived its first three tests (340 s) and was killed by the new test below in
-a run of ``make mutants`` for that row alone, which took 291 s with the
-unmodified copy. The table below gives those runs.
+The last complete run of ``make mutants`` is listed below, each row with its
+line in this tree, the test that killed it and the wall time of the row (slang
+check, and build and tests where the row has its own copy). It ran on the
+8-core machine at a load of 30 to 38 with memory exhausted at times, so the
+wall times only rank the rows. 29 rows were killed, none survived and none is
+waived. Row M22 could not run, because ``kill_sc_fill_snoops`` fails on the
+unmodified design (it sends no eviction to the L2, below its own floor of
+one), so the run failed.
 
-A complete ``make mutants`` run of all 30 rows was then made on the RTL with
-the recovery-kill changes to the load queue, store queue, caches, DTLB, early
-address unit and tracker, two rows side by side on the 8-core machine while
-CI ran beside it (2,336 s, 83 CPU minutes). Every row followed its line. 27
-rows were killed, M13 among them, by the load-queue checker's new assertion
-``kill_covers_squashed`` in ``store_load_replay``, so its waiver is
-withdrawn. M14 and M25 left the table as below. Row M22 could not run,
-because ``kill_sc_fill_snoops`` fails on the unmodified copy (it sends no
-eviction to the L2, below its own floor of one), so the run failed.
+The table below gives the verdict of every row.
 
-===  ====  ===============================  =============  ===================================  ======
-Row  Unit  Line                             Verdict        Caught by                            Time s
-===  ====  ===============================  =============  ===================================  ======
-M01  rvt   ``rtl/rvt/wd_rvt.sv:99``         killed         tracker unit testbench
-M02  rvt   ``rtl/rvt/wd_rvt.sv:371``        killed         tracker unit testbench
-M03  rvt   ``rtl/rvt/wd_rvt.sv:206``        killed         tracker unit testbench
-M04  rvt   ``rtl/rvt/wd_rvt_slot.sv:101``   killed         tracker unit testbench
-M05  ckpt  ``rtl/ckpt/wd_ckpt.sv:60``       killed         tracker unit testbench
-M06  ckpt  ``rtl/ckpt/wd_ckpt.sv:39``       killed         ``r1_wrong_path_result``
-M07  eau   ``rtl/eau/wd_eau_eiq.sv:188``    killed         ``fed_overflow_recover``, watchdog   565
-M08  eau   ``rtl/eau/wd_eau.sv:129``        killed         ``early_stack_d6``, assertion        524
-M09  eau   ``rtl/eau/wd_eau.sv:337``        killed         ``four_sp_updates``                  712
-M10  fed   ``rtl/fed/wd_fed.sv:56``         killed         ``fed_overflow_recover``, assertion  793
-M11  fed   ``rtl/fed/wd_fed.sv:63``         killed         ``fed_overflow_recover``, assertion  about 590
-M12  lq    ``rtl/lq/wd_lq_order.sv:57``     killed         ``store_load_replay``                709
-M13  lq    ``rtl/lq/wd_lq.sv:113``          waived         none, equivalent at the ports
-M14  lq    ``rtl/lq/wd_lq_order.sv``        left, line     none
-                                            gone
-M15  lq    ``rtl/lq/wd_lq_order.sv:66``     killed         ``store_load_replay``                551
-M16  sq    ``rtl/sq/wd_sq.sv:284``          killed         ``forward_bytes``, watchdog          2112
-M17  sq    ``rtl/sq/wd_sq.sv:677``          killed         ``forward_bytes``, assertion         505
-M18  sq    ``rtl/sq/wd_sq.sv:739``          killed         ``forward_bytes``, assertion
-M19  cb    ``rtl/sq/wd_cb.sv:470``          killed         ``forward_bytes``
-M20  cb    ``rtl/sq/wd_cb.sv:469``          killed         ``forward_bytes``                    331
-M21  sc    ``rtl/sc/wd_sc_rd.sv:151``       killed         ``lrsc_migration``, assertion        1076
-M22  sc    ``rtl/sc/wd_sc_fill.sv:130``     killed         ``kill_sc_fill_snoops``, assertion   140
-M23  dc    ``rtl/dc/wd_dc_shared.sv:240``   killed         ``kill_sc_other_line``               501
-M24  dc    ``rtl/dc/wd_dc_shared.sv:144``   killed         ``dcache_hit_latency``, assertion    136
-M25  dc    ``rtl/dc/wd_dc.sv:157``          left, no       slang and Verilator ``-Wall``
-                                            build
-M26  dtlb  ``rtl/dtlb/wd_dtlb.sv:325``      killed         ``kill_walk_across_sfence``          1130
-M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:366``      killed         ``page_faults``                      605
-M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:431``   killed         ``snoop_migrating_early``            718
-M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``  killed         ``snoop_migrating_early``, watchdog  770
-M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``     killed         ``evict_then_miss``, watchdog        1133
-===  ====  ===============================  =============  ===================================  ======
+===  ====  ================================  ==========  ====================================  ======
+Row  Unit  Line                              Verdict     Caught by                             Time s
+===  ====  ================================  ==========  ====================================  ======
+M01  rvt   ``rtl/rvt/wd_rvt.sv:103``         killed      tracker unit testbench                2
+M02  rvt   ``rtl/rvt/wd_rvt.sv:363``         killed      tracker unit testbench (own copy)     2564
+M03  rvt   ``rtl/rvt/wd_rvt.sv:198``         killed      tracker unit testbench                52
+M04  rvt   ``rtl/rvt/wd_rvt_slot.sv:101``    killed      tracker unit testbench                19
+M05  ckpt  ``rtl/ckpt/wd_ckpt.sv:61``        killed      tracker unit testbench, assertion     2
+M06  ckpt  ``rtl/ckpt/wd_ckpt.sv:39``        killed      tracker unit testbench                2
+M07  eau   ``rtl/eau/wd_eau_eiq.sv:199``     killed      ``fed_overflow_recover``, watchdog    304
+M08  eau   ``rtl/eau/wd_eau.sv:129``         killed      ``early_stack_d6``, assertion         144
+M09  eau   ``rtl/eau/wd_eau.sv:344``         killed      ``four_sp_updates``                   602
+M10  fed   ``rtl/fed/wd_fed.sv:56``          killed      ``fed_overflow_recover``, assertion   5
+M11  fed   ``rtl/fed/wd_fed.sv:63``          killed      ``fed_overflow_recover``, assertion   164
+M12  lq    ``rtl/lq/wd_lq_order.sv:57``      killed      ``store_load_replay``                 220
+M13  lq    ``rtl/lq/wd_lq.sv:116``           killed      ``store_load_replay``, assertion      199
+M14  lq    ``rtl/lq/wd_lq_order.sv``         left, line  none
+                                             gone
+M15  lq    ``rtl/lq/wd_lq_order.sv:66``      killed      ``store_load_replay``                 240
+M16  sq    ``rtl/sq/wd_sq.sv:290``           killed      ``forward_bytes``, watchdog           252
+M17  sq    ``rtl/sq/wd_sq.sv:701``           killed      ``forward_bytes``, assertion          371
+M18  sq    ``rtl/sq/wd_sq.sv:763``           killed      ``forward_bytes``, assertion          255
+M19  cb    ``rtl/sq/wd_cb.sv:470``           killed      ``forward_bytes``                     246
+M20  cb    ``rtl/sq/wd_cb.sv:469``           killed      ``forward_bytes``                     60
+M21  sc    ``rtl/sc/wd_sc_rd.sv:169``        killed      ``lrsc_migration``, assertion         188
+M22  sc    ``rtl/sc/wd_sc_fill.sv:130``      cannot run  ``kill_sc_fill_snoops`` fails         129
+                                                         unmodified
+M23  dc    ``rtl/dc/wd_dc_shared.sv:240``    killed      ``kill_sc_other_line``                221
+M24  dc    ``rtl/dc/wd_dc_shared.sv:144``    killed      ``dcache_hit_latency``, assertion     2
+M25  dc    ``rtl/dc/wd_dc.sv:158``           left, no    slang and Verilator ``-Wall``
+                                             build
+M26  dtlb  ``rtl/dtlb/wd_dtlb.sv:349``       killed      ``kill_walk_across_sfence``           42
+M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:390``       killed      ``page_faults``                       22
+M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:431``    killed      ``snoop_migrating_early``             1105
+M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``   killed      ``snoop_migrating_early``             1086
+M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``      killed      ``evict_then_miss``, watchdog         1036
+M31  lq    ``rtl/lq/wd_lq.sv:726``           killed      ``kill_lq_dropped_miss``, watchdog    184
+M32  dc    ``rtl/dc/wd_dc.sv:215``           killed      ``throughput``                        106
+===  ====  ================================  ==========  ====================================  ======
 
-Rows M22, M23 and M26 survived the tests first listed for them and are
-killed by the tests below, which are added to their rows. They pass on the
-unmodified full build.
+Rows M22, M23, M26 and M31 survived the tests first listed for them and are
+killed by the tests below, which were added to their rows. Row M32 survived its first four tests and is killed by
+``throughput``, which was added to its row: with the default of the pair
+conflict set, load pipe 1 never claims a bank, and the burst of two loads a
+cycle stalls issue.
 
 =============================  ==============================================================
 Test                           Stimulus and check
@@ -633,18 +655,26 @@ Test                           Stimulus and check
                                fills need victims, then read through another base, which moves
                                them to the data cache, under frequent snoops and slow snoop
                                responses; data from the model and the cache checkers
+``kill_lq_dropped_miss``       60 recoveries, each placed 0 to 4 cycles after the issue of a
+                               wrong-path back-end load of a cold stack line through a copy of
+                               sp; the first correct-path load reads the same line through sp
+                               (or s0), takes the squashed load's queue entry and needs the
+                               line on the stack side; data from the model, no snoops
 =============================  ==============================================================
 
-Row M13 makes the load-queue kill a recovery and a full flush at once. That
-kill only blocks allocation, and allocation already needs the decode fire,
-which is low in every recovery and flush cycle because
-``lsu_core_dec_ready_d`` is low then (section 3.1 of the Interface
-Specification). The mutant therefore cannot change any output, and no test
-can kill it. An equivalence proof with eqy was not attempted, because the
-argument rests on the ready logic of the whole block and not on the load
-queue alone, so the row was waived. With the later load-queue change the row
-is killed by an assertion, and the waiver is withdrawn. The line of row M14 was removed when the
-load queue moved to one owed replay per entry, so the row leaves the table.
+Row M31 stops reporting a load that was squashed in E3 as settled in the cycle
+after. Its miss still takes an MSHR with the squashed entry as first waiter,
+and when the entry already holds the next load, the held line refuses that
+load's own stack-side miss, so ``kill_lq_dropped_miss`` stops on the cycle
+watchdog. With no row selected, the schema copy of the full build passes the
+test in all of its 60 rounds. The test has not yet passed a test build of the
+eight combinations: a run of it on them was stopped from outside before the
+first two builds finished.
+
+Row M13 was waived earlier as equivalent at the ports, and is now killed by
+the load-queue checker's assertion ``kill_covers_squashed``, so the waiver was
+withdrawn. The line of row M14 was removed when the load queue moved to one
+owed replay per entry, so the row leaves the table.
 
 Row M25 widens a tag select past the physical address. slang rejects it
 (``-Wrange-oob``) and Verilator ``-Wall`` stops on ``SELRANGE``, so
@@ -652,7 +682,7 @@ Row M25 widens a tag select past the physical address. slang rejects it
 does not build. The test build, which does not stop on warnings, would accept
 it, and the value cut back to the tag width is the unmodified one.
 
-5.2 Build cost
+5.3 Build cost
 --------------
 
 A mutant build cannot reuse the objects of the unmodified build when the
@@ -689,6 +719,28 @@ after it with the same cache took 469 s of user and 62 s of system CPU time
 cache. The root header of the top block still changed with the mutant, because
 it still held nets of the load queue, so the top block recompiled. The mode
 saved no CPU time and was not kept.
+
+The schema of section 5.1 replaced the build of every row. A run of all rows
+now builds three models: the schema copy for the top-level testbench and for
+the tracker unit testbench, and the own copy of row M02. Before it, every
+top-level row built a model of its own for about 340 CPU seconds (about 8,200
+for the 24 top-level rows), and the six tracker and checkpoint rows took
+845 CPU seconds in CI. The two complete runs made on the schema are listed
+below, with their CPU time (user plus system) from the time line of the run.
+
+==========================================  ===========  ===========  ==============
+Run of all 32 rows                          User         System       Machine load
+==========================================  ===========  ===========  ==============
+before ``kill_lq_dropped_miss`` was added   649 s        33 s         11 to 16
+``make mutants``                            660 s        462 s        30 to 38
+==========================================  ===========  ===========  ==============
+
+In the first run rows M31 and M32 survived and row M22 was judged on its other
+tests, because the run did not yet treat a known failure as a test that fails
+unmodified. In the second run the machine ran out of memory at times, which
+accounts for its system time. The schema model was compiled at ``-O0`` in
+both. A build at ``-O1`` would compile longer and run the row tests faster,
+and it has not been measured.
 
 6. CI time
 ==========
@@ -734,8 +786,47 @@ after                   532 s       3.0 GB       410 s
 ======================  ==========  ===========  ===================
 
 The ``check`` pass, which looks for loops, undriven and multiply driven nets
-in the one flat module, takes about three quarters of the CPU time and has
-not been made cheaper.
+in the one flat module, took about three quarters of the CPU time. It builds
+its graph of paths bit by bit and copies a cell's whole port for every edge it
+adds, so its time grows with the square of the port width. The wide 2:1 and
+bitwise muxes dominate it (up to 14,336 bits, from the load-queue entry
+arrays). ``make elab`` now runs ``scc`` on the coarse cells first, then maps
+the 2:1 and bitwise muxes of 256 bits or more to gates and runs ``check``.
+The mapping keeps every net, driver and path, so ``check`` looks at the same
+netlist bit for bit. The two scripts were run on combo 111 on the loaded
+machine, and the results are listed below. Both pass.
+
+=========================  ==========  ===========  =================  ===========
+Script, combo 111          CPU time    Peak memory  ``check`` pass     Load
+=========================  ==========  ===========  =================  ===========
+previous                   252 s       3.4 GB       182 s              6 to 9
+previous                   277 s       3.4 GB       205 s              17 to 20
+current                    210 s       4.8 GB       105 s              30 to 38
+=========================  ==========  ===========  =================  ===========
+
+The current script took a quarter less CPU time than the previous one while
+the machine was more heavily loaded. The mapping raises the peak memory of an
+elaboration by about 1.4 GB, and four run at once in ``make elab``. The other
+seven combinations were not elaborated with the current script.
+
+The current script was also run on copies of the RTL with one fault planted
+in the load queue on ``kill_any``, with the results below.
+
+================  ======================================================  ==========================================
+Fault             Planted                                                 Result
+================  ======================================================  ==========================================
+latch             ``always_comb`` that sets a variable only while         fails, ``scc`` finds one loop (the slang
+                  ``flush`` is set, ORed into ``kill_any``                frontend keeps the old value by feedback,
+                                                                          not by a latch cell)
+loop              ``kill_any`` ORed with a term of ``alloc_fire``, which  fails, ``scc`` finds one loop
+                  is derived from ``kill_any``
+undriven          a ``wire`` with no driver, ORed into ``kill_any``       fails, ``check`` reports the wire used
+                                                                          with no driver
+multiply driven   a ``wire`` driven by ``recover`` and by ``flush``,      fails, ``scc`` finds one loop, because the
+                  ORed into ``kill_any``                                  two drivers are joined into one net
+multiply driven   a ``wire`` driven by ``head_q[0]`` and ``tail_q[0]``,   fails, ``check`` reports conflicting
+                  ORed into ``kill_any``                                  drivers of ``head_q[0]``
+================  ======================================================  ==========================================
 
 The Yosys script of ``make elab`` was also run on a small two-module design
 with planted faults. A combinational loop across the two modules and a net
@@ -743,3 +834,10 @@ with two drivers failed it. A latch failed it as a logic loop, not as a latch
 cell. An undriven variable feeding a submodule input passed, because the slang
 frontend drives an undriven variable with a constant x. That fault is found by
 ``make lint`` instead, where Verilator ``-Wall`` stops on ``UNDRIVEN``.
+
+``make ci`` was not run on this branch. The stages changed here were measured
+as above: ``make mutants`` took 682 to 1,122 CPU seconds (section 5.3) and the
+elaboration of combo 111 a quarter less than before. Scaled from the last
+clean-clone run (elab 3,605, and test 5,999 plus one test on eight builds),
+``make ci`` comes to about 10,200 CPU seconds: lint 129, elab about 2,700,
+test about 6,050, coverage 25, formal about 150 and mutants about 1,100.
