@@ -667,9 +667,9 @@ after. Its miss still takes an MSHR with the squashed entry as first waiter,
 and when the entry already holds the next load, the held line refuses that
 load's own stack-side miss, so ``kill_lq_dropped_miss`` stops on the cycle
 watchdog. With no row selected, the schema copy of the full build passes the
-test in all of its 60 rounds. The test has not yet passed a test build of the
-eight combinations: a run of it on them was stopped from outside before the
-first two builds finished.
+test in all of its 60 rounds, and so do the test builds of combinations 111
+and 000. It was not run on the other six combinations, because a run on all
+eight was stopped from outside before its first two builds finished.
 
 Row M13 was waived earlier as equivalent at the ports, and is now killed by
 the load-queue checker's assertion ``kill_covers_squashed``, so the waiver was
