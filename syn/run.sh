@@ -7,7 +7,8 @@
 #        run.sh sta              time the last block netlist again
 #        run.sh pnr [unit ...]   full flow per unit, one flow at a time
 #        run.sh signoff unit     routed checks of the last layout of a unit
-#        run.sh gate [top]       gate-level reset check of the last synthesis
+#        run.sh gate top         gate-level reset check of a netlist
+#        run.sh gate-test top test  one top-level test with a unit's netlist
 set -euo pipefail
 
 mode=${1:?usage: run.sh synth|sta|pnr|signoff|gate [top or units]}
@@ -232,42 +233,108 @@ signoff() {
 }
 
 # ----------------------------------------------------------------------------
-# Gate-level reset check
+# Gate-level checks
 # ----------------------------------------------------------------------------
 
-bench_of() {
-  case $1 in
-    wd_lsu) echo wd_gate_tb ;;
-    *)      echo "wd_gate_${1#wd_}_tb" ;;
-  esac
+# Netlist of a top: NETLIST if set, else the last synthesis under BUILD
+gate_netlist() {
+  local top=$1
+  if [ -n "${NETLIST:-}" ]; then
+    realpath "$NETLIST"
+  elif [ "$top" = wd_lsu ]; then
+    echo "$out/synth-wd_lsu/wd_lsu_block.v"
+  else
+    netlist_of "$out/synth-$top" "$top"
+  fi
 }
 
+# RTL the netlist was built from: the flow's snapshot above the netlist
+gate_rtl() {
+  local dir
+  dir=$(dirname "$1")
+  while [ "$dir" != / ]; do
+    [ -d "$dir/src/rtl" ] && { echo "$dir/src/rtl"; return; }
+    dir=$(dirname "$dir")
+  done
+  echo "$root/rtl"
+}
+
+# Every flop and RAM row starts at X, reset is held for 8 cycles and released,
+# and every control output must be known from the last reset cycle through 16
+# idle cycles. syn/wd_gate_bench.py states the rule for a control output.
 gate() {
-  local top=${1:-wd_lsu}
-  local run=$out/synth-$top
-  local netlist
-  netlist=$(netlist_of "$run" "$top")
-  [ "$top" != wd_lsu ] || netlist=$run/wd_lsu_block.v
+  local top=${1:?usage: run.sh gate top}
+  local run=$out/gate-$top
   local cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-  local bench
-  bench=$(bench_of "$top")
-  [ -f "$root/syn/$bench.sv" ] || { echo "gate $top: no bench"; exit 1; }
-  [ -f "$netlist" ] || { echo "gate $top: no netlist, run synth first"; exit 1; }
+  local netlist rtl
+  netlist=$(gate_netlist "$top")
+  [ -f "$netlist" ] || { echo "gate $top: FAILED, no netlist $netlist"; exit 1; }
+  rtl=${GATE_RTL:-$(gate_rtl "$netlist")}
+  rm -rf "$run"
+  mkdir -p "$run"
+  echo "gate $top: $netlist"
+  python3 "$root/syn/wd_gate_bench.py" "$rtl" "$top" "$netlist" \
+    "$run/wd_gate_bench.v" ${GATE_SLANG:-} || { echo "gate $top: FAILED, no bench"; exit 1; }
 
   # Icarus warns once per cell model about its specify blocks, which a
-  # zero-delay reset check does not use, so those lines are dropped.
-  rm -f "$run/gate.vvp"
-  if ! iverilog -g2012 -o "$run/gate.vvp" -s "$bench" \
-    "$run/src/rtl/common/wd_pkg.sv" "$root/syn/$bench.sv" \
-    "$root/syn/wd_macros_sim.v" "$netlist" \
-    "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v \
-    "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v >"$run/gate_build.log" 2>&1; then
-    grep -v "sorry: ifnone with an edge-sensitive path" "$run/gate_build.log"
-    echo "gate $top: FAILED to build"
+  # zero-delay reset check does not use, so those lines are dropped. Memory is
+  # capped because Icarus grows past 14 GB on the full block.
+  if ! (ulimit -v $((${GATE_MEMORY_GB:-6} * 1024 * 1024)) &&
+    iverilog -g2012 -o "$run/gate.vvp" -s wd_gate_bench \
+      "$run/wd_gate_bench.v" "$root/syn/wd_macros_sim.v" "$netlist" \
+      "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v \
+      "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v) >"$run/build.log" 2>&1; then
+    grep -v "sorry: ifnone with an edge-sensitive path" "$run/build.log" | tail -20
+    echo "gate $top: FAILED to build, see $run/build.log"
     exit 1
   fi
-  vvp -n "$run/gate.vvp" | tee "$run/gate.log"
-  grep -q "^gate: PASS" "$run/gate.log"
+  (ulimit -v $((${GATE_MEMORY_GB:-6} * 1024 * 1024)) && vvp -n "$run/gate.vvp") \
+    >"$run/gate.log" 2>&1
+  grep "^gate:" "$run/gate.log" | head -40
+  if ! grep -q "^gate: PASS" "$run/gate.log"; then
+    echo "gate $top: FAILED, see $run/gate.log"
+    exit 1
+  fi
+}
+
+# One top-level test on the full build with a unit's netlist in place of its
+# RTL. The unit's source file in a copy of the RTL is replaced by the netlist,
+# so the file list is unchanged. Binds into the unit, and checkers that read
+# inside its instance by name, are dropped from a copy of the checkers.
+# Line coverage is left out, since it only slows the netlist down.
+gate_test() {
+  local top=${1:?usage: run.sh gate-test top test} test=${2:?usage: run.sh gate-test top test}
+  local run=$out/gate-test-$top
+  local cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+  local netlist rtl source readers
+  netlist=$(gate_netlist "$top")
+  [ -f "$netlist" ] || { echo "gate-test $top: FAILED, no netlist $netlist"; exit 1; }
+  rtl=${GATE_RTL:-$(gate_rtl "$netlist")}
+  rm -rf "$run"
+  mkdir -p "$run"
+  cp -r "$rtl" "$run/rtl"
+  cp -r "$root/dv/checkers" "$run/checkers"
+  echo "gate-test $top: $netlist"
+
+  # Netlist, cell and macro models in place of the unit
+  source=$(grep -E "(^|/)$top\.sv$" "$run/rtl/wd_lsu.f") ||
+    { echo "gate-test $top: FAILED, $top is not in the file list"; exit 1; }
+  cp "$netlist" "$run/rtl/$source"
+  printf '%s\n' "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v \
+    "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v "$root/syn/wd_macros_sim.v" \
+    >>"$run/rtl/wd_lsu.f"
+
+  # Checkers
+  readers=$(grep -lE "\bu_${top#wd_}\." "$run"/checkers/*.sv |
+    xargs -r -n1 basename | sed 's/\.sv$//' | paste -sd'|')
+  perl -0pi -e "s/^\s*bind\s+(?:$top\s+\w+|\w+\s+(?:${readers:-(?!)})\b).*?\);\n//msg" \
+    "$run/checkers/wd_binds.sv"
+  sed -i '/^--coverage-line/d' "$run/checkers/wd_checkers.f"
+  echo "gate-test $top: binds left out:"
+  diff "$root/dv/checkers/wd_binds.sv" "$run/checkers/wd_binds.sv" | grep "^< *bind" || true
+
+  JOBS=${JOBS:-2} BUILD_PARALLEL=1 RTL_DIR="$run/rtl" CHECKERS="$run/checkers/wd_checkers.f" \
+    bash "$root/dv/tb/run.sh" "$run/tb" "$test"
 }
 
 # Parsed as one command with its exit, so edits to this file during a long
@@ -281,6 +348,7 @@ gate() {
     signoff)
       for unit in "$@"; do signoff "$unit"; done ;;
     gate)  gate "$@" ;;
+    gate-test) gate_test "$@" ;;
     *)     echo "unknown mode $mode"; exit 2 ;;
   esac
   exit

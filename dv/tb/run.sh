@@ -6,9 +6,10 @@
 # A combo is TRACK_ALL_GPRS, STACK_CACHE and FED as three digits (default
 # 111). A test named name+SEED runs with that seed. Without tests every test
 # of the suite runs on all eight builds.
-# RTL_DIR selects another rtl/ tree (mutant runs) and BUILD_DIR the build
-# folder. BUILD_PARALLEL builds run at once, and each runs its tests
-# TEST_JOBS at a time (by default the cores shared out between the builds).
+# RTL_DIR selects another rtl/ tree (mutant and gate-level runs), CHECKERS
+# another checker file list and BUILD_DIR the build folder. BUILD_PARALLEL
+# builds run at once, and each runs its tests TEST_JOBS at a time (by default
+# the cores shared out between the builds).
 # Each test prints one verdict line, and the script exits non-zero on any
 # failure.
 set -uo pipefail
@@ -17,6 +18,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
 rtl_dir=${RTL_DIR:-rtl}
+checkers=${CHECKERS:-dv/checkers/wd_checkers.f}
 build_dir=${BUILD_DIR:-build/dv2}
 if [[ $# -gt 0 && ( -d "$1" || "$1" == */* ) ]]; then
   build_dir=$1
@@ -78,7 +80,7 @@ build_combo() {
     done
   fi
   if [[ -x $binary && -f $mdir/rtl_dir && "$(cat "$mdir/rtl_dir")" == "$rtl_dir" ]] &&
-     [[ -z $(find "$rtl_dir" dv/tb dv/model dv/checkers -newer "$binary" -type f 2>/dev/null | head -1) ]]; then
+     [[ -z $(find "$rtl_dir" dv/tb dv/model "$(dirname "$checkers")" -newer "$binary" -type f 2>/dev/null | head -1) ]]; then
     return 0
   fi
   mkdir -p "$mdir"
@@ -87,7 +89,7 @@ build_combo() {
       --top-module wd_tb_top -Mdir "$mdir" -j "$jobs" \
       -MAKEFLAGS "OPT_FAST=$opt_fast OPT_SLOW=$opt_slow OPT_GLOBAL=-O1" \
       -GTRACK_ALL_GPRS="${combo:0:1}" -GSTACK_CACHE="${combo:1:1}" -GFED="${combo:2:1}" \
-      -F "$rtl_dir/wd_lsu.f" "${extra[@]}" -F dv/checkers/wd_checkers.f -F dv/tb/wd_tb.f -o tb >"$mdir/build.log" 2>&1; then
+      -F "$rtl_dir/wd_lsu.f" "${extra[@]}" -F "$checkers" -F dv/tb/wd_tb.f -o tb >"$mdir/build.log" 2>&1; then
     echo "build $combo failed, see $mdir/build.log"
     return 1
   fi

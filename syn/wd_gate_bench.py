@@ -1,0 +1,255 @@
+#!/usr/bin/env python3
+# ============================================================================
+# wd_gate_bench.py  Reset check bench built from a top's ports
+# ============================================================================
+# Usage: wd_gate_bench.py RTL_DIR TOP NETLIST BENCH [slang options]
+#
+# An output bit is a control output unless it is a field, other than valid
+# itself, of a packed struct that has a one-bit valid field. Every other
+# output bit (plain ports, fields of structs without valid, and the valid
+# fields) must be 0 or 1 in the last reset cycle and in every idle cycle.
+# A control output whose name ends in ready must also be 0 in reset.
+import json
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+RESET_CYCLES = 8
+IDLE_CYCLES = 16
+
+rtl_dir, top, netlist, bench = sys.argv[1:5]
+slang_options = sys.argv[5:]
+
+# ----------------------------------------------------------------------------
+# Port types from the RTL
+# ----------------------------------------------------------------------------
+
+ast_file = Path(bench).with_suffix(".json")
+macros = Path(__file__).resolve().parent / "wd_macros_bb.sv"
+subprocess.run(["slang", "--quiet", "-f", "wd_lsu.f", str(macros), "--top", top,
+                "-DSYNTHESIS", "--ast-json", str(ast_file.resolve()),
+                "--ast-json-detailed-types", *slang_options],
+               cwd=rtl_dir, check=True)
+ast = json.loads(ast_file.read_text())
+
+by_address = {}
+
+
+def index(node):
+    if isinstance(node, dict):
+        if "addr" in node:
+            by_address.setdefault(str(node["addr"]), node)
+        for value in node.values():
+            index(value)
+    elif isinstance(node, list):
+        for value in node:
+            index(value)
+
+
+index(ast)
+
+
+def resolve(node):
+    if isinstance(node, str):
+        node = by_address[node.split()[0]]
+    while node["kind"] == "TypeAlias":
+        node = resolve(node["target"])
+    return node
+
+
+def bounds(node):
+    left, right = (int(x) for x in node["range"].strip("[]").split(":"))
+    return left, right
+
+
+def width(node):
+    node = resolve(node)
+    kind = node["kind"]
+    if kind == "ScalarType":
+        return 1
+    if kind == "PredefinedIntegerType":
+        return {"byte": 8, "shortint": 16, "int": 32, "longint": 64}[node["name"]]
+    if kind == "EnumType":
+        return width(node["baseType"])
+    if kind == "PackedArrayType":
+        left, right = bounds(node)
+        return (abs(left - right) + 1) * width(node["elementType"])
+    if kind == "PackedStructType":
+        return sum(width(field["type"]) for field in node["members"])
+    if kind == "PackedUnionType":
+        return max(width(field["type"]) for field in node["members"])
+    sys.exit(f"gate: no width rule for type kind {kind}")
+
+
+def is_struct_array(node):
+    node = resolve(node)
+    while node["kind"] == "PackedArrayType":
+        node = resolve(node["elementType"])
+    return node["kind"] == "PackedStructType"
+
+
+# Control slices of one value as (name, lsb, width)
+def control_slices(node, name, lsb):
+    node = resolve(node)
+    if node["kind"] == "PackedStructType":
+        fields = node["members"]
+        qualified = any(field["name"] == "valid" and width(field["type"]) == 1
+                        for field in fields)
+        slices = []
+        for field in fields:
+            if qualified and field["name"] != "valid":
+                continue
+            slices += control_slices(field["type"], f"{name}.{field['name']}",
+                                     lsb + field["bitOffset"])
+        return slices
+    if node["kind"] == "PackedArrayType" and is_struct_array(node):
+        left, right = bounds(node)
+        step = width(node["elementType"])
+        slices = []
+        for position in range(abs(left - right) + 1):
+            element = right + position if left >= right else right - position
+            slices += control_slices(node["elementType"], f"{name}[{element}]",
+                                     lsb + position * step)
+        return slices
+    return [(name, lsb, width(node))]
+
+
+def find_top(node):
+    if isinstance(node, dict):
+        if node.get("kind") == "Instance" and node.get("name") == top:
+            return node
+        values = node.values()
+    elif isinstance(node, list):
+        values = node
+    else:
+        return None
+    for value in values:
+        found = find_top(value)
+        if found:
+            return found
+    return None
+
+
+ports = [member for member in find_top(ast["design"])["body"]["members"]
+         if member["kind"] == "Port"]
+
+# ----------------------------------------------------------------------------
+# Port widths from the netlist
+# ----------------------------------------------------------------------------
+
+netlist_widths = {}
+in_top = False
+with open(netlist) as text:
+    for line in text:
+        if line.startswith("module "):
+            in_top = re.match(rf"module \\?{re.escape(top)}\s*\(", line) is not None
+        elif in_top:
+            match = re.match(r"\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);", line)
+            if match:
+                high, low = match.group(2, 3)
+                netlist_widths[match.group(4)] = int(high) - int(low) + 1 if high else 1
+            elif line.startswith("endmodule"):
+                break
+
+rtl_widths = {port["name"]: width(port["type"]) for port in ports}
+if rtl_widths != netlist_widths:
+    for name in sorted(set(rtl_widths) | set(netlist_widths)):
+        if rtl_widths.get(name) != netlist_widths.get(name):
+            print(f"gate: port {name} is {rtl_widths.get(name)} bits in the RTL "
+                  f"and {netlist_widths.get(name)} in the netlist")
+    sys.exit(1)
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+
+inputs = [port for port in ports if port["direction"] == "In"
+          and port["name"] not in ("clk_i", "rst_ni")]
+outputs = [port for port in ports if port["direction"] == "Out"]
+if len(inputs) + len(outputs) + 2 != len(ports):
+    sys.exit("gate: a port is neither input nor output, or the clock or reset is missing")
+
+checks = []
+for port in outputs:
+    checks += control_slices(port["type"], port["name"], 0)
+control_bits = sum(bits for _, _, bits in checks)
+readies = [check for check in checks if check[0].endswith("ready")]
+if not checks:
+    sys.exit(f"gate: {top} has no control output")
+
+
+def declare(kind, port):
+    return f"  {kind} [{rtl_widths[port['name']] - 1}:0] {port['name']};"
+
+
+def bits_of(name, lsb, bits):
+    return f"{name.split('.')[0].split('[')[0]}[{lsb + bits - 1}:{lsb}]"
+
+
+def task(header, condition, text, arguments, slices):
+    body = []
+    for name, lsb, bits in slices:
+        value = bits_of(name, lsb, bits)
+        body += [
+            f"      if ({condition.format(value=value, bits=bits)}) begin",
+            "        errors = errors + 1;",
+            f"        $display(\"gate: {text}: %b\", {arguments}\"{name}\", {value});",
+            "      end",
+        ]
+    return [f"  task {header};", "    begin", *body, "    end", "  endtask", ""]
+
+
+name_width = max(len(port["name"]) for port in ports)
+lines = [
+    f"// Generated by syn/wd_gate_bench.py from the ports of {top}. Do not edit.",
+    "`timescale 1ns / 1ps",
+    "module wd_gate_bench;",
+    "  reg clk_i;",
+    "  reg rst_ni;",
+    *(declare("reg ", port) for port in inputs),
+    *(declare("wire", port) for port in outputs),
+    "  integer errors;",
+    "  integer cycle;",
+    "",
+    f"  {top} u_dut (",
+    ",\n".join(f"    .{port['name']:<{name_width}} ({port['name']})" for port in ports),
+    "  );",
+    "",
+    "  initial begin",
+    "    clk_i = 1'b0;",
+    "    forever #5 clk_i = ~clk_i;",
+    "  end",
+    "",
+    *task("check_known(input integer at_cycle)", "^{value} === 1'bx",
+          "cycle %0d %s unknown", "at_cycle, ", checks),
+    *task("check_ready", "{value} !== {bits}'d0", "%s not low in reset", "",
+          readies),
+    "  initial begin",
+    "    errors = 0;",
+    "    rst_ni = 1'b0;",
+    *(f"    {port['name']} = 0;" for port in inputs),
+    "",
+    f"    repeat ({RESET_CYCLES}) @(negedge clk_i);",
+    "    check_known(0);",
+    "    check_ready;",
+    "",
+    "    rst_ni = 1'b1;",
+    f"    for (cycle = 1; cycle <= {IDLE_CYCLES}; cycle = cycle + 1) begin",
+    "      @(negedge clk_i);",
+    "      check_known(cycle);",
+    "    end",
+    "",
+    "    if (errors == 0)",
+    f"      $display(\"gate: PASS {top}, {control_bits} control bits in {len(checks)} "
+    f"fields known after {RESET_CYCLES} reset and {IDLE_CYCLES} idle cycles, "
+    f"{len(readies)} ready fields low in reset\");",
+    "    else",
+    f"      $display(\"gate: FAIL {top}, %0d errors\", errors);",
+    "    $finish;",
+    "  end",
+    "endmodule",
+]
+Path(bench).write_text("\n".join(lines) + "\n")
+print(f"gate: {top} has {len(inputs)} inputs and {len(outputs)} outputs, "
+      f"{control_bits} control bits in {len(checks)} fields")
