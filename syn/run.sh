@@ -8,7 +8,7 @@
 #        run.sh pnr [unit ...]   full flow per unit, one flow at a time
 #        run.sh signoff unit     routed checks of the last layout of a unit
 #        run.sh gate top         gate-level reset check of a netlist
-#        run.sh gate-test top test  one top-level test with a unit's netlist
+#        run.sh gate-test top test...  top-level tests with a unit netlist
 set -euo pipefail
 
 mode=${1:?usage: run.sh synth|sta|pnr|signoff|gate [top or units]}
@@ -303,9 +303,10 @@ gate() {
 # inside its instance by name, are dropped from a copy of the checkers.
 # Line coverage is left out, since it only slows the netlist down.
 gate_test() {
-  local top=${1:?usage: run.sh gate-test top test} test=${2:?usage: run.sh gate-test top test}
+  local top=${1:?usage: run.sh gate-test top test...}
+  [ $# -ge 2 ] || { echo "usage: run.sh gate-test top test..."; exit 2; }
   local run=$out/gate-test-$top
-  local cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+  local libs=$FLOW_HOME/platforms/asap7/lib/NLDM
   local netlist rtl source readers
   netlist=$(gate_netlist "$top")
   [ -f "$netlist" ] || { echo "gate-test $top: FAILED, no netlist $netlist"; exit 1; }
@@ -316,13 +317,28 @@ gate_test() {
   cp -r "$root/dv/checkers" "$run/checkers"
   echo "gate-test $top: $netlist"
 
-  # Netlist, cell and macro models in place of the unit
+  # Cells from the Liberty functions, flattened into the unit
+  # The PDK's Verilog cell models are not used here: with their UDP flops
+  # Verilator answered stack-cache snoops one cycle early, a race that the
+  # plain always blocks written by Yosys do not have.
   source=$(grep -E "(^|/)$top\.sv$" "$run/rtl/wd_lsu.f") ||
     { echo "gate-test $top: FAILED, $top is not in the file list"; exit 1; }
-  cp "$netlist" "$run/rtl/$source"
-  printf '%s\n' "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v \
-    "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v "$root/syn/wd_macros_sim.v" \
-    >>"$run/rtl/wd_lsu.f"
+  if ! yosys -q -l "$run/convert.log" -p "
+      read_liberty -ignore_miss_func $libs/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz
+      read_liberty -ignore_miss_func $libs/asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz
+      read_liberty -ignore_miss_func $libs/asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz
+      read_liberty -ignore_miss_func $libs/asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz
+      read_liberty -ignore_miss_func $libs/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+      read_verilog -sv $root/syn/wd_macros_bb.sv
+      read_verilog $netlist
+      hierarchy -check -top $top
+      flatten
+      opt_clean
+      write_verilog -noattr $run/rtl/$source" >/dev/null 2>&1; then
+    echo "gate-test $top: FAILED to convert the netlist, see $run/convert.log"
+    exit 1
+  fi
+  echo "$root/syn/wd_macros_sim.v" >>"$run/rtl/wd_lsu.f"
 
   # Checkers
   readers=$(grep -lE "\bu_${top#wd_}\." "$run"/checkers/*.sv |
@@ -334,7 +350,7 @@ gate_test() {
   diff "$root/dv/checkers/wd_binds.sv" "$run/checkers/wd_binds.sv" | grep "^< *bind" || true
 
   JOBS=${JOBS:-2} BUILD_PARALLEL=1 RTL_DIR="$run/rtl" CHECKERS="$run/checkers/wd_checkers.f" \
-    bash "$root/dv/tb/run.sh" "$run/tb" "$test"
+    bash "$root/dv/tb/run.sh" "$run/tb" "${@:2}"
 }
 
 # Parsed as one command with its exit, so edits to this file during a long

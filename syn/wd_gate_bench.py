@@ -4,10 +4,11 @@
 # ============================================================================
 # Usage: wd_gate_bench.py RTL_DIR TOP NETLIST BENCH [slang options]
 #
-# An output bit is a control output unless it is a field, other than valid
-# itself, of a packed struct that has a one-bit valid field. Every other
-# output bit (plain ports, fields of structs without valid, and the valid
-# fields) must be 0 or 1 in the last reset cycle and in every idle cycle.
+# The qualifiers of a packed struct are its one-bit valid field if it has
+# one, and otherwise its one-bit fields. Every other field of a struct with
+# qualifiers is payload. All remaining output bits (plain ports, qualifiers
+# and fields of structs with no one-bit field) are control outputs, which
+# must be 0 or 1 in the last reset cycle and in every idle cycle.
 # A control output whose name ends in ready must also be 0 in reset.
 import json
 import re
@@ -94,11 +95,12 @@ def control_slices(node, name, lsb):
     node = resolve(node)
     if node["kind"] == "PackedStructType":
         fields = node["members"]
-        qualified = any(field["name"] == "valid" and width(field["type"]) == 1
-                        for field in fields)
+        single = [field for field in fields if width(field["type"]) == 1]
+        valid = [field for field in single if field["name"] == "valid"]
+        qualifiers = valid or single
         slices = []
         for field in fields:
-            if qualified and field["name"] != "valid":
+            if qualifiers and field not in qualifiers:
                 continue
             slices += control_slices(field["type"], f"{name}.{field['name']}",
                                      lsb + field["bitOffset"])
