@@ -743,3 +743,105 @@ with two drivers failed it. A latch failed it as a logic loop, not as a latch
 cell. An undriven variable feeding a submodule input passed, because the slang
 frontend drives an undriven variable with a constant x. That fault is found by
 ``make lint`` instead, where Verilator ``-Wall`` stops on ``UNDRIVEN``.
+
+7. Gate-level checks
+====================
+
+The synthesized netlists are checked outside CI by two modes of
+``syn/run.sh``. Both take the netlist of the last ``make synth`` under
+``BUILD``, or the file named by ``NETLIST``, and read the RTL from the flow's
+snapshot beside it, so that the ports match the netlist.
+
+7.1 Reset check from X
+----------------------
+
+``syn/run.sh gate <top>`` simulates the netlist in Icarus Verilog with the
+PDK's Verilog cell models and the RAM macro models of ``syn/wd_macros_sim.v``.
+Every flop and every RAM row starts at X, with no reset value assumed. Reset
+is held for 8 cycles with every input at 0 and then released for 16 idle
+cycles. The bench is generated at run time by ``syn/wd_gate_bench.py`` from
+the top's port types, as slang elaborates them, and the port widths must
+match the netlist.
+
+The qualifiers of a packed struct are its one-bit ``valid`` field if it has
+one, and otherwise all of its one-bit fields (``recover`` and ``flush`` of
+the kill broadcast, for example). The other fields of a struct with
+qualifiers are payload. Every remaining output bit is a control output: plain
+ports, qualifiers, and every field of a struct that has no one-bit field.
+Control outputs must be 0 or 1 in the last reset cycle and in every idle
+cycle. An output whose name ends in ``ready`` must also be 0 while reset is
+asserted. The check fails on any unknown control bit, a ready output that is
+not low in reset, a width mismatch, a build error or a missing netlist. Icarus is limited to 6 GB of
+virtual memory (``GATE_MEMORY_GB``).
+
+The check was run on a copy of the stack-cache netlist in which the reset pin
+of every flop was tied high. It failed, with valid and ready outputs unknown
+and a ready output high in reset.
+
+7.2 Top-level test on a netlist
+-------------------------------
+
+``syn/run.sh gate-test <unit> <test>...`` builds the top-level testbench on
+the full build (combination 111) with one unit's netlist in place of its RTL.
+The unit's source file in a copy of the RTL is replaced by the netlist, which
+Yosys first flattens with the cells taken from their Liberty functions. The
+RAM macros keep the models of ``syn/wd_macros_sim.v``. Binds into the unit
+are left out, and so is any bound checker that reads inside the unit's
+instance by name (``wd_lsu_checker`` for the two caches). Line coverage is
+not collected.
+
+The PDK's Verilog cell models are not used in Verilator. With them, the
+stack-cache netlist raised its snoop response valid one cycle before the RTL
+did, seen when both were run side by side in ``programs``, and ``programs``
+and ``snoop_stress`` failed on the exclusive-fill assertion of the
+miss-handling checker. Small Verilator tests of single flop cells driven from
+RTL flops showed no such shift, so the cause was not isolated. It is taken to
+be an ordering race of the UDP flop models in Verilator, not a fault of the
+netlist, because the RTL passed both tests in the side-by-side build and the
+Liberty-derived netlist passes them (section 7.3).
+
+7.3 Results
+-----------
+
+The netlists were taken from one ``make synth`` run of the full-size RTL.
+The results are listed below.
+
+All but the load queue were taken from one ``make synth`` run of the
+full-size RTL. That run did not produce a load-queue netlist, because its
+synthesis was killed (signal 9) at 2.5 GB, so the load queue
+was checked on the netlist of the reduced-size layout (8 entries, parameter
+``ENTRIES``, passed to the bench with ``GATE_SLANG="-G ENTRIES=8"``). The
+joined block netlist was not checked, because Icarus passed 14 GB building
+it. The reset checks are listed below, with wall time and peak memory on a
+shared machine.
+
+=====================  =========  ==============  ======  ==========  =======
+Netlist                Cells      Control fields  Result  Wall time   Memory
+=====================  =========  ==============  ======  ==========  =======
+``wd_regs``            10,308     4               pass    8 s         0.2 GB
+``wd_dc``              42,986     14              pass    26 s        0.5 GB
+``wd_dtlb``            55,639     9               pass    21 s        0.7 GB
+``wd_sc``              68,267     12              pass    55 s        0.7 GB
+``wd_eau``             84,933     29              pass    51 s        1.0 GB
+``wd_mhu``             185,569    22              pass    99 s        1.9 GB
+``wd_sq``              199,216    29              pass    115 s       2.1 GB
+``wd_rvt``             387,886    19              pass    174 s       4.1 GB
+``wd_lq``, 8 entries   50,195     36              fail    13 s        0.5 GB
+=====================  =========  ==============  ======  ==========  =======
+
+The reduced load queue fails on one port. ``lq_mhu_miss_idx`` is a plain
+vector of load-queue indices, taken from the load pipeline registers and the
+stack-cache response tags, which are not reset, so it is X after reset. The
+rule treats every plain port as control. Whether the miss-handling unit reads
+it only together with a valid miss request was not checked. The failure
+stands and is not waived.
+
+The top-level tests on a netlist are listed below. Each ran on the full
+build with the netlist from the same ``make synth`` run.
+
+=============  =======================================  ======
+Netlist        Tests                                    Result
+=============  =======================================  ======
+``wd_sc``      ``early_stack_d6``, ``programs``,        pass
+               ``snoop_stress``
+=============  =======================================  ======

@@ -341,7 +341,7 @@ gate_test() {
   echo "$root/syn/wd_macros_sim.v" >>"$run/rtl/wd_lsu.f"
 
   # Checkers
-  readers=$(grep -lE "\bu_${top#wd_}\." "$run"/checkers/*.sv |
+  readers=$({ grep -lE "\bu_${top#wd_}\." "$run"/checkers/*.sv || true; } |
     xargs -r -n1 basename | sed 's/\.sv$//' | paste -sd'|')
   perl -0pi -e "s/^\s*bind\s+(?:$top\s+\w+|\w+\s+(?:${readers:-(?!)})\b).*?\);\n//msg" \
     "$run/checkers/wd_binds.sv"
