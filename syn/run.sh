@@ -2,16 +2,18 @@
 # ============================================================================
 # run.sh  Synthesis, timing and layout on ASAP7
 # ============================================================================
-# Usage: run.sh synth            every unit, then the block, timed at WC and BC
-#        run.sh unit top         synthesize and time one unit alone
-#        run.sh sta              time the last block netlist again
-#        run.sh pnr [unit ...]   full flow per unit, one flow at a time
-#        run.sh signoff unit     routed checks of the last layout of a unit
-#        run.sh gate top         gate-level reset check of a netlist
-#        run.sh gate-test top test...  top-level tests with a unit netlist
+# Usage: run.sh synth                 every unit, then the block, timed at WC and BC
+#        run.sh unit top              synthesize and time one unit alone
+#        run.sh sta                   time the last block netlist again
+#        run.sh pnr [unit ...]        full flow per unit, one flow at a time
+#        run.sh signoff unit          routed checks of the last layout of a unit
+#        run.sh gate top              reset check of a netlist from X
+#        run.sh gate-test unit test...  top-level tests with a unit's netlist
+# The gate modes take NETLIST, GATE_RTL and GATE_SLANG (slang options such as
+# -G ENTRIES=8) for a netlist other than the last synthesis.
 set -euo pipefail
 
-mode=${1:?usage: run.sh synth|sta|pnr|signoff|gate [top or units]}
+mode=${1:?usage: run.sh synth|unit|sta|pnr|signoff|gate|gate-test [top or units]}
 shift
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${BUILD:-$root/build}/syn")
