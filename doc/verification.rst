@@ -783,8 +783,8 @@ and a ready output high in reset.
 
 ``syn/run.sh gate-test <unit> <test>...`` builds the top-level testbench on
 the full build (combination 111) with one unit's netlist in place of its RTL.
-The unit's source file in a copy of the RTL is replaced by the netlist, which
-Yosys first flattens with the cells taken from their Liberty functions. The
+The unit's source file in a copy of the RTL is replaced by the netlist, in
+which Yosys first replaces every cell by its Liberty function. The
 RAM macros keep the models of ``syn/wd_macros_sim.v``. Binds into the unit
 are left out, and so is any bound checker that reads inside the unit's
 instance by name (``wd_lsu_checker`` for the two caches). Line coverage is

@@ -319,7 +319,7 @@ gate_test() {
   cp -r "$root/dv/checkers" "$run/checkers"
   echo "gate-test $top: $netlist"
 
-  # Cells from the Liberty functions, flattened into the unit
+  # Cells replaced by their Liberty functions
   # The PDK's Verilog cell models are not used here: with their UDP flops
   # Verilator answered stack-cache snoops one cycle early, a race that the
   # plain always blocks written by Yosys do not have.
