@@ -7,8 +7,7 @@
 # ----------------------------------------------------------------------------
 
 # ASAP7 libraries are in picoseconds
-set clk_period    2500
-set io_max_share  0.30
+set clk_period     2500
 
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
@@ -16,18 +15,35 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # Port delays
 # ----------------------------------------------------------------------------
 
-set io_max_delay  [expr {$clk_period * $io_max_share}]
-set io_min_delay  0
+# Every port of a unit faces another unit or the core on the same clock, so
+# the maximum delays split the cycle. 30 % of the period is left to the logic
+# on the far side of each port.
+set io_max_share   0.30
+set io_max_delay   [expr {$clk_period * $io_max_share}]
 
-set reset_port    [get_ports rst_ni]
-set data_inputs   [delete_from_list [all_inputs -no_clocks] $reset_port]
+# The fastest launch on the far side is a DFFHQNx1 at the fast corner (30 ps
+# from clock to QN) with one inverter and a short wire behind it. The same
+# value is used at the slow corner, where it is about half the real figure.
+set in_min_delay   35
 
-set_input_delay  -clock clk_i -max $io_max_delay $data_inputs
-set_input_delay  -clock clk_i -min $io_min_delay $data_inputs
-set_input_delay  -clock clk_i -max $io_max_delay $reset_port
-set_input_delay  -clock clk_i -min $io_min_delay $reset_port
-set_output_delay -clock clk_i -max $io_max_delay [all_outputs]
-set_output_delay -clock clk_i -min $io_min_delay [all_outputs]
+# The capturing flop on the far side needs its data held 25 ps after the
+# edge, the DFFHQNx1 hold time at the slow corner for 20 to 40 ps edges. A
+# negative minimum output delay is how a hold requirement past the edge is
+# written.
+set out_min_delay  -25
+
+set reset_port     [get_ports rst_ni]
+set data_inputs    [delete_from_list [all_inputs -no_clocks] $reset_port]
+
+set_input_delay  -clock clk_i -max $io_max_delay  $data_inputs
+set_input_delay  -clock clk_i -min $in_min_delay  $data_inputs
+set_output_delay -clock clk_i -max $io_max_delay  [all_outputs]
+set_output_delay -clock clk_i -min $out_min_delay [all_outputs]
+
+# The reset is released by the synchronizer flop of the core, so it takes
+# the same launch figures as a data input.
+set_input_delay  -clock clk_i -max $io_max_delay  $reset_port
+set_input_delay  -clock clk_i -min $in_min_delay  $reset_port
 
 # ----------------------------------------------------------------------------
 # Exceptions
