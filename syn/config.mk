@@ -27,6 +27,22 @@ export VERILOG_TOP_PARAMS = TRACK_ALL_GPRS 1 STACK_CACHE 1 FED 1
 endif
 
 # ----------------------------------------------------------------------------
+# Reduced sizes for the layout
+# ----------------------------------------------------------------------------
+
+# A unit past 40,000 cells at full size is laid out with these overrides of
+# its own parameters. syn/run.sh pnr sets WD_REDUCED, and make synth leaves
+# every unit at full size. A unit without a line here is laid out at full
+# size. A sizing trial may set WD_REDUCED_<unit> in the environment.
+WD_REDUCED_wd_rvt        ?= TRACK_ALL_GPRS 0 NUM_CKPT 4
+
+ifeq ($(WD_REDUCED),1)
+ifneq ($(WD_REDUCED_$(WD_TOP)),)
+export VERILOG_TOP_PARAMS = $(WD_REDUCED_$(WD_TOP))
+endif
+endif
+
+# ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 

@@ -4,9 +4,10 @@
 # ============================================================================
 # Usage: run.sh synth            every unit, then the block, timed at WC and BC
 #        run.sh unit top         synthesize and time one unit alone
+#                                (WD_REDUCED=1: at its layout size)
 #        run.sh sta              time the last block netlist again
 #        run.sh pnr [unit ...]   full flow per unit, one flow at a time
-#        run.sh signoff unit     routed checks of the last layout of a unit
+#        run.sh signoff unit...  routed checks of the last layouts
 #        run.sh gate [top]       gate-level reset check of the last synthesis
 set -euo pipefail
 
@@ -18,11 +19,9 @@ out=$(realpath -m "${BUILD:-$root/build}/syn")
 export NUM_CORES=${NUM_CORES:-3}
 
 # Units laid out one by one, since the full block is far past 40,000 cells.
-# Only units under 40,000 cells after synthesis are listed. The store queue
-# (201,995 cells), the early address unit (84,933), the data cache (43,085),
-# the stack cache (about 63,000) and the tracker are too large to be laid
-# out whole.
-PNR_UNITS=(wd_regs)
+# A unit past 40,000 cells is laid out at the reduced size that syn/config.mk
+# gives it, and one with no reduced size yet is left out of this list.
+PNR_UNITS=(wd_rvt wd_regs)
 
 # ----------------------------------------------------------------------------
 # Snapshot
@@ -45,7 +44,15 @@ flow() {
     WORK_HOME="$run" \
     WD_RTL_DIR="$run/src/rtl" \
     WD_TOP="$top" \
+    WD_REDUCED="${WD_REDUCED:-0}" \
     "$@"
+}
+
+# Parameter overrides that the flow applies to a top, kept with the run
+record_params() {
+  local run=$1 top=$2
+  flow "$run" "$top" print-VERILOG_TOP_PARAMS |
+    sed -n 's/^VERILOG_TOP_PARAMS: *//p' >"$run/params"
 }
 
 results() {
@@ -68,12 +75,22 @@ netlist_of() {
   echo "$(results "$1" "$2")/1_2_yosys.v"
 }
 
+run_of() {
+  if [ "${WD_REDUCED:-0}" = 1 ]; then
+    echo "$out/$1-$2-reduced"
+  else
+    echo "$out/$1-$2"
+  fi
+}
+
 synth_top() {
   local top=$1
-  local run=$out/synth-$top
+  local run
+  run=$(run_of synth "$top")
   local begin=$SECONDS
   rm -rf "$run"
   snapshot "$run"
+  record_params "$run" "$top"
   if flow "$run" "$top" "$(netlist_of "$run" "$top")" "${@:2}" >"$run/flow.log" 2>&1; then
     echo "synth $top: yosys done in $((SECONDS - begin)) s"
   else
@@ -83,6 +100,7 @@ synth_top() {
 }
 
 synth() {
+  local WD_REDUCED=0
   local begin=$SECONDS
   local jobs=${SYNTH_JOBS:-$(($(nproc) / 2))}
   local block=$out/synth-wd_lsu
@@ -139,7 +157,8 @@ synth() {
 # count in the report is the total over the kept hierarchy.
 unit_stat() {
   local unit=$1
-  local report=$out/synth-$unit/reports/asap7/$unit/base/synth_stat.txt
+  local report
+  report=$(run_of synth "$unit")/reports/asap7/$unit/base/synth_stat.txt
   local cells area
   cells=$(grep -E "^ +[0-9]+ .*cells$" "$report" | tail -1 | awk '{print $1}')
   area=$(grep -E "Chip area for (top )?module" "$report" | tail -1 | awk '{print $NF}')
@@ -161,7 +180,8 @@ macro_table() {
 
 timing() {
   local top=${1:-wd_lsu}
-  local run=$out/synth-$top
+  local run
+  run=$(run_of synth "$top")
   local report=$run/timing.rpt
   local netlist
   netlist=$(netlist_of "$run" "$top")
@@ -191,44 +211,37 @@ unit() {
 # ----------------------------------------------------------------------------
 
 pnr() {
+  local WD_REDUCED=1
   local units=("$@")
   [ ${#units[@]} -gt 0 ] || units=("${PNR_UNITS[@]}")
   local failed=0
+  local runs=()
   for unit in "${units[@]}"; do
     local run=$out/pnr-$unit
     local begin=$SECONDS
     rm -rf "$run"
     snapshot "$run"
+    record_params "$run" "$unit"
     if flow "$run" "$unit" finish >"$run/flow.log" 2>&1; then
       echo "pnr $unit: finished in $((SECONDS - begin)) s"
     else
       echo "pnr $unit: FAILED after $((SECONDS - begin)) s, see $run/flow.log"
       failed=1
     fi
-    signoff "$unit" || failed=1
+    signoff "$unit"
+    runs+=("$run")
   done
+  bash "$root/syn/layout_report.sh" "${runs[@]}" || failed=1
   return $failed
 }
 
-# Routed timing at both corners, open nets and router DRC count
+# Routed timing at both corners, open nets, cells and area of the final
+# layout, read by syn/layout_report.sh
 signoff() {
   local unit=$1
   local run=$out/pnr-$unit
-  local report=$run/signoff.rpt
   WD_TOP="$unit" WD_RESULTS="$(results "$run" "$unit")" \
-    openroad -no_splash -exit "$root/syn/signoff.tcl" >"$report" 2>&1 || true
-  local drc
-  drc=$(grep -h "Number of violations" "$run/logs/asap7/$unit/base/5_2_route.log" |
-    tail -1 | sed -E 's/.*violations = ([0-9]+).*/\1/' || true)
-  sed -n '/^=== signoff/,$p' "$report" | sed "s/^/pnr $unit: /"
-  echo "pnr $unit: router DRC violations ${drc:-unknown}"
-  if ! grep -q "^=== signoff" "$report" || [ "${drc:-x}" != 0 ] ||
-    ! grep -q "^open nets 0$" "$report" ||
-    grep -E "^(WC|BC) " "$report" | grep -q "WNS -"; then
-    echo "pnr $unit: FAILED signoff, see $report"
-    return 1
-  fi
-  echo "pnr $unit: signoff clean"
+    openroad -no_splash -exit "$root/syn/signoff.tcl" >"$run/signoff.rpt" 2>&1 || true
 }
 
 # ----------------------------------------------------------------------------
@@ -244,7 +257,8 @@ bench_of() {
 
 gate() {
   local top=${1:-wd_lsu}
-  local run=$out/synth-$top
+  local run
+  run=$(run_of synth "$top")
   local netlist
   netlist=$(netlist_of "$run" "$top")
   [ "$top" != wd_lsu ] || netlist=$run/wd_lsu_block.v
@@ -279,7 +293,8 @@ gate() {
     sta)   timing "$@" ;;
     pnr)   pnr "$@" ;;
     signoff)
-      for unit in "$@"; do signoff "$unit"; done ;;
+      for unit in "$@"; do signoff "$unit"; done
+      bash "$root/syn/layout_report.sh" "${@/#/$out/pnr-}" ;;
     gate)  gate "$@" ;;
     *)     echo "unknown mode $mode"; exit 2 ;;
   esac

@@ -60,13 +60,37 @@ foreach corner {WC BC} {
   report_checks -path_delay min -corner $corner -digits 1
 }
 
+# ----------------------------------------------------------------------------
+# Cells and area
+# ----------------------------------------------------------------------------
+
+# Fill and tap cells are left out of the count and the area
+set block    [ord::get_db_block]
+set dbu      [$block getDbUnitsPerMicron]
+set cells    0
+set area     0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] in {CORE_SPACER CORE_WELLTAP}} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set core      [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+
 puts "=== signoff $top"
 foreach corner {WC BC} {
-  puts [format "%s  setup WNS %.1f ps  TNS %.1f ps  hold WNS %.1f ps  TNS %.1f ps" \
-    $corner [worst_slack -corner $corner -max] \
-    [total_negative_slack -corner $corner -max] \
-    [worst_slack -corner $corner -min] \
-    [total_negative_slack -corner $corner -min]]
+  puts [format "%s setup %.1f ps hold %.1f ps" $corner \
+    [worst_slack -corner $corner -max] [worst_slack -corner $corner -min]]
 }
 puts "open nets $open_nets"
-report_design_area
+puts "cells $cells"
+puts [format "area %.1f um2" $area]
+puts [format "utilization %.1f %%" [expr {100.0 * $area / $core_area}]]
+puts "=== end"
