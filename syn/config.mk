@@ -88,3 +88,8 @@ export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.55
+
+# Hold is repaired on global-route parasitics and never after detailed
+# routing, so it is repaired to 10 ps to cover the change to the extracted
+# parasitics of the final layout.
+export HOLD_SLACK_MARGIN ?= 10
