@@ -30,6 +30,13 @@ Miss handling      wd_mhu      16 MSHRs, migration, snoops, L2 port
 Registers          wd_regs     control bits, counters, bus-error log
 =================  ==========  =================================================
 
+The store queue has two build parameters, ``ENTRIES`` (default 48) for its
+entries and ``CB_DEPTH`` (default 8) for the commit-buffer entries. They allow
+the unit to be synthesized and laid out alone at reduced size, for example
+with 8 and 2 entries. Index and pointer widths stay those of the full size, so
+the ports do not change, and the block always uses the defaults. ``ENTRIES``
+must lie between the decode width and 64, and ``CB_DEPTH`` between 1 and 8.
+
 2. Cycle names
 ==============
 

@@ -19,8 +19,12 @@ module wd_binds;
   bind wd_lq wd_lq_checker #(
     .ENTRIES (ENTRIES)
   ) u_checker (.*);
-  bind wd_sq wd_sq_checker u_checker (.*);
-  bind wd_cb wd_cb_checker u_checker (.*);
+  bind wd_sq wd_sq_checker #(
+    .ENTRIES (ENTRIES)
+  ) u_checker (.*);
+  bind wd_cb wd_cb_checker #(
+    .CB_DEPTH (CB_DEPTH)
+  ) u_checker (.*);
   bind wd_sc wd_sc_checker u_checker (.*);
   bind wd_dc wd_dc_checker u_checker (.*);
   bind wd_dtlb wd_dtlb_checker u_checker (.*);
@@ -54,7 +58,7 @@ module wd_binds;
   ) u_cover_queue (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .full   (occupancy == (SQ_IDX_W + 1)'(SQ_ENTRIES)),
+    .full   (occupancy == (SQ_IDX_W + 1)'(ENTRIES)),
     .empty  (occupancy == '0)
   );
   bind wd_fed wd_cover_queue #(

@@ -1,12 +1,14 @@
 // ============================================================================
 // wd_cb_checker.sv  Commit-buffer merge, drain and FIFO assertions
 // ============================================================================
-// bind wd_cb wd_cb_checker u_checker (.*);
+// bind wd_cb wd_cb_checker #(.CB_DEPTH(CB_DEPTH)) u_checker (.*);
 
 module wd_cb_checker
   import wd_pkg::*;
   import wd_sq_pkg::*;
-(
+#(
+    parameter int unsigned CB_DEPTH = CB_ENTRIES
+) (
     // A checker reads only the fields its properties need
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk_i,
@@ -23,11 +25,11 @@ module wd_cb_checker
     input wd_buserr_t       cb_regs_buserr,
 
     // Internal state
-    input wd_cb_entry_t                  entry_q     [CB_ENTRIES],
-    input logic         [CB_ENTRIES-1:0] live,
-    input wd_cb_out_t                    out_q,
-    input logic         [   CB_FIFO_W:0] credit_q    [         2],
-    input cb_idx_t                       report_entry
+    input wd_cb_entry_t                entry_q     [CB_DEPTH],
+    input logic         [CB_DEPTH-1:0] live,
+    input wd_cb_out_t                  out_q,
+    input logic         [ CB_FIFO_W:0] credit_q    [       2],
+    input cb_idx_t                     report_entry
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -36,15 +38,15 @@ module wd_cb_checker
   // ==========================================================================
 
   // Every line has one live entry at most, so forwarding needs no age order
-  for (genvar first = 0; first < CB_ENTRIES; first++) begin : g_line_first
-    for (genvar second = first + 1; second < CB_ENTRIES; second++) begin : g_line_second
+  for (genvar first = 0; first < CB_DEPTH; first++) begin : g_line_first
+    for (genvar second = first + 1; second < CB_DEPTH; second++) begin : g_line_second
       a_one_entry_per_line :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(live[first] && live[second] && (entry_q[first].line == entry_q[second].line)));
     end
   end
 
-  for (genvar entry = 0; entry < CB_ENTRIES; entry++) begin : g_entry
+  for (genvar entry = 0; entry < CB_DEPTH; entry++) begin : g_entry
     a_pend_within_mask :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       live[entry] |-> ((entry_q[entry].pend & ~{|entry_q[entry].mask[63:56], |entry_q[entry].mask[55:48],

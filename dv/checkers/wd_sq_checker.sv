@@ -1,12 +1,14 @@
 // ============================================================================
 // wd_sq_checker.sv  Store-queue pointer, handshake and order assertions
 // ============================================================================
-// bind wd_sq wd_sq_checker u_checker (.*);
+// bind wd_sq wd_sq_checker #(.ENTRIES(ENTRIES)) u_checker (.*);
 
 module wd_sq_checker
   import wd_pkg::*;
   import wd_sq_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = SQ_ENTRIES
+) (
     // A checker reads only the fields its properties need
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk_i,
@@ -32,29 +34,31 @@ module wd_sq_checker
     input wd_commit_t                  core_sq_commit,
 
     // Internal state
-    input sq_ptr_t                          head_q,
-    input sq_ptr_t                          cmt_q,
-    input sq_ptr_t                          tail_q,
-    input logic            [    SQ_IDX_W:0] occupancy,
-    input logic            [    SQ_IDX_W:0] committed_count,
-    input logic            [    SQ_IDX_W:0] group_count,
-    input logic            [SQ_ENTRIES-1:0] live,
-    input logic            [SQ_ENTRIES-1:0] keep,
-    input wd_sq_pipe_res_t                  res_e3,
-    input logic                             res_kill,
-    input wd_sq_cmpl_t                      cmpl_stage2_q,
-    input logic                             cmpl_keep,
-    input wd_sq_entry_t                     entry_q        [SQ_ENTRIES],
-    input wd_sq_move_t                      move_q,
-    input logic                             merge_accept,
-    input logic                             cb_empty,
-    input logic                             fence_done_q,
-    input logic                             kill_any,
-    input logic                             alloc_fire,
-    input logic            [ DEC_WIDTH-1:0] slot_is_sq,
-    input sq_ptr_t         [ DEC_WIDTH-1:0] slot_ptr
+    input sq_ptr_t                         head_q,
+    input sq_ptr_t                         cmt_q,
+    input sq_ptr_t                         tail_q,
+    input logic            [   SQ_IDX_W:0] occupancy,
+    input logic            [   SQ_IDX_W:0] committed_count,
+    input logic            [   SQ_IDX_W:0] group_count,
+    input logic            [  ENTRIES-1:0] live,
+    input logic            [  ENTRIES-1:0] keep,
+    input wd_sq_pipe_res_t                 res_e3,
+    input logic                            res_kill,
+    input wd_sq_cmpl_t                     cmpl_stage2_q,
+    input logic                            cmpl_keep,
+    input wd_sq_entry_t                    entry_q        [ENTRIES],
+    input wd_sq_move_t                     move_q,
+    input logic                            merge_accept,
+    input logic                            cb_empty,
+    input logic                            fence_done_q,
+    input logic                            kill_any,
+    input logic                            alloc_fire,
+    input logic            [DEC_WIDTH-1:0] slot_is_sq,
+    input sq_ptr_t         [DEC_WIDTH-1:0] slot_ptr
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam sq_count_t ENTRY_COUNT = sq_count_t'(ENTRIES);
 
   sq_idx_t head_idx;
   sq_idx_t cmt_idx;
@@ -78,11 +82,11 @@ module wd_sq_checker
 
   a_index_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (head_idx < SQ_IDX_W'(SQ_ENTRIES)) && (cmt_idx < SQ_IDX_W'(SQ_ENTRIES))
-    && (tail_q[SQ_IDX_W-1:0] < SQ_IDX_W'(SQ_ENTRIES)));
+    (head_idx < SQ_IDX_W'(ENTRIES)) && (cmt_idx < SQ_IDX_W'(ENTRIES))
+    && (tail_q[SQ_IDX_W-1:0] < SQ_IDX_W'(ENTRIES)));
 
   a_occupancy_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= (SQ_IDX_W + 1)'(SQ_ENTRIES));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= (SQ_IDX_W + 1)'(ENTRIES));
 
   a_commit_within_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) committed_count <= occupancy);
@@ -92,7 +96,7 @@ module wd_sq_checker
 
   a_group_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_sq_dec_fire_d |-> (group_count <= (SQ_IDX_W + 1)'(SQ_ENTRIES) - occupancy));
+    core_sq_dec_fire_d |-> (group_count <= (SQ_IDX_W + 1)'(ENTRIES) - occupancy));
 
   a_flush_drops_uncommitted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rvt_sq_kill.flush |=> (tail_q == cmt_q));
@@ -118,24 +122,24 @@ module wd_sq_checker
   // The design finds survivors from the registered commit pointer and per-index
   // range checks. Check them against the plain form, which counts survivors
   // from the head after this cycle's commits.
-  sq_ptr_t                  survivor_end;
-  logic    [    SQ_IDX_W:0] survivor_count;
-  logic    [SQ_ENTRIES-1:0] live_expected;
-  logic    [SQ_ENTRIES-1:0] keep_expected;
+  sq_ptr_t               survivor_end;
+  logic    [ SQ_IDX_W:0] survivor_count;
+  logic    [ENTRIES-1:0] live_expected;
+  logic    [ENTRIES-1:0] keep_expected;
 
   always_comb begin
     if (rvt_sq_kill.flush) begin
-      survivor_end = sq_ptr_add(cmt_q, (SQ_IDX_W + 1)'(core_sq_commit.st_count));
+      survivor_end = sq_ptr_add(cmt_q, (SQ_IDX_W + 1)'(core_sq_commit.st_count), ENTRY_COUNT);
     end else begin
       survivor_end = rvt_sq_kill.tails.sq;
     end
-    survivor_count = sq_ptr_diff(survivor_end, head_q);
+    survivor_count = sq_ptr_diff(survivor_end, head_q, ENTRY_COUNT);
   end
 
   always_comb begin
-    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       logic [SQ_IDX_W:0] offset;
-      offset               = {1'b0, sq_idx_offset(SQ_IDX_W'(entry), head_idx)};
+      offset               = {1'b0, sq_idx_offset(SQ_IDX_W'(entry), head_idx, ENTRY_COUNT)};
       live_expected[entry] = offset < occupancy;
       keep_expected[entry] = live_expected[entry] & (~kill_any | (offset < survivor_count));
     end
@@ -154,7 +158,7 @@ module wd_sq_checker
   a_recover_tail_in_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (rvt_sq_kill.recover && !rvt_sq_kill.flush) |-> (sq_ptr_diff(
-      rvt_sq_kill.tails.sq, head_q
+      rvt_sq_kill.tails.sq, head_q, ENTRY_COUNT
   ) <= occupancy));
 
   a_res_kill_matches :
@@ -169,14 +173,14 @@ module wd_sq_checker
   // ==========================================================================
 
   // Completions given since each entry was allocated
-  logic [SQ_ENTRIES-1:0] reported_q;
-  logic                  commit_unreported;
+  logic [ENTRIES-1:0] reported_q;
+  logic               commit_unreported;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reported_q <= '0;
     end else begin
-      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
         if (sq_core_st_done.valid && (sq_core_st_done.sq_idx == SQ_IDX_W'(entry))) begin
           reported_q[entry] <= 1'b1;
         end
@@ -196,7 +200,7 @@ module wd_sq_checker
       /* verilator lint_off UNUSEDSIGNAL */
       sq_ptr_t ptr;
       /* verilator lint_on UNUSEDSIGNAL */
-      ptr = sq_ptr_add(cmt_q, (SQ_IDX_W + 1)'(count));
+      ptr = sq_ptr_add(cmt_q, (SQ_IDX_W + 1)'(count), ENTRY_COUNT);
       if ((count < int'(core_sq_commit.st_count)) && !reported_q[ptr[SQ_IDX_W-1:0]]) begin
         commit_unreported = 1'b1;
       end

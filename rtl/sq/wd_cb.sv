@@ -6,7 +6,8 @@ module wd_cb
   import wd_pkg::*;
   import wd_sq_pkg::*;
 #(
-    parameter bit STACK_CACHE = 1'b1
+    parameter bit          STACK_CACHE = 1'b1,
+    parameter int unsigned CB_DEPTH    = CB_ENTRIES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,31 +39,37 @@ module wd_cb
     output wd_buserr_t    cb_regs_buserr
 );
 
+  localparam int unsigned SLOT_W = (CB_DEPTH > 1) ? $clog2(CB_DEPTH) : 1;
+
   localparam int unsigned NUM_CACHES = 2;
   localparam int unsigned DC_SIDE = 0;
   localparam int unsigned SC_SIDE = 1;
+
+  if (CB_DEPTH < 1 || CB_DEPTH > 2 ** CB_IDX_W) begin : g_depth_check
+    $error("wd_cb: CB_DEPTH out of range");
+  end
 
   // ==========================================================================
   // Entry state
   // ==========================================================================
 
-  wd_cb_entry_t                  entry_q    [CB_ENTRIES];
-  wd_cb_entry_t                  entry_d    [CB_ENTRIES];
+  wd_cb_entry_t                entry_q    [CB_DEPTH];
+  wd_cb_entry_t                entry_d    [CB_DEPTH];
   // Packed so that the three whole-row readers stay on flops
-  line_data_t   [CB_ENTRIES-1:0] entry_data;
+  line_data_t   [CB_DEPTH-1:0] entry_data;
 
   // Entries that hold merged store bytes for forwarding and probes
-  logic         [CB_ENTRIES-1:0] live;
+  logic         [CB_DEPTH-1:0] live;
 
   always_comb begin
-    for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+    for (int entry = 0; entry < CB_DEPTH; entry++) begin
       live[entry] = entry_q[entry].valid & ~entry_q[entry].dropped;
     end
   end
 
   always_comb begin
     cb_sq_empty = 1'b1;
-    for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+    for (int entry = 0; entry < CB_DEPTH; entry++) begin
       if (entry_q[entry].valid) begin
         cb_sq_empty = 1'b0;
       end
@@ -73,9 +80,9 @@ module wd_cb
   // Merge
   // ==========================================================================
 
-  logic    [CB_ENTRIES-1:0] merge_match;
-  logic    [CB_ENTRIES-1:0] merge_write;
-  // Eight entries need three index bits
+  logic    [  CB_DEPTH-1:0] merge_match;
+  logic    [  CB_DEPTH-1:0] merge_write;
+  // Entry indices take the low bits
   /* verilator lint_off UNUSEDSIGNAL */
   logic    [           6:0] free_pick;
   logic    [           6:0] match_pick;
@@ -87,8 +94,8 @@ module wd_cb
   cb_idx_t                  last_merged_q;
 
   always_comb begin
-    logic [CB_ENTRIES-1:0] free_entries;
-    for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+    logic [CB_DEPTH-1:0] free_entries;
+    for (int entry = 0; entry < CB_DEPTH; entry++) begin
       merge_match[entry]  = live[entry] & (entry_q[entry].line == sq_cb_merge.line);
       free_entries[entry] = ~entry_q[entry].valid;
     end
@@ -106,7 +113,7 @@ module wd_cb
     for (int dword = 0; dword < CB_DWORDS; dword++) begin
       merge_dwords[dword] = |merge_mask[8*dword+:8];
     end
-    for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+    for (int entry = 0; entry < CB_DEPTH; entry++) begin
       merge_write[entry] = cb_sq_merge_accept & (merge_target == CB_IDX_W'(entry));
     end
   end
@@ -121,7 +128,7 @@ module wd_cb
 
   // Merged bytes take the lane of their address
   always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+    for (int entry = 0; entry < CB_DEPTH; entry++) begin
       for (int line_byte = 0; line_byte < LINE_BYTES; line_byte++) begin
         if (merge_write[entry] && merge_mask[line_byte]) begin
           entry_data[entry][8*line_byte+:8] <= sq_cb_merge.data[8*(line_byte%8)+:8];
@@ -139,7 +146,7 @@ module wd_cb
   logic                        out_load;
   logic       [   CB_FIFO_W:0] credit_q   [NUM_CACHES];
   logic       [NUM_CACHES-1:0] side_open;
-  logic       [CB_ENTRIES-1:0] drainable;
+  logic       [  CB_DEPTH-1:0] drainable;
   logic                        hold_last;
   cb_idx_t                     rr_q;
   logic                        pick_valid;
@@ -156,7 +163,7 @@ module wd_cb
     for (int side = 0; side < NUM_CACHES; side++) begin
       side_open[side] = credit_q[side] < (CB_FIFO_W + 1)'(CB_FIFO_DEPTH);
     end
-    for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+    for (int entry = 0; entry < CB_DEPTH; entry++) begin
       logic side_stack;
       side_stack = STACK_CACHE & entry_q[entry].to_stack;
       drainable[entry] = live[entry] & ~entry_q[entry].wait_wake & ~entry_q[entry].wait_free
@@ -170,10 +177,15 @@ module wd_cb
   always_comb begin
     pick_valid = 1'b0;
     pick_entry = '0;
-    for (int step = CB_ENTRIES - 1; step >= 0; step--) begin
-      cb_idx_t candidate;
-      candidate = rr_q + CB_IDX_W'(step) + 1'b1;
-      if (drainable[candidate]) begin
+    for (int step = CB_DEPTH - 1; step >= 0; step--) begin
+      logic    [CB_IDX_W:0] position;
+      cb_idx_t              candidate;
+      position = {1'b0, rr_q} + (CB_IDX_W + 1)'(step + 1);
+      if (position >= (CB_IDX_W + 1)'(CB_DEPTH)) begin
+        position = position - (CB_IDX_W + 1)'(CB_DEPTH);
+      end
+      candidate = position[CB_IDX_W-1:0];
+      if (drainable[candidate[SLOT_W-1:0]]) begin
         pick_valid = 1'b1;
         pick_entry = candidate;
       end
@@ -186,10 +198,10 @@ module wd_cb
     logic [          6:0] dw_pick;
     /* verilator lint_on UNUSEDSIGNAL */
     // A doubleword with a write in flight waits for its response
-    dw_open    = entry_q[pick_entry].pend & ~entry_q[pick_entry].flight;
+    dw_open    = entry_q[pick_entry[SLOT_W-1:0]].pend & ~entry_q[pick_entry[SLOT_W-1:0]].flight;
     dw_pick    = lowest_set64(64'(dw_open));
     pick_dw    = dw_pick[2:0];
-    pick_stack = STACK_CACHE & entry_q[pick_entry].to_stack;
+    pick_stack = STACK_CACHE & entry_q[pick_entry[SLOT_W-1:0]].to_stack;
   end
 
   assign out_load = pick_valid & (~out_q.valid | out_fire);
@@ -204,8 +216,8 @@ module wd_cb
         out_q.entry    <= pick_entry;
         out_q.dw       <= pick_dw;
         out_q.to_stack <= pick_stack;
-        out_q.paddr    <= {entry_q[pick_entry].line, pick_dw, 3'b000};
-        out_q.byte_en  <= entry_q[pick_entry].mask[8*pick_dw+:8];
+        out_q.paddr    <= {entry_q[pick_entry[SLOT_W-1:0]].line, pick_dw, 3'b000};
+        out_q.byte_en  <= entry_q[pick_entry[SLOT_W-1:0]].mask[8*pick_dw+:8];
         out_q.data     <= entry_data[pick_entry][64*pick_dw+:64];
         rr_q           <= pick_entry;
       end else if (out_fire) begin
@@ -308,30 +320,33 @@ module wd_cb
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    logic [CB_ENTRIES-1:0] reports;
-    for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+    logic [CB_DEPTH-1:0] reports;
+    for (int entry = 0; entry < CB_DEPTH; entry++) begin
       reports[entry] = entry_q[entry].report;
     end
     report_pick = lowest_set64(64'(reports));
   end
 
-  cb_idx_t report_entry;
+  // A reduced buffer reads only the low bits of the entry index
   /* verilator lint_off UNUSEDSIGNAL */
+  cb_idx_t       report_entry;
   logic    [6:0] report_byte;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Report the lowest byte the entry held
-  assign report_entry         = report_pick[CB_IDX_W-1:0];
-  assign report_byte          = lowest_set64(entry_q[report_entry].mask);
+  assign report_entry = report_pick[CB_IDX_W-1:0];
+  assign report_byte = lowest_set64(entry_q[report_entry[SLOT_W-1:0]].mask);
   assign cb_regs_buserr.valid = report_pick[6];
-  assign cb_regs_buserr.paddr = {entry_q[report_entry].line, report_byte[LINE_OFF_W-1:0]};
+  assign cb_regs_buserr.paddr = {
+    entry_q[report_entry[SLOT_W-1:0]].line, report_byte[LINE_OFF_W-1:0]
+  };
 
   // ==========================================================================
   // Entry next state
   // ==========================================================================
 
   always_comb begin
-    for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+    for (int entry = 0; entry < CB_DEPTH; entry++) begin
       entry_d[entry] = entry_q[entry];
 
       // drain pick
@@ -416,11 +431,11 @@ module wd_cb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+      for (int entry = 0; entry < CB_DEPTH; entry++) begin
         entry_q[entry] <= '0;
       end
     end else begin
-      for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+      for (int entry = 0; entry < CB_DEPTH; entry++) begin
         entry_q[entry] <= entry_d[entry];
       end
     end
@@ -431,14 +446,14 @@ module wd_cb
   // ==========================================================================
 
   for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_fwd
-    logic       [CB_ENTRIES-1:0] hit_e3;
-    logic       [CB_ENTRIES-1:0] hit_e4;
+    logic       [  CB_DEPTH-1:0] hit_e3;
+    logic       [  CB_DEPTH-1:0] hit_e4;
     dw_idx_t                     dw_e4;
     line_data_t                  line_data;
     logic       [LINE_BYTES-1:0] line_mask;
 
     always_comb begin
-      for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+      for (int entry = 0; entry < CB_DEPTH; entry++) begin
         hit_e3[entry] = live[entry]
                       & (entry_q[entry].line == lq_cb_fwd_req_e3[pipe].paddr[PALEN-1:LINE_OFF_W]);
       end
@@ -449,7 +464,7 @@ module wd_cb
         hit_e4 <= '0;
         dw_e4  <= '0;
       end else begin
-        hit_e4 <= hit_e3 & {CB_ENTRIES{lq_cb_fwd_req_e3[pipe].valid}};
+        hit_e4 <= hit_e3 & {CB_DEPTH{lq_cb_fwd_req_e3[pipe].valid}};
         dw_e4  <= lq_cb_fwd_req_e3[pipe].paddr[LINE_OFF_W-1:3];
       end
     end
@@ -458,7 +473,7 @@ module wd_cb
     always_comb begin
       line_data = '0;
       line_mask = '0;
-      for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+      for (int entry = 0; entry < CB_DEPTH; entry++) begin
         if (hit_e4[entry]) begin
           line_data = line_data | entry_data[entry];
           line_mask = line_mask | entry_q[entry].mask;
@@ -488,7 +503,7 @@ module wd_cb
       load_mask = LINE_BYTES'((65'd1 << size_bytes(eau_cb_probe_d4[probe].size)) - 65'd1) <<
           eau_cb_probe_d4[probe].paddr[LINE_OFF_W-1:0];
       cb_eau_probe_hit_d4[probe] = 1'b0;
-      for (int entry = 0; entry < CB_ENTRIES; entry++) begin
+      for (int entry = 0; entry < CB_DEPTH; entry++) begin
         if (eau_cb_probe_d4[probe].valid && live[entry]
             && entry_q[entry].line == eau_cb_probe_d4[probe].paddr[PALEN-1:LINE_OFF_W]
             && |(entry_q[entry].mask & load_mask)) begin

@@ -6,7 +6,9 @@ module wd_sq
   import wd_pkg::*;
   import wd_sq_pkg::*;
 #(
-    parameter bit STACK_CACHE = 1'b1
+    parameter bit          STACK_CACHE = 1'b1,
+    parameter int unsigned ENTRIES     = SQ_ENTRIES,
+    parameter int unsigned CB_DEPTH    = CB_ENTRIES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -84,6 +86,18 @@ module wd_sq
     output wd_buserr_t sq_regs_buserr
 );
 
+  localparam sq_count_t ENTRY_COUNT = sq_count_t'(ENTRIES);
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+
+  // ==========================================================================
+  // Size checks
+  // ==========================================================================
+
+  // A full decode group of stores must fit in an empty queue
+  if (ENTRIES < DEC_WIDTH || ENTRIES > 2 ** SQ_IDX_W) begin : g_entries_check
+    $error("wd_sq: ENTRIES out of range");
+  end
+
   // ==========================================================================
   // Reset release
   // ==========================================================================
@@ -103,25 +117,25 @@ module wd_sq
   // Pointers and entry ranges
   // ==========================================================================
 
-  sq_ptr_t                  head_q;
-  sq_ptr_t                  cmt_q;
-  sq_ptr_t                  tail_q;
-  sq_ptr_t                  head_d;
-  sq_ptr_t                  cmt_d;
-  sq_ptr_t                  tail_d;
-  logic    [    SQ_IDX_W:0] occupancy;
-  logic    [    SQ_IDX_W:0] committed_count;
-  logic                     kill_any;
-  sq_ptr_t                  kill_tail;
-  logic    [SQ_ENTRIES-1:0] live;
-  logic    [SQ_ENTRIES-1:0] keep;
-  logic    [SQ_ENTRIES-1:0] kill_mask;
+  sq_ptr_t               head_q;
+  sq_ptr_t               cmt_q;
+  sq_ptr_t               tail_q;
+  sq_ptr_t               head_d;
+  sq_ptr_t               cmt_d;
+  sq_ptr_t               tail_d;
+  logic    [ SQ_IDX_W:0] occupancy;
+  logic    [ SQ_IDX_W:0] committed_count;
+  logic                  kill_any;
+  sq_ptr_t               kill_tail;
+  logic    [ENTRIES-1:0] live;
+  logic    [ENTRIES-1:0] keep;
+  logic    [ENTRIES-1:0] kill_mask;
 
-  assign occupancy       = sq_ptr_diff(tail_q, head_q);
-  assign committed_count = sq_ptr_diff(cmt_q, head_q);
-  assign kill_any        = rvt_sq_kill.recover | rvt_sq_kill.flush;
-  assign cmt_d           = sq_ptr_add(cmt_q, {{(SQ_IDX_W - 2) {1'b0}}, core_sq_commit.st_count});
-  assign kill_tail       = rvt_sq_kill.flush ? cmt_d : rvt_sq_kill.tails.sq;
+  assign occupancy = sq_ptr_diff(tail_q, head_q, ENTRY_COUNT);
+  assign committed_count = sq_ptr_diff(cmt_q, head_q, ENTRY_COUNT);
+  assign kill_any = rvt_sq_kill.recover | rvt_sq_kill.flush;
+  assign cmt_d = sq_ptr_add(cmt_q, {{(SQ_IDX_W - 2) {1'b0}}, core_sq_commit.st_count}, ENTRY_COUNT);
+  assign kill_tail = rvt_sq_kill.flush ? cmt_d : rvt_sq_kill.tails.sq;
 
   // Commits in the flush cycle are applied first. A flush keeps the entries
   // before the registered commit pointer plus this cycle's commits counted
@@ -133,7 +147,7 @@ module wd_sq
     logic committed_before;
     logic committed_now;
     committed_before = sq_idx_in_range(idx, head, cmt);
-    committed_now    = sq_idx_offset(idx, cmt[SQ_IDX_W-1:0]) < SQ_IDX_W'(commit_count);
+    committed_now    = sq_idx_offset(idx, cmt[SQ_IDX_W-1:0], ENTRY_COUNT) < SQ_IDX_W'(commit_count);
     if (flush) begin
       return committed_before | committed_now;
     end
@@ -144,7 +158,7 @@ module wd_sq
   // searches run over live entries, and live follows the restored tail from
   // the next cycle, so a stage that took a killed entry is dropped then.
   always_comb begin
-    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       live[entry] = sq_idx_in_range(SQ_IDX_W'(entry), head_q, tail_q);
       kill_mask[entry] = kill_any & ~kill_survives(
         SQ_IDX_W'(entry),
@@ -179,9 +193,9 @@ module wd_sq
       uop = core_sq_dec_uop_d[slot];
       slot_is_sq[slot] = uop.valid & ((uop.op == OP_STORE) | (uop.op == OP_AMO) | (uop.op == OP_LR)
                                       | (uop.op == OP_SC) | (uop.op == OP_FENCE));
-      slot_ptr[slot] = sq_ptr_add(tail_q, count);
+      slot_ptr[slot] = sq_ptr_add(tail_q, count, ENTRY_COUNT);
       count = count + (SQ_IDX_W + 1)'(slot_is_sq[slot]);
-      sq_top_tail_d[slot] = sq_ptr_add(tail_q, count);
+      sq_top_tail_d[slot] = sq_ptr_add(tail_q, count, ENTRY_COUNT);
 
       sq_top_alloc_d[slot].ld_valid = 1'b0;
       sq_top_alloc_d[slot].lq_idx = '0;
@@ -205,7 +219,7 @@ module wd_sq
     group_count = count;
   end
 
-  assign sq_top_dec_ready_d = ready_en_q & (group_count <= (SQ_IDX_W + 1)'(SQ_ENTRIES) - occupancy);
+  assign sq_top_dec_ready_d = ready_en_q & (group_count <= (SQ_IDX_W + 1)'(ENTRIES) - occupancy);
 
   // A group accepted in a kill cycle is on the wrong path
   assign alloc_fire = core_sq_dec_fire_d & ~kill_any;
@@ -214,29 +228,31 @@ module wd_sq
   // Entry arrays
   // ==========================================================================
 
-  wd_sq_entry_t                     entry_q         [SQ_ENTRIES];
-  wd_sq_entry_t                     entry_d         [SQ_ENTRIES];
-  xlen_t                            vaddr_q         [SQ_ENTRIES];
-  xlen_t                            data_q          [SQ_ENTRIES];
-  wd_sq_pa_t                        pa_q            [SQ_ENTRIES];
+  wd_sq_entry_t                  entry_q         [ENTRIES];
+  wd_sq_entry_t                  entry_d         [ENTRIES];
+  xlen_t                         vaddr_q         [ENTRIES];
+  xlen_t                         data_q          [ENTRIES];
+  wd_sq_pa_t                     pa_q            [ENTRIES];
 
   // ==========================================================================
   // Store pipe
   // ==========================================================================
 
-  wd_sq_issue_wr_t                  pipe_issue_e1;
-  logic                             pipe_retry_take;
-  sq_idx_t                          pipe_retry_idx;
-  wd_sq_pipe_res_t                  res_e3;
-  logic            [SQ_ENTRIES-1:0] retry_vec;
+  wd_sq_issue_wr_t               pipe_issue_e1;
+  logic                          pipe_retry_take;
+  sq_idx_t                       pipe_retry_idx;
+  wd_sq_pipe_res_t               res_e3;
+  logic            [ENTRIES-1:0] retry_vec;
 
   always_comb begin
-    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       retry_vec[entry] = entry_q[entry].retry & live[entry];
     end
   end
 
-  wd_sq_pipe u_pipe (
+  wd_sq_pipe #(
+      .ENTRIES(ENTRIES)
+  ) u_pipe (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .sq_pipe_enable        (ready_en_q),
@@ -276,11 +292,11 @@ module wd_sq
   // killed entry is no longer live in the next cycle and is rewritten when it
   // is allocated again. Only the resolve and data-wake valids see the kill,
   // evaluated for the result's own index.
-  assign res_entry = entry_q[res_e3.idx];
+  assign res_entry = entry_q[res_e3.idx[ENTRY_W-1:0]];
   assign res_kill = kill_any & ~kill_survives(
       res_e3.idx, head_q, cmt_q, core_sq_commit.st_count, rvt_sq_kill.flush, rvt_sq_kill.tails.sq
   );
-  assign res_live = res_e3.valid & live[res_e3.idx] & ~res_entry.done;
+  assign res_live = res_e3.valid & live[res_e3.idx[ENTRY_W-1:0]] & ~res_entry.done;
   assign res_ok = res_live & ~res_e3.miss & ~res_e3.fault;
   assign res_parts_needed = res_entry.split ? 2'b11 : 2'b01;
   assign res_parts_after = res_entry.pa_valid | (res_e3.part ? 2'b10 : 2'b01);
@@ -312,15 +328,17 @@ module wd_sq
       atom_done.idx, head_q, cmt_q, core_sq_commit.st_count, rvt_sq_kill.flush, rvt_sq_kill.tails.sq
   );
 
-  wd_sq_atomic u_atomic (
+  wd_sq_atomic #(
+      .ENTRIES(ENTRIES)
+  ) u_atomic (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .ent_atom_head_valid      (occupancy != '0),
       .ent_atom_head_idx        (head_idx),
-      .ent_atom_head            (entry_q[head_idx]),
-      .ent_atom_head_vaddr      (vaddr_q[head_idx]),
-      .ent_atom_head_data       (data_q[head_idx]),
-      .ent_atom_head_line       (pa_q[head_idx].line0),
+      .ent_atom_head            (entry_q[head_idx[ENTRY_W-1:0]]),
+      .ent_atom_head_vaddr      (vaddr_q[head_idx[ENTRY_W-1:0]]),
+      .ent_atom_head_data       (data_q[head_idx[ENTRY_W-1:0]]),
+      .ent_atom_head_line       (pa_q[head_idx[ENTRY_W-1:0]].line0),
       .ent_atom_live            (live),
       .ent_atom_op_kill         (atom_done_kill),
       .cb_atom_empty            (cb_empty),
@@ -375,7 +393,7 @@ module wd_sq
 
   always_comb begin
     cmpl_stage2_d       = cmpl_stage1_q;
-    cmpl_stage2_d.valid = cmpl_stage1_q.valid & live[cmpl_stage1_q.idx];
+    cmpl_stage2_d.valid = cmpl_stage1_q.valid & live[cmpl_stage1_q.idx[ENTRY_W-1:0]];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -396,7 +414,7 @@ module wd_sq
 
   // Completion kill, as at E3. The port is arbitrated without the kill, so a
   // completion killed in this cycle leaves the port idle.
-  assign cmpl_keep = live[cmpl_stage2_q.idx] & (~kill_any | kill_survives(
+  assign cmpl_keep = live[cmpl_stage2_q.idx[ENTRY_W-1:0]] & (~kill_any | kill_survives(
       cmpl_stage2_q.idx,
       head_q,
       cmt_q,
@@ -404,7 +422,7 @@ module wd_sq
       rvt_sq_kill.flush,
       rvt_sq_kill.tails.sq
   ));
-  assign cmpl_pending = cmpl_stage2_q.valid & live[cmpl_stage2_q.idx];
+  assign cmpl_pending = cmpl_stage2_q.valid & live[cmpl_stage2_q.idx[ENTRY_W-1:0]];
 
   // The store pipe owns the completion port; the sequencer waits for a gap
   assign atom_done_accept = atom_done.valid & ~cmpl_pending;
@@ -504,7 +522,7 @@ module wd_sq
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign move_free = move_q.valid & merge_accept & move_q.last;
-  assign head_entry = entry_q[head_idx];
+  assign head_entry = entry_q[head_idx[ENTRY_W-1:0]];
 
   // Entries that never enter the buffer leave from the head once committed
   assign direct_free = ~move_q.valid & (committed_count != '0)
@@ -518,7 +536,7 @@ module wd_sq
       cand_part = 1'b1;
       cand_next = 1'b0;
     end else if (move_q.valid) begin
-      cand_idx  = sq_idx_next(move_q.idx);
+      cand_idx  = sq_idx_next(move_q.idx, ENTRY_COUNT);
       cand_part = 1'b0;
       cand_next = 1'b1;
     end else begin
@@ -526,7 +544,7 @@ module wd_sq
       cand_part = 1'b0;
       cand_next = 1'b0;
     end
-    cand_entry = entry_q[cand_idx];
+    cand_entry = entry_q[cand_idx[ENTRY_W-1:0]];
   end
 
   always_comb begin
@@ -536,17 +554,17 @@ module wd_sq
                          & (cand_entry.kind == SQ_STORE) & ~cand_entry.nc;
       move_d.idx = cand_idx;
       move_d.merge.to_stack = cand_entry.to_stack;
-      move_d.merge.data = data_q[cand_idx];
+      move_d.merge.data = data_q[cand_idx[ENTRY_W-1:0]];
       if (cand_part) begin
         move_d.last       = 1'b1;
-        move_d.merge.line = pa_q[cand_idx].line1;
+        move_d.merge.line = pa_q[cand_idx[ENTRY_W-1:0]].line1;
         move_d.merge.dw   = '0;
-        move_d.merge.mask = {8'b0, pa_q[cand_idx].mask1};
+        move_d.merge.mask = {8'b0, pa_q[cand_idx[ENTRY_W-1:0]].mask1};
       end else begin
         move_d.last       = ~cand_entry.split;
-        move_d.merge.line = pa_q[cand_idx].line0;
-        move_d.merge.dw   = pa_q[cand_idx].dw0;
-        move_d.merge.mask = pa_q[cand_idx].mask0;
+        move_d.merge.line = pa_q[cand_idx[ENTRY_W-1:0]].line0;
+        move_d.merge.dw   = pa_q[cand_idx[ENTRY_W-1:0]].dw0;
+        move_d.merge.mask = pa_q[cand_idx[ENTRY_W-1:0]].mask0;
       end
       move_d.merge.valid = move_d.valid;
     end
@@ -561,7 +579,8 @@ module wd_sq
   end
 
   wd_cb #(
-      .STACK_CACHE(STACK_CACHE)
+      .STACK_CACHE(STACK_CACHE),
+      .CB_DEPTH   (CB_DEPTH)
   ) u_cb (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -587,14 +606,14 @@ module wd_sq
   // Pointer update
   // ==========================================================================
 
-  assign head_d = entry_free ? sq_ptr_add(head_q, (SQ_IDX_W + 1)'(1)) : head_q;
+  assign head_d = entry_free ? sq_ptr_add(head_q, (SQ_IDX_W + 1)'(1), ENTRY_COUNT) : head_q;
 
   always_comb begin
     tail_d = tail_q;
     if (kill_any) begin
       tail_d = kill_tail;
     end else if (alloc_fire) begin
-      tail_d = sq_ptr_add(tail_q, group_count);
+      tail_d = sq_ptr_add(tail_q, group_count, ENTRY_COUNT);
     end
   end
 
@@ -615,7 +634,7 @@ module wd_sq
   // ==========================================================================
 
   always_comb begin
-    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       entry_d[entry] = entry_q[entry];
 
       if (pipe_issue_e1.valid && pipe_issue_e1.idx == SQ_IDX_W'(entry)) begin
@@ -676,11 +695,11 @@ module wd_sq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
         entry_q[entry] <= '0;
       end
     end else begin
-      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
         entry_q[entry] <= entry_d[entry];
       end
     end
@@ -698,7 +717,7 @@ module wd_sq
   assign part1_mask = pair_mask(3'd0, res_e3.bytes);
 
   always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       if (pipe_issue_e1.valid && pipe_issue_e1.idx == SQ_IDX_W'(entry)) begin
         vaddr_q[entry] <= pipe_issue_e1.vaddr;
         data_q[entry]  <= pipe_issue_e1.data;
@@ -719,14 +738,14 @@ module wd_sq
   // Forwarding
   // ==========================================================================
 
-  logic [SQ_ENTRIES-1:0] cover0;
-  logic [SQ_ENTRIES-1:0] cover1;
-  logic [SQ_ENTRIES-1:0] data_ready;
+  logic [ENTRIES-1:0] cover0;
+  logic [ENTRIES-1:0] cover1;
+  logic [ENTRIES-1:0] data_ready;
 
   // Atomics cover their bytes with no data until they perform; device
   // stores are never forwarded.
   always_comb begin
-    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       wd_sq_entry_t state;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -741,7 +760,9 @@ module wd_sq
   end
 
   for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_fwd
-    wd_sq_fwd u_fwd (
+    wd_sq_fwd #(
+        .ENTRIES(ENTRIES)
+    ) u_fwd (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .lq_sq_fwd_req_e3(lq_sq_fwd_req_e3[pipe]),

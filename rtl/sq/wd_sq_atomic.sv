@@ -5,22 +5,24 @@
 module wd_sq_atomic
   import wd_pkg::*;
   import wd_sq_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = SQ_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Store-queue head
-    input logic                          ent_atom_head_valid,
-    input sq_idx_t                       ent_atom_head_idx,
+    input logic                       ent_atom_head_valid,
+    input sq_idx_t                    ent_atom_head_idx,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wd_sq_entry_t                  ent_atom_head,
+    input wd_sq_entry_t               ent_atom_head,
     /* verilator lint_on UNUSEDSIGNAL */
-    input xlen_t                         ent_atom_head_vaddr,
-    input xlen_t                         ent_atom_head_data,
-    input line_addr_t                    ent_atom_head_line,
-    input logic         [SQ_ENTRIES-1:0] ent_atom_live,
-    input logic                          ent_atom_op_kill,
-    input logic                          cb_atom_empty,
+    input xlen_t                      ent_atom_head_vaddr,
+    input xlen_t                      ent_atom_head_data,
+    input line_addr_t                 ent_atom_head_line,
+    input logic         [ENTRIES-1:0] ent_atom_live,
+    input logic                       ent_atom_op_kill,
+    input logic                       cb_atom_empty,
 
     // Core
     // Only the oldest tag is used here
@@ -53,6 +55,8 @@ module wd_sq_atomic
     output wd_st_data_t atom_ent_data_wake,
     input  logic        ent_atom_data_wake_accept
 );
+
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
 
   // ==========================================================================
   // States
@@ -126,7 +130,7 @@ module wd_sq_atomic
   logic op_live;
   logic op_keep;
 
-  assign op_live = ent_atom_live[op_q.idx] & ~squashed_q;
+  assign op_live = ent_atom_live[op_q.idx[ENTRY_W-1:0]] & ~squashed_q;
   assign op_keep = op_live & ~ent_atom_op_kill;
 
   // ==========================================================================

@@ -5,7 +5,9 @@
 module wd_sq_fwd
   import wd_pkg::*;
   import wd_sq_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = SQ_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -13,31 +15,34 @@ module wd_sq_fwd
     output wd_fwd_rsp_t sq_lq_fwd_rsp_e4,
 
     // Entry view
-    input sq_ptr_t                    ent_fwd_head,
-    input wd_sq_pa_t                  ent_fwd_pa    [SQ_ENTRIES],
-    input logic      [SQ_ENTRIES-1:0] ent_fwd_cover0,
-    input logic      [SQ_ENTRIES-1:0] ent_fwd_cover1,
-    input xlen_t                      ent_fwd_data  [SQ_ENTRIES],
-    input logic      [SQ_ENTRIES-1:0] ent_fwd_ready,
+    input sq_ptr_t                 ent_fwd_head,
+    input wd_sq_pa_t               ent_fwd_pa    [ENTRIES],
+    input logic      [ENTRIES-1:0] ent_fwd_cover0,
+    input logic      [ENTRIES-1:0] ent_fwd_cover1,
+    input xlen_t                   ent_fwd_data  [ENTRIES],
+    input logic      [ENTRIES-1:0] ent_fwd_ready,
 
     // Commit-buffer bytes for the same window
     input wd_cb_fwd_t cb_fwd_bytes_e4
 );
 
+  localparam sq_count_t ENTRY_COUNT = sq_count_t'(ENTRIES);
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+
   // ==========================================================================
   // E3 window and age
   // ==========================================================================
 
-  line_addr_t                  load_line;
-  dw_idx_t                     load_dw;
-  dw_idx_t                     load_dw_next;
-  logic                        window_hi_in_line;
-  logic       [    SQ_IDX_W:0] older_count;
-  logic       [    SQ_IDX_W:0] span;
-  sq_idx_t                     tail_idx;
-  logic       [SQ_ENTRIES-1:0] older;
-  logic       [SQ_ENTRIES-1:0] below_tail;
-  logic       [SQ_ENTRIES-1:0] above_tail;
+  line_addr_t               load_line;
+  dw_idx_t                  load_dw;
+  dw_idx_t                  load_dw_next;
+  logic                     window_hi_in_line;
+  logic       [ SQ_IDX_W:0] older_count;
+  logic       [ SQ_IDX_W:0] span;
+  sq_idx_t                  tail_idx;
+  logic       [ENTRIES-1:0] older;
+  logic       [ENTRIES-1:0] below_tail;
+  logic       [ENTRIES-1:0] above_tail;
 
   assign load_line         = lq_sq_fwd_req_e3.paddr[PALEN-1:LINE_OFF_W];
   assign load_dw           = lq_sq_fwd_req_e3.paddr[LINE_OFF_W-1:3];
@@ -46,13 +51,13 @@ module wd_sq_fwd
   assign tail_idx          = lq_sq_fwd_req_e3.sq_tail[SQ_IDX_W-1:0];
 
   // Once the head has passed the load's tail, no store-queue entry is older
-  assign span              = sq_ptr_diff(lq_sq_fwd_req_e3.sq_tail, ent_fwd_head);
-  assign older_count       = (span > (SQ_IDX_W + 1)'(SQ_ENTRIES)) ? '0 : span;
+  assign span              = sq_ptr_diff(lq_sq_fwd_req_e3.sq_tail, ent_fwd_head, ENTRY_COUNT);
+  assign older_count       = (span > (SQ_IDX_W + 1)'(ENTRIES)) ? '0 : span;
 
   always_comb begin
-    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-      older[entry] = {1'b0, sq_idx_offset(SQ_IDX_W'(entry), ent_fwd_head[SQ_IDX_W-1:0])} <
-          older_count;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      older[entry] = {1'b0, sq_idx_offset(SQ_IDX_W'(entry), ent_fwd_head[SQ_IDX_W-1:0],
+                                          ENTRY_COUNT)} < older_count;
       below_tail[entry] = SQ_IDX_W'(entry) < tail_idx;
       above_tail[entry] = ~below_tail[entry];
     end
@@ -62,10 +67,10 @@ module wd_sq_fwd
   // E3 byte cover per entry
   // ==========================================================================
 
-  logic [SQ_ENTRIES-1:0][WINDOW_BYTES-1:0] byte_cover;
+  logic [ENTRIES-1:0][WINDOW_BYTES-1:0] byte_cover;
 
   always_comb begin
-    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       logic            line0_hit;
       logic            line1_hit;
       logic      [7:0] lo_bytes;
@@ -107,10 +112,10 @@ module wd_sq_fwd
 
   always_comb begin
     for (int window_byte = 0; window_byte < WINDOW_BYTES; window_byte++) begin
-      logic [SQ_ENTRIES-1:0] writers;
-      logic [           6:0] pick_low;
-      logic [           6:0] pick_high;
-      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      logic [ENTRIES-1:0] writers;
+      logic [        6:0] pick_low;
+      logic [        6:0] pick_high;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
         writers[entry] = byte_cover[entry][window_byte];
       end
       // Entries below the tail index are younger than the wrapped ones above it
@@ -172,8 +177,8 @@ module wd_sq_fwd
     for (int window_byte = 0; window_byte < WINDOW_BYTES; window_byte++) begin
       xlen_t entry_data;
       logic  entry_ready;
-      entry_data  = ent_fwd_data[pick_idx_e4[window_byte]];
-      entry_ready = ent_fwd_ready[pick_idx_e4[window_byte]];
+      entry_data  = ent_fwd_data[pick_idx_e4[window_byte][ENTRY_W-1:0]];
+      entry_ready = ent_fwd_ready[pick_idx_e4[window_byte][ENTRY_W-1:0]];
       if (pick_hit_e4[window_byte]) begin
         byte_valid[window_byte]     = entry_ready;
         byte_waits[window_byte]     = ~entry_ready & needed_e4[window_byte];

@@ -5,7 +5,9 @@
 module wd_sq_pipe
   import wd_pkg::*;
   import wd_sq_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = SQ_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -15,10 +17,10 @@ module wd_sq_pipe
     output logic         sq_core_st_issue_ready,
 
     // Entry view
-    input wd_sq_entry_t                  ent_pipe_ctrl [SQ_ENTRIES],
-    input xlen_t                         ent_pipe_vaddr[SQ_ENTRIES],
-    input logic         [SQ_ENTRIES-1:0] ent_pipe_live,
-    input logic         [SQ_ENTRIES-1:0] ent_pipe_retry,
+    input wd_sq_entry_t               ent_pipe_ctrl [ENTRIES],
+    input xlen_t                      ent_pipe_vaddr[ENTRIES],
+    input logic         [ENTRIES-1:0] ent_pipe_live,
+    input logic         [ENTRIES-1:0] ent_pipe_retry,
 
     // Entry updates
     output wd_sq_issue_wr_t pipe_ent_issue_e1,
@@ -31,6 +33,8 @@ module wd_sq_pipe
     input  wd_dtlb_rsp_t dtlb_sq_rsp,
     input  logic         dtlb_sq_wake
 );
+
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
 
   // ==========================================================================
   // Stage registers
@@ -68,7 +72,7 @@ module wd_sq_pipe
   logic         [3:0] issue_bytes0;
   logic         [2:0] issue_low_mask;
 
-  assign issue_entry = ent_pipe_ctrl[core_sq_st_issue.sq_idx];
+  assign issue_entry = ent_pipe_ctrl[core_sq_st_issue.sq_idx[ENTRY_W-1:0]];
   assign issue_vaddr      = core_sq_st_issue.base + {{(XLEN - IMM_W){core_sq_st_issue.imm[IMM_W-1]}},
                                                      core_sq_st_issue.imm};
   assign issue_size_bytes = size_bytes(issue_entry.size);
@@ -77,7 +81,7 @@ module wd_sq_pipe
   assign issue_bytes0 = issue_cross ? 4'(7'd64 - {1'b0, issue_vaddr[5:0]}) : issue_size_bytes;
   assign issue_low_mask = issue_size_bytes[2:0] - 3'd1;
 
-  assign pipe_ent_issue_e1.valid = issue_fire_e1 & ent_pipe_live[core_sq_st_issue.sq_idx];
+  assign pipe_ent_issue_e1.valid = issue_fire_e1 & ent_pipe_live[core_sq_st_issue.sq_idx[ENTRY_W-1:0]];
   assign pipe_ent_issue_e1.idx = core_sq_st_issue.sq_idx;
   assign pipe_ent_issue_e1.vaddr = issue_vaddr;
   assign pipe_ent_issue_e1.data = rotate_to_lane(core_sq_st_issue.data, issue_vaddr[2:0]);
@@ -104,8 +108,8 @@ module wd_sq_pipe
   assign pipe_ent_retry_take = retry_pick[6] & ~slot_busy & ~issue_fire_e1;
   assign pipe_ent_retry_idx = retry_idx;
 
-  assign retry_entry = ent_pipe_ctrl[retry_idx];
-  assign retry_vaddr = ent_pipe_vaddr[retry_idx];
+  assign retry_entry = ent_pipe_ctrl[retry_idx[ENTRY_W-1:0]];
+  assign retry_vaddr = ent_pipe_vaddr[retry_idx[ENTRY_W-1:0]];
   assign retry_size_bytes = size_bytes(retry_entry.size);
   assign retry_end = {1'b0, retry_vaddr[5:0]} + {3'b0, retry_size_bytes};
   assign retry_bytes0 = retry_entry.split ? 4'(7'd64 - {1'b0, retry_vaddr[5:0]}) : retry_size_bytes;
@@ -121,13 +125,13 @@ module wd_sq_pipe
   /* verilator lint_on UNUSEDSIGNAL */
   logic [3:0] e2_size_bytes;
 
-  assign e2_entry      = ent_pipe_ctrl[e2_q.idx];
+  assign e2_entry      = ent_pipe_ctrl[e2_q.idx[ENTRY_W-1:0]];
   assign e2_size_bytes = size_bytes(e2_entry.size);
 
   always_comb begin
     e2_d = '0;
     if (slot_busy) begin
-      e2_d.valid      = ent_pipe_live[e2_q.idx];
+      e2_d.valid      = ent_pipe_live[e2_q.idx[ENTRY_W-1:0]];
       e2_d.idx        = e2_q.idx;
       e2_d.part       = 1'b1;
       e2_d.then_part1 = 1'b0;
@@ -136,7 +140,7 @@ module wd_sq_pipe
       e2_d.vaddr      = {e2_q.vaddr[XLEN-1:LINE_OFF_W] + 1'b1, {LINE_OFF_W{1'b0}}};
       e2_d.bytes      = e2_size_bytes - e2_q.bytes;
     end else if (issue_fire_e1) begin
-      e2_d.valid      = ent_pipe_live[core_sq_st_issue.sq_idx];
+      e2_d.valid      = ent_pipe_live[core_sq_st_issue.sq_idx[ENTRY_W-1:0]];
       e2_d.idx        = core_sq_st_issue.sq_idx;
       e2_d.part       = 1'b0;
       e2_d.then_part1 = issue_cross & (issue_entry.kind == SQ_STORE);
@@ -173,7 +177,7 @@ module wd_sq_pipe
   // was killed in the previous cycle is dropped here and at E3.
   logic e2_live;
 
-  assign e2_live              = e2_q.valid & ent_pipe_live[e2_q.idx];
+  assign e2_live              = e2_q.valid & ent_pipe_live[e2_q.idx[ENTRY_W-1:0]];
   assign sq_dtlb_req.valid    = e2_live & ~(e2_atomic & e2_q.misaligned);
   assign sq_dtlb_req.vaddr    = e2_q.vaddr;
   assign sq_dtlb_req.is_store = e2_q.kind != SQ_LR;

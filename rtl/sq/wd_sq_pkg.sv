@@ -12,7 +12,6 @@ package wd_sq_pkg;
 
   // Each module of the unit uses a subset
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned SQ_PTR_SPAN = 2 * SQ_ENTRIES;
   localparam int unsigned CB_IDX_W = 3;
   localparam int unsigned CB_DWORDS = LINE_BYTES / 8;
   localparam int unsigned CB_FIFO_DEPTH = 8;
@@ -22,6 +21,7 @@ package wd_sq_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [CB_IDX_W-1:0] cb_idx_t;
+  typedef logic [SQ_IDX_W:0] sq_count_t;
   typedef logic [2:0] dw_idx_t;
 
   // ==========================================================================
@@ -190,44 +190,46 @@ package wd_sq_pkg;
   // Pointer arithmetic
   // ==========================================================================
 
-  // Pointers count 0..2*SQ_ENTRIES-1 as wrap*SQ_ENTRIES + index
-  function automatic logic [SQ_IDX_W:0] sq_ptr_pos(sq_ptr_t ptr);
-    return ptr[SQ_IDX_W] ? {1'b0, ptr[SQ_IDX_W-1:0]} + (SQ_IDX_W + 1)'(SQ_ENTRIES)
-                         : {1'b0, ptr[SQ_IDX_W-1:0]};
+  // Pointers count 0..2*entries-1 as wrap*entries + index. The entry count
+  // is an argument so that a reduced-size store queue keeps the index width.
+  function automatic logic [SQ_IDX_W:0] sq_ptr_pos(sq_ptr_t ptr, sq_count_t entries);
+    return ptr[SQ_IDX_W] ? {1'b0, ptr[SQ_IDX_W-1:0]} + entries : {1'b0, ptr[SQ_IDX_W-1:0]};
   endfunction
 
   // Distance from b forward to a, modulo the pointer span
-  function automatic logic [SQ_IDX_W:0] sq_ptr_diff(sq_ptr_t a, sq_ptr_t b);
+  function automatic logic [SQ_IDX_W:0] sq_ptr_diff(sq_ptr_t a, sq_ptr_t b, sq_count_t entries);
     logic [SQ_IDX_W+1:0] pos_a;
     logic [SQ_IDX_W+1:0] pos_b;
     logic [SQ_IDX_W+1:0] diff;
-    pos_a = {1'b0, sq_ptr_pos(a)};
-    pos_b = {1'b0, sq_ptr_pos(b)};
+    pos_a = {1'b0, sq_ptr_pos(a, entries)};
+    pos_b = {1'b0, sq_ptr_pos(b, entries)};
     diff  = pos_a - pos_b;
     if (pos_a < pos_b) begin
-      diff = diff + (SQ_IDX_W + 2)'(SQ_PTR_SPAN);
+      diff = diff + {entries, 1'b0};
     end
     return diff[SQ_IDX_W:0];
   endfunction
 
-  function automatic sq_ptr_t sq_ptr_add(sq_ptr_t ptr, logic [SQ_IDX_W:0] count);
+  function automatic sq_ptr_t sq_ptr_add(sq_ptr_t ptr, logic [SQ_IDX_W:0] count,
+                                         sq_count_t entries);
     logic [SQ_IDX_W:0] sum;
     logic              wrap;
     sum  = {1'b0, ptr[SQ_IDX_W-1:0]} + count;
     wrap = ptr[SQ_IDX_W];
-    if (sum >= (SQ_IDX_W + 1)'(SQ_ENTRIES)) begin
-      sum  = sum - (SQ_IDX_W + 1)'(SQ_ENTRIES);
+    if (sum >= entries) begin
+      sum  = sum - entries;
       wrap = ~wrap;
     end
     return {wrap, sum[SQ_IDX_W-1:0]};
   endfunction
 
   // Position of an index counted from the head index
-  function automatic logic [SQ_IDX_W-1:0] sq_idx_offset(sq_idx_t idx, sq_idx_t head);
+  function automatic logic [SQ_IDX_W-1:0] sq_idx_offset(sq_idx_t idx, sq_idx_t head,
+                                                        sq_count_t entries);
     logic [SQ_IDX_W:0] diff;
     diff = {1'b0, idx} - {1'b0, head};
     if (idx < head) begin
-      diff = diff + (SQ_IDX_W + 1)'(SQ_ENTRIES);
+      diff = diff + entries;
     end
     return diff[SQ_IDX_W-1:0];
   endfunction
@@ -246,8 +248,8 @@ package wd_sq_pkg;
     return at_or_after_first;
   endfunction
 
-  function automatic sq_idx_t sq_idx_next(sq_idx_t idx);
-    return (idx == SQ_IDX_W'(SQ_ENTRIES - 1)) ? '0 : idx + 1'b1;
+  function automatic sq_idx_t sq_idx_next(sq_idx_t idx, sq_count_t entries);
+    return ({1'b0, idx} == entries - 1'b1) ? '0 : idx + 1'b1;
   endfunction
 
   // ==========================================================================
