@@ -35,6 +35,8 @@ endif
 # every unit at full size. A unit without a line here is laid out at full
 # size. A sizing trial may set WD_REDUCED_<unit> in the environment.
 WD_REDUCED_wd_rvt        ?= TRACK_ALL_GPRS 0 NUM_CKPT 4
+WD_REDUCED_wd_lq         ?= ENTRIES 8
+WD_REDUCED_wd_sq         ?= ENTRIES 4 CB_DEPTH 1
 
 ifeq ($(WD_REDUCED),1)
 ifneq ($(WD_REDUCED_$(WD_TOP)),)

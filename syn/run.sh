@@ -21,7 +21,7 @@ export NUM_CORES=${NUM_CORES:-3}
 # Units laid out one by one, since the full block is far past 40,000 cells.
 # A unit past 40,000 cells is laid out at the reduced size that syn/config.mk
 # gives it, and one with no reduced size yet is left out of this list.
-PNR_UNITS=(wd_rvt wd_regs)
+PNR_UNITS=(wd_lq wd_sq wd_regs)
 
 # ----------------------------------------------------------------------------
 # Snapshot
