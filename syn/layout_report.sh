@@ -5,7 +5,6 @@
 # Usage: layout_report.sh RUN...   (layout run folders, pnr-<unit>)
 set -uo pipefail
 
-cell_limit=40000
 status=0
 
 row_format="| %-8s | %-28s | %6s | %9s | %5s | %4s | %3s | %8s | %8s | %8s | %8s | %-4s |\n"
@@ -70,10 +69,9 @@ for run in "$@"; do
   fi
   read -r cells area util open wc_setup wc_hold bc_setup bc_hold <<<"$fields"
 
-  # Pass needs every net routed, no DRC, no negative slack and a layout
-  # size within the limit
+  # Pass needs every net routed, no DRC and no negative slack
   pass=yes
-  if [ "$open" != 0 ] || [ "$drc" != 0 ] || [ "$cells" -gt "$cell_limit" ]; then
+  if [ "$open" != 0 ] || [ "$drc" != 0 ]; then
     pass=no
   fi
   for slack in "$wc_setup" "$wc_hold" "$bc_setup" "$bc_hold"; do

@@ -20,7 +20,9 @@ export NUM_CORES=${NUM_CORES:-3}
 
 # Units laid out one by one, since the full block is far past 40,000 cells.
 # A unit past 40,000 cells is laid out at the reduced size that syn/config.mk
-# gives it, and one with no reduced size yet is left out of this list.
+# gives it. The tracker is left out because its smallest build is still far
+# past that size, and so are the units with no reduced size yet (miss
+# handling, early address unit, stack cache, DTLB and data cache).
 PNR_UNITS=(wd_lq wd_sq wd_regs)
 
 # ----------------------------------------------------------------------------
