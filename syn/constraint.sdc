@@ -32,18 +32,25 @@ set in_min_delay   35
 # written.
 set out_min_delay  -25
 
+# The launching and capturing flops on the far side hang off the same clock
+# tree as the unit's own, so the port delays are taken from the clock
+# arrival at one of the unit's flops. That is the ideal edge before clock
+# tree synthesis and the insertion delay of each corner after it. Taken from
+# the ideal edge instead, every input would look short by the whole
+# insertion delay and be padded with that much hold buffering.
 set reset_port     [get_ports rst_ni]
 set data_inputs    [delete_from_list [all_inputs -no_clocks] $reset_port]
+set io_reference   [lindex [all_registers -clock_pins] 0]
 
-set_input_delay  -clock clk_i -max $io_max_delay  $data_inputs
-set_input_delay  -clock clk_i -min $in_min_delay  $data_inputs
-set_output_delay -clock clk_i -max $io_max_delay  [all_outputs]
-set_output_delay -clock clk_i -min $out_min_delay [all_outputs]
+set_input_delay  -reference_pin $io_reference -max $io_max_delay  $data_inputs
+set_input_delay  -reference_pin $io_reference -min $in_min_delay  $data_inputs
+set_output_delay -reference_pin $io_reference -max $io_max_delay  [all_outputs]
+set_output_delay -reference_pin $io_reference -min $out_min_delay [all_outputs]
 
 # The reset is released by the synchronizer flop of the core, so it takes
 # the same launch figures as a data input.
-set_input_delay  -clock clk_i -max $io_max_delay  $reset_port
-set_input_delay  -clock clk_i -min $in_min_delay  $reset_port
+set_input_delay  -reference_pin $io_reference -max $io_max_delay  $reset_port
+set_input_delay  -reference_pin $io_reference -min $in_min_delay  $reset_port
 
 # ----------------------------------------------------------------------------
 # Exceptions
