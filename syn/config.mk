@@ -35,8 +35,9 @@ endif
 # every unit at full size. A unit without a line here is laid out at full
 # size. A sizing trial may set WD_REDUCED_<unit> in the environment.
 #
-# Synthesized at these sizes, the tracker has 116,813 cells and the load
-# queue 50,195. Both are their smallest builds.
+# Synthesized at these sizes, the tracker has 116,813 cells, the load queue
+# 50,195 and the store queue 27,657. The tracker and the load queue are at
+# their smallest builds.
 WD_REDUCED_wd_rvt        ?= TRACK_ALL_GPRS 0 NUM_CKPT 1
 WD_REDUCED_wd_lq         ?= ENTRIES 8
 WD_REDUCED_wd_sq         ?= ENTRIES 4 CB_DEPTH 1
