@@ -27,6 +27,28 @@ export VERILOG_TOP_PARAMS = TRACK_ALL_GPRS 1 STACK_CACHE 1 FED 1
 endif
 
 # ----------------------------------------------------------------------------
+# Reduced sizes for the layout
+# ----------------------------------------------------------------------------
+
+# A unit past 40,000 cells at full size is laid out with these overrides of
+# its own parameters. syn/run.sh pnr sets WD_REDUCED, and make synth leaves
+# every unit at full size. A unit without a line here is laid out at full
+# size. A sizing trial may set WD_REDUCED_<unit> in the environment.
+#
+# Synthesized at these sizes, the tracker has 116,813 cells, the load queue
+# 50,195 and the store queue 27,657. The tracker and the load queue are at
+# their smallest builds.
+WD_REDUCED_wd_rvt        ?= TRACK_ALL_GPRS 0 NUM_CKPT 1
+WD_REDUCED_wd_lq         ?= ENTRIES 8
+WD_REDUCED_wd_sq         ?= ENTRIES 4 CB_DEPTH 1
+
+ifeq ($(WD_REDUCED),1)
+ifneq ($(WD_REDUCED_$(WD_TOP)),)
+export VERILOG_TOP_PARAMS = $(WD_REDUCED_$(WD_TOP))
+endif
+endif
+
+# ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 
@@ -72,3 +94,8 @@ export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.55
+
+# Hold is repaired on global-route parasitics and never after detailed
+# routing, so it is repaired to 10 ps to cover the change to the extracted
+# parasitics of the final layout.
+export HOLD_SLACK_MARGIN ?= 10
