@@ -32,10 +32,11 @@ The block has one clock, ``clk_i``, with a 2.5 ns target at the ASAP7 slow
 corner, and one active-low asynchronous reset, ``rst_ni``, which must be
 released synchronously to ``clk_i``. There is a single clock and reset domain.
 
-While ``rst_ni`` is low every ready and valid output is low and no port
-accepts a transfer. Inputs without a handshake (writeback, commit, flush,
-recovery, L2 responses) are ignored. Reset has the following effect on each
-unit.
+While ``rst_ni`` is low every ready and valid output is low and no port accepts
+a transfer. This includes the ``valid`` field of every output struct,
+``lsu_core_sfence_done`` and ``lsu_core_buserr_irq``. Inputs without a
+handshake (writeback, commit, flush, recovery, L2 responses) are ignored. Reset
+has the following effect on each unit.
 
 ===================  ==========================================================
 Unit                 State after reset
@@ -50,7 +51,7 @@ Stack cache          every line invalid, LRU cleared
 Data cache           every line invalid, LRU cleared, no reservation
 DTLB                 empty, no walk in flight
 Miss handling        every MSHR, writeback and migration buffer free
-Registers            control bits at their reset values, counters zero
+Registers            fields at the reset values of section 9, counters zero
 ===================  ==========================================================
 
 RAM contents are not reset, and no RAM is read before a fill writes it. Ready
@@ -107,6 +108,7 @@ Field         Meaning
 valid         the slot holds a uop, valid slots are contiguous from slot 0
 op            class of the uop, section 4.1
 branch        the uop takes a checkpoint (``ckpt_id``)
+ckpt_id       checkpoint the branch writes (0 to 23), free among live checkpoints
 rd rs1 rs2    integer register numbers (rd of an FP load is ignored)
 imm           sign-extended immediate: the I or S immediate, or the U immediate
               already shifted (lui, auipc)
@@ -133,22 +135,28 @@ which carry ``fp``.
 3.2 Elimination and claim
 -------------------------
 
-==================  ===  ===========  ===========================================================
-Signal              Dir  Type         Meaning
-==================  ===  ===========  ===========================================================
-lsu_core_elim_t2    out  wd_elim_t    cycle D+2: result of a trackable ALU uop whose result is known
-lsu_core_claim_d4   out  wd_claim_t   cycle D+4: for each load of the group, whether the LSU owns it
-==================  ===  ===========  ===========================================================
+The block reports eliminations and claims on the two ports below.
+
+====================  ===  ==========  ===========================================================
+Signal                Dir  Type        Meaning
+====================  ===  ==========  ===========================================================
+lsu_core_elim_t2[4]   out  wd_elim_t   cycle D+2: result of a trackable ALU uop whose result is known
+lsu_core_claim_d4[4]  out  wd_claim_t  cycle D+4: for each load of the group, whether the LSU owns it
+====================  ===  ==========  ===========================================================
 
 An eliminated uop is written by the core with the given value and is never
-executed. An elimination or claim that names a uop squashed in the same cycle
-is ignored by the core. In the reduced tracking build an addi whose rd is not
-tracked may still be eliminated. A claimed load is never scheduled by the core, and its result
+executed. No uop is eliminated while ``CTRL.ELIM_EN`` is clear. An elimination
+or claim that names a uop squashed in the same cycle is ignored by the core. In
+the reduced tracking build an addi whose rd is not tracked may still be
+eliminated. A claimed load is never scheduled by the core, and its result
 arrives on a result port. An unclaimed load is issued by the core on a load
 issue port.
 
 3.3 Issue
 ---------
+
+The core issues unclaimed loads and every store-queue uop with an address on
+the ports below.
 
 ========================  ===  =============  ====================================
 Signal                    Dir  Type           Meaning
@@ -167,6 +175,8 @@ transfer, for a uop squashed in that cycle.
 
 3.4 Results and store completion
 --------------------------------
+
+Load results and store completions leave on the ports below.
 
 ========================  ===  ============  =====================================
 Signal                    Dir  Type          Meaning
@@ -192,6 +202,9 @@ never given for a uop in or after the cycle in which it is squashed.
 
 3.5 Writeback, commit, recovery and flush
 -----------------------------------------
+
+The core reports execution, commit and squashes on the ports below, and the
+block asks for replays on ``lsu_core_replay``.
 
 =====================  ===  ============  ============================================================
 Signal                 Dir  Type          Meaning
@@ -283,6 +296,8 @@ uop has returned its result or its exception and committed.
 3.7 System and registers
 ------------------------
 
+The system state, TLB maintenance and register access use the ports below.
+
 ======================  ===  ============  ==========================================================
 Signal                  Dir  Type          Meaning
 ======================  ===  ============  ==========================================================
@@ -307,6 +322,8 @@ until that uop is squashed.
 3.8 Page walk
 -------------
 
+DTLB misses are walked through the ports below.
+
 ==================  ===  ============  ====================================================
 Signal              Dir  Type          Meaning
 ==================  ===  ============  ====================================================
@@ -328,15 +345,15 @@ The L2 port has five valid/ready channels, shown below.
 Signal                 Dir  Type          Meaning
 =====================  ===  ============  =====================================================
 lsu_l2_req             out  wd_l2_req_t   GetS, GetM (S hint), non-cacheable read and write
-l2_lsu_req_ready       in   logic
+l2_lsu_req_ready       in   logic         the L2 takes the request
 l2_lsu_snp             in   wd_l2_snp_t   invalidate or downgrade to S
-lsu_l2_snp_ready       out  logic
+lsu_l2_snp_ready       out  logic         the L1 takes the snoop (section 7)
 lsu_l2_srsp            out  wd_l2_srsp_t  snoop ack (with data if M), PutM, clean eviction
-l2_lsu_srsp_ready      in   logic
+l2_lsu_srsp_ready      in   logic         the L2 takes the beat
 l2_lsu_rsp             in   wd_l2_rsp_t   grant S, E or M, eviction ack, NC data or ack
 lsu_l2_rsp_ready       out  logic         high whenever not in reset
 lsu_l2_ack             out  wd_l2_ack_t   grant acknowledgement
-l2_lsu_ack_ready       in   logic
+l2_lsu_ack_ready       in   logic         the L2 takes the acknowledgement
 =====================  ===  ============  =====================================================
 
 A line moves as two 256-bit beats, beat 0 holding bytes 0 to 31. Non-cacheable
@@ -344,7 +361,175 @@ data, in either direction, is right-aligned in bits 63:0 of a single beat.
 A grant with ``error`` set installs nothing and is not acknowledged. Requests
 carry an identifier (the MSHR index, or for evictions the writeback-buffer
 index) that the L2 returns in the matching response. The rules of the protocol
-are in section 6.
+are in section 7.
+
+3.10 Port fields
+----------------
+
+Every port struct is a packed struct of ``wd_pkg`` whose first field is the
+most significant. Where a struct has a ``valid`` field, its other fields carry
+no meaning while ``valid`` is low. Widths are in bits. The fields of the
+decode, claim and issue structs are listed below.
+
+=============  ============  =====  ==========================================================
+Struct         Field         Width  Meaning
+=============  ============  =====  ==========================================================
+wd_alloc_t     ld_valid      1      the slot holds a load and ``lq_idx`` is its LQ entry
+wd_alloc_t     lq_idx        6      LQ index
+wd_alloc_t     st_valid      1      the slot holds a store-queue uop and ``sq_idx`` is its entry
+wd_alloc_t     sq_idx        6      SQ index (0 to 47)
+wd_elim_t      valid         1      the uop is eliminated
+wd_elim_t      rob_tag       8      ROB tag of the eliminated uop
+wd_elim_t      rd            5      its destination register
+wd_elim_t      value         64     its result, written to rd by the core
+wd_claim_t     valid         1      a claim decision for one load decoded at D-4
+wd_claim_t     claimed       1      the LSU owns the load and returns its result
+wd_claim_t     lq_idx        6      LQ index of the load
+wd_claim_t     rob_tag       8      ROB tag of the load
+wd_ld_issue_t  valid         1      a load is offered on this pipe
+wd_ld_issue_t  lq_idx        6      LQ index given at allocation
+wd_ld_issue_t  base          64     value of rs1
+wd_ld_issue_t  imm           32     sign-extended immediate, added to ``base``
+wd_st_issue_t  valid         1      a store-queue uop with an address is offered
+wd_st_issue_t  sq_idx        6      SQ index given at allocation
+wd_st_issue_t  base          64     value of rs1
+wd_st_issue_t  imm           32     sign-extended immediate (zero for AMO, LR and SC)
+wd_st_issue_t  data          64     rs2 value, or the FP source of an FP store, zero for LR
+=============  ============  =====  ==========================================================
+
+The claim port gives exactly one decision for every load of the group accepted
+at D that is not squashed by D+4. The decisions may sit in any of the four
+entries, and the core matches them by ROB tag. The fields of the result,
+writeback, commit and kill structs are listed below.
+
+===============  ============  =====  ========================================================
+Struct           Field         Width  Meaning
+===============  ============  =====  ========================================================
+wd_result_t      valid         1      a load result
+wd_result_t      rob_tag       8      ROB tag of the load
+wd_result_t      lq_idx        6      LQ index of the load
+wd_result_t      data          64     loaded value, extended by ``size`` and ``mem_unsigned``
+wd_result_t      exc           1      the load raised an exception and ``data`` is not written
+wd_result_t      cause         4      exception code, table below
+wd_result_t      tval          64     virtual address of the access (base plus immediate)
+wd_st_done_t     valid         1      a store-queue uop completes
+wd_st_done_t     rob_tag       8      ROB tag of the uop
+wd_st_done_t     sq_idx        6      SQ index of the uop
+wd_st_done_t     has_data      1      ``data`` is an rd value (AMO, LR, SC)
+wd_st_done_t     data          64     rd value
+wd_st_done_t     exc           1      the uop raised an exception
+wd_st_done_t     cause         4      exception code
+wd_st_done_t     tval          64     virtual address of the access
+wd_learn_t       valid         1      an integer result is written back
+wd_learn_t       rob_tag       8      ROB tag of the producer
+wd_learn_t       rd            5      destination register
+wd_learn_t       value         64     result
+wd_commit_t      ld_count      3      loads committed this cycle (0 to 4)
+wd_commit_t      st_count      3      store-queue uops committed this cycle, fences included
+wd_commit_t      oldest_valid  1      an uncommitted uop remains after this cycle's commits
+wd_commit_t      oldest_tag    8      ROB tag of that uop
+wd_recover_t     valid         1      a branch recovery
+wd_recover_t     ckpt_id       5      checkpoint of the mispredicted branch (0 to 23)
+wd_recover_t     rob_tag       8      ROB tag of the branch, which survives
+wd_flush_t       valid         1      a full flush
+wd_flush_t       sp s0 gp tp   64     architectural values of the four bases after the flush
+wd_replay_t      valid         1      a load owes a replay
+wd_replay_t      rob_tag       8      ROB tag of the oldest such load (section 3.5)
+wd_start_req_t   valid         1      the uop asks for an ordered start
+wd_start_req_t   rob_tag       8      its ROB tag
+===============  ============  =====  ========================================================
+
+The fields of the system, register and page-walk structs are listed below.
+
+===============  ============  =====  ========================================================
+Struct           Field         Width  Meaning
+===============  ============  =====  ========================================================
+wd_sys_t         priv          2      effective privilege of data accesses, MPRV applied
+wd_sys_t         satp          64     current satp (mode, ASID, root PPN)
+wd_sys_t         sum mxr       1      mstatus.SUM and mstatus.MXR
+wd_sfence_t      valid         1      an sfence.vma or satp write waits for completion
+wd_sfence_t      satp_write    1      a satp write, which flushes every entry
+wd_sfence_t      addr_valid    1      rs1 is not x0, so only ``vaddr`` is flushed
+wd_sfence_t      vaddr         64     virtual address to flush
+wd_sfence_t      asid_valid    1      rs2 is not x0, so only ``asid`` is flushed (global
+                                      entries are kept)
+wd_sfence_t      asid          16     address space to flush
+wd_reg_req_t     valid         1      a register access
+wd_reg_req_t     write         1      write, otherwise read
+wd_reg_req_t     addr          8      byte offset of the register (section 9)
+wd_reg_req_t     wdata         64     write data
+wd_reg_rsp_t     valid         1      read data, the cycle after a read
+wd_reg_rsp_t     rdata         64     register value
+wd_ptw_req_t     valid         1      a walk is requested
+wd_ptw_req_t     vpn           36     virtual page number (VA bits 47:12)
+wd_ptw_req_t     asid          16     ASID of the walk
+wd_ptw_rsp_t     valid         1      the walk is finished, one cycle per walk
+wd_ptw_rsp_t     pte           64     leaf PTE
+wd_ptw_rsp_t     level         2      page size of the leaf, table below
+wd_ptw_rsp_t     page_fault    1      the walk ended in a page fault, ``pte`` is ignored
+wd_ptw_rsp_t     access_fault  1      the walk's memory access failed, ``pte`` is ignored
+===============  ============  =====  ========================================================
+
+The fields of the L2 channel structs are listed below. Requests outstanding at
+the L2 at one time never share an identifier. Evictions number theirs
+separately, and the L2 tells an eviction acknowledgement apart by its code.
+
+===============  ============  =====  ========================================================
+Struct           Field         Width  Meaning
+===============  ============  =====  ========================================================
+wd_l2_req_t      valid         1      a request is offered
+wd_l2_req_t      op            2      request code, table below
+wd_l2_req_t      shared_hint   1      GetM only, section 7
+wd_l2_req_t      addr          44     physical address; bits 43:6 name the line of a GetS or
+                                      GetM, and a non-cacheable access is naturally aligned
+wd_l2_req_t      id            5      identifier returned in the response
+wd_l2_req_t      size          2      non-cacheable access size
+wd_l2_req_t      wdata         64     non-cacheable write data, right-aligned
+wd_l2_snp_t      valid         1      a snoop is offered
+wd_l2_snp_t      op            1      0 invalidate, 1 downgrade to S
+wd_l2_snp_t      line          38     line address (PA bits 43:6)
+wd_l2_srsp_t     valid         1      a snoop answer or eviction beat is offered
+wd_l2_srsp_t     op            2      answer code, table below
+wd_l2_srsp_t     line          38     line address
+wd_l2_srsp_t     id            5      writeback-buffer index of a PutM or eviction notice,
+                                      no meaning in a snoop acknowledgement
+wd_l2_srsp_t     beat          1      beat number of a two-beat message, 0 otherwise
+wd_l2_srsp_t     last          1      last beat of the message
+wd_l2_srsp_t     data          256    line data of the beat
+wd_l2_rsp_t      valid         1      a response beat is offered
+wd_l2_rsp_t      op            3      response code, table below
+wd_l2_rsp_t      id            5      identifier of the request or eviction answered
+wd_l2_rsp_t      beat          1      beat number of a grant, 0 otherwise
+wd_l2_rsp_t      last          1      last beat of the response
+wd_l2_rsp_t      error         1      the request failed, set on both beats of a grant
+wd_l2_rsp_t      data          256    line data, or non-cacheable read data in bits 63:0
+wd_l2_ack_t      valid         1      a grant acknowledgement is offered
+wd_l2_ack_t      id            5      identifier of the acknowledged grant
+===============  ============  =====  ========================================================
+
+Grants, snoop acknowledgements with data and PutM messages have two beats,
+beat 0 first and ``last`` set on beat 1. Every other message has one beat with
+``last`` set. The encodings of the enumerated fields are listed below.
+
+=================  ===============================================================
+Type               Values
+=================  ===============================================================
+wd_op_e            OP_NONE 0, OP_ADDI 1, OP_LUI 2, OP_AUIPC 3, OP_ADD 4, OP_SUB 5,
+                   OP_OR 6, OP_XOR 7, OP_AND 8, OP_OTHER 9, OP_LOAD 10,
+                   OP_STORE 11, OP_AMO 12, OP_LR 13, OP_SC 14, OP_FENCE 15,
+                   OP_TLBSYS 16
+wd_size_e          SIZE_B 0, SIZE_H 1, SIZE_W 2, SIZE_D 3
+wd_amo_e           AMO_SWAP 0, AMO_ADD 1, AMO_XOR 2, AMO_AND 3, AMO_OR 4, AMO_MIN 5,
+                   AMO_MAX 6, AMO_MINU 7, AMO_MAXU 8
+wd_exc_e           load misaligned 4, load access 5, store misaligned 6, store
+                   access 7, load page 13, store page 15
+wd_priv_e          PRIV_U 0, PRIV_S 1, PRIV_M 3
+wd_pg_e            PG_4K 0, PG_2M 1, PG_1G 2, PG_512G 3
+wd_l2_req_op_e     L2_GETS 0, L2_GETM 1, L2_NC_RD 2, L2_NC_WR 3
+wd_l2_srsp_op_e    SRSP_ACK 0, SRSP_ACK_DATA 1, SRSP_PUTM 2, SRSP_EVICT 3
+wd_l2_rsp_op_e     RSP_GRANT_S 0, RSP_GRANT_E 1, RSP_GRANT_M 2, RSP_EVICT_ACK 3,
+                   RSP_NC_DATA 4, RSP_NC_ACK 5
+=================  ===============================================================
 
 4. Uop classes and tracking
 ===========================
@@ -557,7 +742,10 @@ learn and T2 update of one register          the learn is applied to the state T
                                              or KNOWN, T2 wins
 learn and checkpoint write of one register   the checkpoint captures the learned value
 writeback in a recovery cycle                applied to the restored state (it is older than the branch)
-writeback in a full-flush cycle              never presented (every uncommitted uop is squashed)
+writeback in a full-flush cycle              presented only for a uop that commits in that
+                                             cycle; the flush state wins and the learn
+                                             changes no register
+recovery and full flush in one cycle         the flush; the recovery has no further effect
 LSU result in a recovery or flush cycle      cancelled when its load is squashed
 two early loads and a back-end load on one   the back-end load takes the port (announced a cycle
 stack-cache port                             ahead); early loads take the other port or wait in the EIQ
@@ -574,6 +762,14 @@ new request and pending eviction of one      the request waits until the L2 ackn
 line
 two misses on one line                       the second merges into the first MSHR
 load and store drain on one data-cache bank  the store takes the bank and the load is replayed
+two loads on one data-cache bank             order free: one load reads the bank and the other
+                                             is replayed from the load queue
+load and store drain on one stack-cache      order free: a load that loses the bank is replayed
+bank                                         from the load queue
+``CNT_CLEAR`` write and a counter event      order free: events of that cycle may be counted or
+                                             lost, and counting restarts from zero
+``BUSERR_STATUS`` clear and a dropped        ``PENDING`` stays set; ``BUSERR_ADDR`` holds either
+commit-buffer entry                          that entry's address or the one it held
 load and line fill or snoop read             the fill or snoop takes all banks and the load is
                                              replayed
 snoop and store drain or atomic of one line  the snoop goes first
@@ -646,11 +842,20 @@ load that would fault is dropped to the normal path.
 The registers are 64 bits wide at 8-byte offsets and are read and written
 through ``core_lsu_reg_req``. A read returns its data on ``lsu_core_reg_rsp`` in
 the next cycle. Writes to read-only registers and to undefined offsets are
-ignored, and undefined offsets read as zero. The table is generated from the
-register list with the register header and the register constants.
+ignored, and undefined offsets read as zero. A write takes effect in the next
+cycle, so a read in that cycle returns the written value. The table is
+generated from the register list with the register header and the register
+constants.
 
 .. include:: registers.rst
 
 The counters count loads at T2 by cause of resolution, and resolved loads at D+4
 by cause of claim or drop. They wrap at 2^64 and are cleared by reset and by
 writing 1 to ``CTRL.CNT_CLEAR``.
+
+``CONFIG`` has no reset value because it reads the build options of the
+instance. ``lsu_core_buserr_irq`` is high while ``BUSERR_STATUS.PENDING`` and
+``CTRL.BUSERR_IE`` are both set. A write of ``CTRL.EARLY_EN`` applies to
+claims decided from the next cycle on, and a write of ``CTRL.ELIM_EN`` to
+groups whose T2 is in the next cycle or later. Section 6.2 gives the outcome
+of a register write that meets a counter event or a bus error.
