@@ -9,8 +9,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and read only the requirements and the plan. Each finding is a concrete case
 worked through the plan. A second reading of the plan against the requirements
 added rows S1 to S6. The plan and the Interface Specification were fixed as
-the table shows. The last column names the test or run that covers the row,
-or says that it is not yet run.
+the table shows. The last column names the tests and runs that cover each row
+by the names that ``make test``, ``make formal`` and the other make targets
+print, and says plainly where a row has no covering run.
 
 2. Findings
 ===========
@@ -35,16 +36,19 @@ The findings and their fixes are listed below.
      - learns are applied once, at the LVT write, against the newest state,
        bypassed into T2 and checkpoint writes, and cancelled for squashed
        producers
-     - tracker unit tests ``r1_learn_race_*``, ``r1_wrong_path_result`` and
-       ``csrrw_trap_*``; top-level ``csrrw_sp_trap``; tracker soundness proof
-       (``make formal``, one uop a group)
+     - tracker unit tests ``r1_learn_race_*``, ``r1_wrong_path_result``,
+       ``csrrw_trap_*`` and ``wrong_path_learn_at_recovery``; top-level test
+       ``csrrw_sp_trap``; tracker soundness proof, task ``ci``
+       (``make formal``, one uop a group) and task ``pair``
+       (``make formal-pair``, two uops a group)
    * - R2
      - A checkpoint is written in the cycle a learn for its PENDING base is in
        flight. Recovery restores PENDING on a producer that already wrote back,
        or after tag reuse takes a stranger's value.
      - target missed, rare corruption
      - checkpoint writes and captures see learns in flight
-     - tracker unit tests ``r2_ckpt_learn_cycle_*``
+     - tracker unit tests ``r2_ckpt_learn_cycle_*``; top-level test
+       ``base_restore``
    * - R3
      - PTE store, ``sfence.vma``, then a store through a KNOWN base resolves
        with the stale micro-TLB entry, and a later load to the new page is
@@ -53,7 +57,8 @@ The findings and their fixes are listed below.
      - younger uops are flushed when sfence.vma completes, the hold-off covers
        store resolution, walks and refills carry a TLB generation, and the
        commit buffer drains before done
-     - top-level test ``sfence_remap``
+     - top-level tests ``sfence_remap``, ``sfence_forms`` and
+       ``kill_walk_across_sfence``
    * - R4
      - An L2 error answers the GetS of a claimed early load or the GetM of a
        committed store, which have no legal outcome, so commit or the commit
@@ -61,7 +66,7 @@ The findings and their fixes are listed below.
      - hang
      - claimed loads return an access fault; a failed commit-buffer entry is
        dropped, its address logged and the bus-error interrupt raised
-     - top-level test ``l2_error_fill``
+     - top-level tests ``l2_error_fill``, ``nc_errors`` and ``atomic_mshr``
    * - R5
      - 40 stores decode while commit stalls, 8 overflow the disambiguator, and
        a mispredict leaves an overflow count that never drains.
@@ -76,8 +81,9 @@ The findings and their fixes are listed below.
      - snoop ready low while two snoops are unanswered, snoop answers ahead of
        PutM at message boundaries, and the bound excludes cycles the L2 holds
        the channel not ready
-     - top-level tests ``snoop_burst`` and ``snoop_stress``, worst latency
-       printed
+     - top-level tests ``snoop_burst``, ``snoop_stress`` and ``wb_snoops``,
+       worst latency printed; protocol models ``pipe_bound`` and
+       ``pipe_stall`` (``make model``)
    * - R7
      - A mispredict in a pointer loop makes a5 UNKNOWN, and every later
        ``addi a5,a5,8`` kept it UNKNOWN until a full flush.
@@ -90,21 +96,26 @@ The findings and their fixes are listed below.
      - timing not closable
      - port pick in D+3 from virtual facts, disambiguation and claim in D+4,
        unclaimed reads killed in D+5
-     - ``make synth`` timing of the early address unit (not yet completed)
+     - unit synthesis of ``wd_eau`` alone (``syn/run.sh unit wd_eau``), timed
+       at the slow corner before placement. The whole block has not met
+       2.5 ns in ``make synth`` since the fix, so the path is not covered at
+       block level.
    * - R9
      - One-cycle recovery did a 24:1 checkpoint mux and a 64-bit add behind the
        flush input, about 2.55 ns.
      - timing not closable
      - the value-plus-delta add finishes in the cycle after recovery
-     - tracker unit tests ``r9_recover_add_*``; ``make synth`` (not yet
-       completed)
+     - tracker unit tests ``r9_recover_add_*``; unit synthesis of ``wd_rvt``
+       alone (``syn/run.sh unit wd_rvt``). As for R8, no block-level timing
+       run covers the path.
    * - R10
      - 2 back-end loads, 1 store and 2 early loads a cycle is 5 memory uops
        against a 4-wide decode, so a sustained average cannot be met.
      - target not measurable
      - measured as same-cycle concurrency over repeated bursts on the full
        build
-     - top-level test ``throughput``
+     - top-level test ``throughput``. ``sustained_throughput`` offers the
+       full mix for 2,000 cycles and is a known failure.
    * - R11
      - An LR, then the core's own stack accesses migrate the reserved line,
        clearing the reservation, so the SC of an LR/SC loop fails forever.
@@ -156,8 +167,8 @@ The findings and their fixes are listed below.
      - data corruption
      - a request for a line with an eviction outstanding waits for the
        eviction acknowledgement
-     - protocol message model (``make model``); top-level test
-       ``evict_then_miss``
+     - protocol message models ``msg_one_line`` and ``msg_two_lines``
+       (``make model``); top-level test ``evict_then_miss``
    * - S6
      - Two sections disagreed on whether migration clears the LR reservation,
        and one reading livelocks an LR/SC loop with a stack access between.
