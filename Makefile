@@ -25,7 +25,7 @@ export CCACHE_DIR     ?= $(BUILD)/ccache
 export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := include_file_mtime,include_file_ctime,pch_defines,time_macros
 
-.PHONY: ci lint test elab coverage formal mutants mutants-gate regress model synth pnr regs regs-check clean
+.PHONY: ci lint test elab coverage formal formal-pair mutants mutants-gate regress model synth pnr regs regs-check clean
 
 # Every stage runs even when an earlier one fails, so that one run reports all.
 # Coverage follows the tests and merges the databases they leave.
@@ -84,6 +84,9 @@ elab-%:
 
 formal:
 	bash dv/formal/run.sh
+
+formal-pair:
+	bash dv/formal/run.sh pair
 
 mutants:
 	python3 scripts/mutants.py run

@@ -2,12 +2,13 @@
 # ============================================================================
 # run.sh  SymbiYosys proofs at reduced size
 # ============================================================================
+# Usage: dv/formal/run.sh [ci|pair]
 # Every task must end in PASS before the shared deadline. A failed, undecided
 # or timed-out task fails the run.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${BUILD:-$root/build}/formal
-limit=${FORMAL_TIMEOUT:-600}
+set_name=${1:-ci}
 jobs=${FORMAL_JOBS:-$(nproc)}
 mkdir -p "$out"
 
@@ -18,12 +19,30 @@ command -v sby >/dev/null || { echo "FORMAL FAIL (sby not found)"; exit 1; }
 # ----------------------------------------------------------------------------
 
 # Longest first. k-induction runs its base case and its step side by side.
-proofs=(
-  "tracker tracker.sby ci 1"
-  "exclusivity exclusivity.sby reach 1"
-  "fed fed.sby short 1"
-  "exclusivity exclusivity.sby prove 2"
-)
+# The two-uop tracker tasks stay out of CI, with a longer limit for a loaded
+# machine.
+case $set_name in
+  ci)
+    limit=${FORMAL_TIMEOUT:-600}
+    proofs=(
+      "tracker tracker.sby ci 1"
+      "exclusivity exclusivity.sby reach 1"
+      "fed fed.sby short 1"
+      "exclusivity exclusivity.sby prove 2"
+    )
+    ;;
+  pair)
+    limit=${FORMAL_TIMEOUT:-1200}
+    proofs=(
+      "tracker tracker.sby pair 1"
+      "tracker tracker.sby pair_reach 1"
+    )
+    ;;
+  *)
+    echo "FORMAL FAIL (unknown set $set_name)"
+    exit 1
+    ;;
+esac
 deadline=$((SECONDS + limit))
 
 prove() {

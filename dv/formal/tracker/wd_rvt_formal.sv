@@ -45,8 +45,9 @@ module wd_rvt_formal
   // bitwise op, so the low VAL_W bits of each result depend on the low VAL_W
   // bits of the operands only. The shadow therefore keeps VAL_W bits, and the
   // upper bits of every DUT datapath fall out of the cone of the assertions.
-  // Chains inside a group (SLOTS above 1) are left to the unit testbench,
-  // because the solver does not get past a few cycles with them.
+  // With SLOTS above 1 a chain inside a group is proved, but the solver
+  // reaches a few cycles only, so that task stays outside CI. Valid slots
+  // are kept contiguous from slot 0, as the decode port requires.
   localparam int unsigned TAGS = 1 << TAG_W;
   localparam int unsigned CKPTS = 2;
   localparam int unsigned SHADOW_REGS = 4;
@@ -181,6 +182,7 @@ module wd_rvt_formal
   logic        [DEC_WIDTH-1:0] slot_writer;
   logic        [DEC_WIDTH-1:0] slot_branch;
   logic        [DEC_WIDTH-1:0] slot_ckpt;
+  logic        [DEC_WIDTH-1:0] slot_chain;
   val_t        [DEC_WIDTH-1:0] slot_value;
   shadow_t     [DEC_WIDTH-1:0] slot_shadow;
   logic        [          2:0] slot_count;
@@ -191,16 +193,22 @@ module wd_rvt_formal
     shadow_t shadow;
     logic [2:0] count;
     logic [CKPTS-1:0] claim;
-    shadow = dec_shadow_q;
-    count  = '0;
-    claim  = '0;
+    logic contiguous;
+    logic prev_writer;
+    logic [1:0] prev_rd;
+    shadow      = dec_shadow_q;
+    count       = '0;
+    claim       = '0;
+    contiguous  = 1'b1;
+    prev_writer = 1'b0;
+    prev_rd     = '0;
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       wd_dec_uop_t uop;
       val_t        src_a;
       val_t        src_b;
       val_t        imm12;
       uop               = '0;
-      uop.valid         = any_slot[slot] && (slot < SLOTS);
+      uop.valid         = any_slot[slot] && (slot < SLOTS) && contiguous;
       uop.rd            = arch_reg(any_rd[slot]);
       uop.rs1           = arch_reg(any_rs1[slot]);
       uop.rs2           = arch_reg(any_rs2[slot]);
@@ -256,7 +264,12 @@ module wd_rvt_formal
         end
       endcase
       slot_valid[slot]  = uop.valid;
+      contiguous        = uop.valid;
       slot_writer[slot] = uop.valid && (uop.rd != '0);
+      slot_chain[slot]  = uop.valid && (uop.op == OP_ADDI) && prev_writer &&
+                          (any_rs1[slot] == prev_rd);
+      prev_writer       = slot_writer[slot];
+      prev_rd           = any_rd[slot];
       if (slot_writer[slot]) shadow[any_rd[slot]] = slot_value[slot];
       shadow[0]         = '0;
       slot_shadow[slot] = shadow;
@@ -281,6 +294,7 @@ module wd_rvt_formal
   logic        [          1:0][DEC_WIDTH-1:0]      pipe_branch_q;
   logic        [          1:0][DEC_WIDTH-1:0]      pipe_ckpt_q;
   tag_t        [          1:0][DEC_WIDTH-1:0]      pipe_tag_q;
+  logic        [          1:0][DEC_WIDTH-1:0]      pipe_chain_q;
 
   // ==========================================================================
   // DUT
@@ -430,6 +444,7 @@ module wd_rvt_formal
       pipe_branch_q[1] <= pipe_branch_q[0];
       pipe_ckpt_q[1]   <= pipe_ckpt_q[0];
       pipe_tag_q[1]    <= pipe_tag_q[0];
+      pipe_chain_q[1]  <= pipe_chain_q[0];
       pipe_valid_q[0]  <= dec_fire ? slot_valid : '0;
       for (int slot = 0; slot < DEC_WIDTH; slot++) begin
         pipe_rd_q[0][slot]     <= any_rd[slot];
@@ -437,6 +452,7 @@ module wd_rvt_formal
         pipe_branch_q[0][slot] <= slot_branch[slot];
         pipe_ckpt_q[0][slot]   <= slot_ckpt[slot];
         pipe_tag_q[0][slot]    <= dec_uop[slot].rob_tag[TAG_W-1:0];
+        pipe_chain_q[0][slot]  <= slot_chain[slot];
       end
     end
 
@@ -479,6 +495,20 @@ module wd_rvt_formal
         if (elim[slot].valid) begin
           assert (val_t'(elim[slot].value) == value_q[elim[slot].rob_tag[TAG_W-1:0]]);
         end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
+
+  // An addi that reads the rd of the slot before it is eliminated at T2,
+  // which shows that the two-uop task checks a chain inside a group
+  if (SLOTS > 1) begin : g_chain_cover
+    always_comb begin
+      if (rst_n && !flush_v && !recover_v) begin
+        cover (pipe_valid_q[1][1] && pipe_chain_q[1][1] && elim[1].valid);
       end
     end
   end
