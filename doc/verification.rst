@@ -258,6 +258,8 @@ tracker       a register marked KNOWN    sp and s0 tracked, one  bounded, depth 
               equals the in-order        uop a group, 4-bit      7 (abc bmc3)
               shadow register file       values, 8 tags, 2
                                          checkpoints
+tracker,      the same, with chains      as above with two uops  bounded, depth   ``wd_rvt_checker``
+two uops      inside a group             a group and 4 tags      8 (abc bmc3)
 fed           no load is cleared past    at most 4 stores in     bounded, depth   ``wd_eau_checker``,
               an older store that is     flight, one load a      8 (abc bmc3)     ``wd_fed_checker``
               unresolved or overlaps it  group, two lines
@@ -274,7 +276,10 @@ longest first, with as many at once as the machine has cores
 (``FORMAL_JOBS``, default the output of ``nproc``). All of them share one
 limit of 600 s (``FORMAL_TIMEOUT``). A task that fails, ends undecided, runs
 past the limit or cannot start before it fails the target, and the script
-names it and exits non-zero. The times measured by ``make formal`` are given
+names it and exits non-zero. ``make formal-pair`` runs the two-uop tracker
+tasks ``pair`` and ``pair_reach`` outside CI, with a limit of 1,200 s. On a
+machine at a load of about 15 on its 8 cores, ``pair`` passed in 264 s and
+``pair_reach`` in 23 s. The times measured by ``make formal`` are given
 below, on a machine that other jobs kept at a load of about 25 on its 8 cores,
 with ``FORMAL_JOBS=3``.
 
@@ -368,6 +373,27 @@ the step: a state with LVT and checkpoint contents that the shadow does not
 describe breaks soundness. Making it inductive needs invariants that tie each
 PENDING register's tag and delta, each checkpoint row and each learn in flight
 to the shadow, and these are not written.
+
+Task ``pair`` gives the tracker harness two uops a group, so the second slot
+can read the rd of the first and a chain inside a group is proved. Valid slots
+are kept contiguous from slot 0. Its other sizes are those of task ``ci``
+except the ROB tags, which are cut from 8 to 4. With 8 tags, abc bmc3 finished
+depth 6 in 22 s of solver time and did not finish depth 7 in the next nine
+and a half minutes, and smtbmc boolector finished depth 5 and not depth 6 in
+the seven minutes it was given. With 4 tags, abc bmc3 finished depth 7 in 64 s
+and depth 8 in 254 s of solver time, and depth 9 did not finish before the
+run was stopped at ten minutes. These runs shared a machine kept at a load of
+about 15 on its 8 cores. The task is therefore
+bounded at depth 8, a reset cycle and seven cycles of traffic. A group decoded
+in the first cycle after reset reaches T2 two cycles later, and learns,
+checkpoint writes and recoveries can meet it in the four cycles after that.
+The depth does not reach a recovery at D+7 of a branch decoded after reset,
+which is the earliest recovery the Interface Specification allows. The harness
+lets a recovery follow from the cycle after the branch's T2, which is earlier,
+so recoveries are still checked within the bound. With 4 tags a tag can be
+reused within the bound, although no cover shows it. Task ``pair_reach`` (cover, smtbmc
+boolector, depth 6) reaches, in step 3, an addi that reads the rd of the slot
+before it and is eliminated at T2, which shows that the bound covers a chain.
 
 The disambiguator depth reaches a load checked at D+4 behind stores decoded
 in the cycles before it, but not a wrap of the 32-entry ring, so an overlap
