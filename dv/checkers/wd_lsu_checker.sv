@@ -12,14 +12,20 @@ module wd_lsu_checker
   input logic                            core_lsu_dec_valid_d,
   input logic                            lsu_core_dec_ready_d,
   input wd_alloc_t   [DEC_WIDTH-1:0]     lsu_core_alloc_d,
+  input wd_elim_t    [DEC_WIDTH-1:0]     lsu_core_elim_t2,
+  input wd_claim_t   [DEC_WIDTH-1:0]     lsu_core_claim_d4,
   input logic        [NUM_LD_PIPES-1:0]  lsu_core_ld_issue_ready,
   input logic                            lsu_core_st_issue_ready,
   input wd_result_t  [NUM_RESULTS-1:0]   lsu_core_result,
   input wd_st_done_t                     lsu_core_st_done,
   input wd_commit_t                      core_lsu_commit,
+  input wd_replay_t                      lsu_core_replay,
   input wd_start_req_t                   lsu_core_start_req,
   input wd_sfence_t                      core_lsu_sfence,
   input logic                            lsu_core_sfence_done,
+  input wd_reg_req_t                     core_lsu_reg_req,
+  input wd_reg_rsp_t                     lsu_core_reg_rsp,
+  input logic                            lsu_core_buserr_irq,
   input wd_ptw_req_t                     lsu_ptw_req,
   input logic                            ptw_lsu_req_ready,
   input wd_l2_req_t                      lsu_l2_req,
@@ -44,6 +50,20 @@ module wd_lsu_checker
   a_reset_no_valid: assert property (@(posedge clk_i)
     !rst_ni |-> !lsu_l2_req.valid && !lsu_l2_srsp.valid && !lsu_l2_ack.valid &&
                 !lsu_ptw_req.valid && !lsu_core_st_done.valid);
+
+  a_reset_core_quiet: assert property (@(posedge clk_i)
+    !rst_ni |-> !lsu_core_replay.valid && !lsu_core_start_req.valid && !lsu_core_sfence_done &&
+                !lsu_core_reg_rsp.valid && !lsu_core_buserr_irq);
+
+  for (genvar port = 0; port < NUM_RESULTS; port++) begin : g_reset_result
+    a_reset_no_result: assert property (@(posedge clk_i)
+      !rst_ni |-> !lsu_core_result[port].valid);
+  end
+
+  for (genvar slot = 0; slot < DEC_WIDTH; slot++) begin : g_reset_decode
+    a_reset_no_elim_claim: assert property (@(posedge clk_i)
+      !rst_ni |-> !lsu_core_elim_t2[slot].valid && !lsu_core_claim_d4[slot].valid);
+  end
 
   // ==========================================================================
   // Handshakes hold until accepted
@@ -70,6 +90,13 @@ module wd_lsu_checker
 
   a_sfence_done_only_on_request: assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_core_sfence_done |-> core_lsu_sfence.valid);
+
+  // Register reads answer in the next cycle, and only reads are answered
+  a_reg_read_next_cycle: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_lsu_reg_req.valid && !core_lsu_reg_req.write |=> lsu_core_reg_rsp.valid);
+
+  a_reg_rsp_after_read: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_core_reg_rsp.valid |-> $past(core_lsu_reg_req.valid && !core_lsu_reg_req.write));
 
   a_start_only_oldest: assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_core_start_req.valid |-> core_lsu_commit.oldest_valid &&
