@@ -26,6 +26,8 @@ class wd_tb_core;
   int              grant_delay_max  = 3;
   int              interrupt_before_grant_pct = 0;
   int              rob_limit        = 160;
+  int              lq_budget        = 0;
+  int              sq_budget        = 0;
   bit              elim_enabled     = 1;
   bit              early_enabled    = 1;
   bit              check_d6_hits    = 0;
@@ -89,6 +91,8 @@ class wd_tb_core;
   wd_tb_uop        recover_branch;
   bit              flush_now;
   int              commit_count;
+  int              commit_loads;
+  int              commit_stores;
   bit              grant_pending;
   longint          grant_at;
   int              grant_tag;
@@ -135,6 +139,7 @@ class wd_tb_core;
   int              restart_index = -1;
   int              flush_with_wb;
   int              eliminations;
+  int              budget_holds;
   int              model_ld_all[2];
   int              model_ld_early[2];
   int              model_ld_unknown[2];
@@ -454,6 +459,10 @@ class wd_tb_core;
       if ($urandom_range(99) < bubble_pct) return;
       slots = $urandom_range(group_max, 1);
     end
+    if (over_budget(slots)) begin
+      budget_holds++;
+      return;
+    end
     pausing = 0;
     for (int slot = 0; slot < slots; slot++) begin
       wd_tb_uop uop;
@@ -480,6 +489,35 @@ class wd_tb_core;
       presented.push_back(uop);
       if (uop.dec.op == OP_TLBSYS) break;
     end
+  endfunction
+
+  // Queue budget
+  function void queue_use(output int loads, output int stores);
+    loads = commit_loads;
+    stores = commit_stores;
+    foreach (rob[i]) begin
+      if (rob[i].is_load()) loads++;
+      if (rob[i].is_sq()) stores++;
+    end
+  endfunction
+
+  // Entries of uops committed in this cycle count as taken, because the
+  // queues can allocate them again only from the next cycle
+  function bit over_budget(int slots);
+    int loads;
+    int stores;
+    if (lq_budget == 0 && sq_budget == 0 || on_wrong_path) return 0;
+    queue_use(loads, stores);
+    for (int slot = 0; slot < slots && next_index + slot < trace.insns.size(); slot++) begin
+      wd_dec_uop_t dec;
+      if (slot > 0 && (trace.group_length.exists(next_index + slot) ||
+                       trace.pause_before.exists(next_index + slot)))
+        break;
+      dec = to_dec(trace.insns[next_index + slot]);
+      if (dec.op == OP_LOAD) loads++;
+      if (dec.op inside {OP_STORE, OP_AMO, OP_LR, OP_SC, OP_FENCE}) stores++;
+    end
+    return lq_budget > 0 && loads > lq_budget || sq_budget > 0 && stores > sq_budget;
   endfunction
 
   // Sequence state advances when a uop is placed in a group
@@ -729,6 +767,8 @@ class wd_tb_core;
     end
     commit.ld_count = 3'(loads);
     commit.st_count = 3'(stores);
+    commit_loads = loads;
+    commit_stores = stores;
     commit.oldest_valid = rob.size() > 0;
     commit.oldest_tag = rob.size() > 0 ? rob[0].dec.rob_tag : '0;
     commit_count = count;
