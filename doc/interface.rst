@@ -126,6 +126,11 @@ each store-queue uop its SQ index. A group is never split. Ready is also low
 in a cycle with a recovery or a full flush, because a group presented then is
 on the squashed path.
 
+A load-queue entry is freed in the cycle its load commits, and a group
+presented in the next cycle can be given it. A store-queue entry stays taken
+after its uop commits, until the uop leaves the head of the store queue (a
+store leaves it by moving into the commit buffer).
+
 Immediates of addi, loads and stores are sign-extended from bit 11. Every uop
 whose destination is not an integer register carries rd zero, except FP loads,
 which carry ``fp``.
@@ -501,6 +506,13 @@ this order is counted as its cause.
 9. The disambiguator has not overflowed.
 10. A stack-cache port or an EIQ entry is free.
 
+The disambiguator has 32 entries. A store-queue uop takes one at decode when
+one is free and gives it back when it leaves the store queue. A store-queue
+uop decoded while all 32 are taken gets none, and the disambiguator is
+overflowed until every such uop has left the store queue or been squashed.
+While at most 32 store-queue uops are in the store queue, it never
+overflows.
+
 5.3 Back-end path
 -----------------
 
@@ -517,6 +529,35 @@ needs a byte of a store whose data has not arrived waits for it. Misaligned
 loads and stores are done in hardware. A load that crosses a line is split and
 merged, and a part in another page is translated separately. Misaligned AMO,
 LR and SC raise an address-misaligned exception.
+
+5.4 Sustained rate
+------------------
+
+The block can take two back-end loads, one store and a decode group with two
+early loads in one cycle. A group carries at most four uops, so this mix of
+five memory uops cannot be offered in every cycle, and the rate is judged
+port by port. In every cycle in which the core offers a port under the
+conditions below, the block accepts the offer: the issue port's ready is high,
+decode ready is high, and every load of the group whose base is KNOWN at T2 is
+claimed at D+4. A refusal under these conditions stalls the core and is a
+failure of the block. The rate is given for the build with all three options.
+Without the disambiguator no load is claimed while a store is in flight, and
+without the stack cache early loads share the back-end pipes.
+
+The conditions are the following.
+
+1. The core presents a group only when its loads and store-queue uops fit in
+   the queues, counting the entries of uops committed in the same cycle as
+   taken (section 3.1).
+2. At most 28 store-queue uops are uncommitted. This leaves one group of
+   disambiguator entries for committed stores still in the store queue.
+3. Every access is to a resident, cacheable line whose translation is in the
+   DTLB, and the page of every early load and store is in the micro-TLB.
+4. No two accesses of one cycle use one data-cache bank, counting
+   commit-buffer writes, and no back-end access is to a stack-cache line.
+5. Every store has a base that is KNOWN at T2, and no early load overlaps a
+   store in flight.
+6. No recovery, flush, snoop, sfence.vma or satp write is in progress.
 
 6. Ordering and meeting points
 ==============================
