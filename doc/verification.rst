@@ -116,7 +116,11 @@ Test                               Stimulus
 ``replay_stale_base``              eliminated and claimed uses of a load that
                                    passed an overlapping store, then replay
 ``va_canonical``                   non-canonical virtual addresses
-``sustained_throughput``           2,000 cycles offering the full mix
+``sustained_throughput``           2,000 cycles after a pool of 40 loads and
+                                   20 stores is released, each port offered
+                                   whenever decode width and queue occupancy
+                                   allow, no offer refused (Interface
+                                   Specification, section 5.4)
 ``recovery_branch_commits``        a mispredicted branch that commits in its
                                    recovery cycle, with younger claimed loads
                                    in the EIQ whose tags wrap past zero
@@ -156,6 +160,20 @@ The check was seen to fire in ``lq_order_four`` and ``lq_order_eight`` on a
 copy of the RTL in which the replay port ignored the loads committed in its
 own cycle, together with the load-queue checker's
 ``replay_performed_load``.
+
+``sustained_throughput`` counts three kinds of refusal in its window: an issue
+port whose ready is low while the core offers it, decode ready low while a
+group is presented, and an sp-based load of the window that is not claimed at
+D+4. The core model presents a group only within the budget of section 5.4 of
+the Interface Specification (64 loads, and 28 store-queue uops, with the
+entries of the cycle's own commits counted as taken), so a decode ready low
+that it sees is the block's. The test prints the offers and acceptances of
+each port, the refusals, the share of cycles with the full mix offered and the
+longest run of such cycles. The full build fails on any refusal, and the other
+builds print the figures without a pass mark. Every build also fails when its
+stimulus goes wrong: a pool uop claimed or issued outside the window, or an L2
+request in the window. The full build also fails when two loads are offered on
+one bank or a back-end load goes to a stack line, which section 5.4 excludes.
 
 2.2 Cover points
 ----------------
