@@ -16,7 +16,9 @@ module wd_binds;
     .STACK_CACHE (STACK_CACHE)
   ) u_checker (.*);
   bind wd_fed wd_fed_checker u_checker (.*);
-  bind wd_lq wd_lq_checker u_checker (.*);
+  bind wd_lq wd_lq_checker #(
+    .ENTRIES (ENTRIES)
+  ) u_checker (.*);
   bind wd_sq wd_sq_checker u_checker (.*);
   bind wd_cb wd_cb_checker u_checker (.*);
   bind wd_sc wd_sc_checker u_checker (.*);
@@ -33,7 +35,9 @@ module wd_binds;
   bind wd_lsu wd_cover_lsu u_cover (.*);
   bind wd_regs wd_cover_regs u_cover (.*);
   bind wd_rvt wd_cover_rvt u_cover (.*);
-  bind wd_lq_order wd_cover_lq u_cover (.*);
+  bind wd_lq_order wd_cover_lq #(
+    .ENTRIES (ENTRIES)
+  ) u_cover (.*);
   bind wd_mhu_mshr wd_cover_mshr u_cover (.*);
   bind wd_mhu_wb wd_cover_wb u_cover (.*);
 
@@ -42,7 +46,7 @@ module wd_binds;
   ) u_cover_queue (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .full   (occupancy == lq_ptr_t'(LQ_ENTRIES)),
+    .full   (occupancy == lq_ptr_t'(ENTRIES)),
     .empty  (occupancy == '0)
   );
   bind wd_sq wd_cover_queue #(

@@ -5,16 +5,18 @@
 module wd_cover_lq
   import wd_pkg::*;
   import wd_lq_pkg::*;
-(
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic          [  LQ_ENTRIES-1:0]    inval_hit,
-    input logic          [  LQ_ENTRIES-1:0]    resolve_hit,
-    input logic          [  LQ_ENTRIES-1:0]    inflight_hit,
-    input logic          [  LQ_ENTRIES-1:0]    e3_hit,
-    input logic          [             1:0]    pick_found,
-    input wd_replay_t                          order_core_replay,
-    input wd_lq_update_t [NUM_LD_PIPES-1:0]    pipe_order_update
+#(
+    parameter int unsigned ENTRIES = LQ_ENTRIES
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic          [     ENTRIES-1:0] inval_hit,
+    input logic          [     ENTRIES-1:0] resolve_hit,
+    input logic          [     ENTRIES-1:0] inflight_hit,
+    input logic          [     ENTRIES-1:0] e3_hit,
+    input logic          [             1:0] pick_found,
+    input wd_replay_t                       order_core_replay,
+    input wd_lq_update_t [NUM_LD_PIPES-1:0] pipe_order_update
 );
 
   logic split_joined;

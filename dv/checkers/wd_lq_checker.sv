@@ -10,7 +10,9 @@
 module wd_lq_checker
   import wd_pkg::*;
   import wd_lq_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = LQ_ENTRIES
+) (
     input logic                                             clk_i,
     input logic                                             rst_ni,
     input logic                                             active_q,
@@ -21,10 +23,10 @@ module wd_lq_checker
     input logic             [                          2:0] group_loads,
     input logic                                             alloc_fire,
     input logic                                             kill_any,
-    input logic             [               LQ_ENTRIES-1:0] kill_mask,
-    input logic             [               LQ_ENTRIES-1:0] commit_mask,
-    input wd_lq_ctrl_t      [               LQ_ENTRIES-1:0] entry_ctrl_q,
-    input wd_lq_static_t    [               LQ_ENTRIES-1:0] entry_static_q,
+    input logic             [                  ENTRIES-1:0] kill_mask,
+    input logic             [                  ENTRIES-1:0] commit_mask,
+    input wd_lq_ctrl_t      [                  ENTRIES-1:0] entry_ctrl_q,
+    input wd_lq_static_t    [                  ENTRIES-1:0] entry_static_q,
     input logic             [             NUM_LD_PIPES-1:0] issue_fire,
     input wd_ld_issue_t     [             NUM_LD_PIPES-1:0] core_lq_ld_issue,
     input logic             [             NUM_LD_PIPES-1:0] lq_core_ld_issue_ready,
@@ -48,39 +50,47 @@ module wd_lq_checker
     input lq_idx_t          [             NUM_LD_PIPES-1:0] pipe_e3_idx,
     input logic             [             NUM_LD_PIPES-1:0] pipe_dropped,
     input lq_idx_t          [NUM_LD_PIPES+NUM_SC_PORTS-1:0] lq_mhu_miss_idx,
-    input logic             [               LQ_ENTRIES-1:0] replay_pending
+    input logic             [                  ENTRIES-1:0] replay_pending
 );
 
+
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  function automatic entry_t entry_of(lq_idx_t idx);
+    return idx[ENTRY_W-1:0];
+  endfunction
 
   // ==========================================================================
   // Derived views
   // ==========================================================================
 
-  logic [LQ_ENTRIES-1:0] in_range;
-  logic [LQ_ENTRIES-1:0] entry_valid;
-  logic [LQ_ENTRIES-1:0] entry_done;
+  logic [ENTRIES-1:0] in_range;
+  logic [ENTRIES-1:0] entry_valid;
+  logic [ENTRIES-1:0] entry_done;
 
   always_comb begin
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      lq_idx_t from_head;
-      from_head          = LQ_IDX_W'(entry) - head_q[LQ_IDX_W-1:0];
-      in_range[entry]    = {1'b0, from_head} < occupancy;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_t from_head;
+      from_head          = entry_t'(entry) - head_q[ENTRY_W-1:0];
+      in_range[entry]    = lq_ptr_t'(from_head) < occupancy;
       entry_valid[entry] = entry_ctrl_q[entry].valid;
       entry_done[entry]  = entry_ctrl_q[entry].valid && entry_ctrl_q[entry].state == ST_DONE;
     end
   end
 
   // Squash range counted back from the tail
-  logic [LQ_ENTRIES-1:0] kill_expected;
+  logic [ENTRIES-1:0] kill_expected;
 
   always_comb begin
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      lq_idx_t from_tail;
-      from_tail = LQ_IDX_W'(entry) - rvt_lq_kill.tails.lq[LQ_IDX_W-1:0];
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_t from_tail;
+      from_tail = entry_t'(entry) - rvt_lq_kill.tails.lq[ENTRY_W-1:0];
       if (rvt_lq_kill.flush) begin
         kill_expected[entry] = !commit_mask[entry];
       end else if (rvt_lq_kill.recover) begin
-        kill_expected[entry] = {1'b0, from_tail} < lq_ptr_t'(tail_q - rvt_lq_kill.tails.lq);
+        kill_expected[entry] = lq_ptr_t'(from_tail) < lq_ptr_t'(tail_q - rvt_lq_kill.tails.lq);
       end else begin
         kill_expected[entry] = 1'b0;
       end
@@ -89,10 +99,10 @@ module wd_lq_checker
 
   // A replay names a live, performed load. It may name one squashed in this
   // cycle, which the core ignores.
-  logic [LQ_ENTRIES-1:0] replay_match;
+  logic [ENTRIES-1:0] replay_match;
 
   always_comb begin
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       replay_match[entry] = entry_valid[entry] && !commit_mask[entry]
                          && entry_ctrl_q[entry].perf
                          && entry_static_q[entry].rob_tag == lq_core_replay.rob_tag;
@@ -100,9 +110,9 @@ module wd_lq_checker
   end
 
   // A load owes its replay once its mark has lasted a whole cycle uncommitted
-  logic [LQ_ENTRIES-1:0] owed_q;
-  logic [LQ_ENTRIES-1:0] owed;
-  logic [LQ_ENTRIES-1:0] owed_older_than_shown;
+  logic [ENTRIES-1:0] owed_q;
+  logic [ENTRIES-1:0] owed;
+  logic [ENTRIES-1:0] owed_older_than_shown;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,33 +125,33 @@ module wd_lq_checker
   assign owed = owed_q & replay_pending;
 
   always_comb begin
-    lq_idx_t shown_from_head;
+    entry_t shown_from_head;
     shown_from_head = '1;
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       if (replay_match[entry]) begin
-        shown_from_head = LQ_IDX_W'(entry) - head_q[LQ_IDX_W-1:0];
+        shown_from_head = entry_t'(entry) - head_q[ENTRY_W-1:0];
       end
     end
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      lq_idx_t from_head;
-      from_head = LQ_IDX_W'(entry) - head_q[LQ_IDX_W-1:0];
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_t from_head;
+      from_head = entry_t'(entry) - head_q[ENTRY_W-1:0];
       owed_older_than_shown[entry] = owed[entry] && !commit_mask[entry]
                                   && from_head < shown_from_head;
     end
   end
 
   // one result per allocated load
-  logic [LQ_ENTRIES-1:0] returned_q;
-  logic [LQ_ENTRIES-1:0] returned_d;
+  logic [ENTRIES-1:0] returned_q;
+  logic [ENTRIES-1:0] returned_d;
 
   always_comb begin
     returned_d = returned_q;
     for (int port = 0; port < NUM_RESULTS; port++) begin
       if (lq_core_result[port].valid) begin
-        returned_d[lq_core_result[port].lq_idx] = 1'b1;
+        returned_d[entry_of(lq_core_result[port].lq_idx)] = 1'b1;
       end
     end
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       if (!entry_valid[entry] || kill_mask[entry] || commit_mask[entry]) begin
         returned_d[entry] = 1'b0;
       end
@@ -157,12 +167,12 @@ module wd_lq_checker
   end
 
   // virtual address of each claimed load
-  xlen_t [LQ_ENTRIES-1:0] claim_vaddr_q;
+  xlen_t [ENTRIES-1:0] claim_vaddr_q;
 
   always_ff @(posedge clk_i) begin
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       if (eau_lq_claim_d4[slot].valid) begin
-        claim_vaddr_q[eau_lq_claim_d4[slot].lq_idx] <= eau_lq_claim_d4[slot].vaddr;
+        claim_vaddr_q[entry_of(eau_lq_claim_d4[slot].lq_idx)] <= eau_lq_claim_d4[slot].vaddr;
       end
     end
   end
@@ -184,7 +194,7 @@ module wd_lq_checker
   // ==========================================================================
 
   occupancy_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= lq_ptr_t'(LQ_ENTRIES));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= lq_ptr_t'(ENTRIES));
 
   valid_matches_pointers :
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid == in_range);
@@ -201,7 +211,7 @@ module wd_lq_checker
 
   alloc_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_fire |-> {1'b0, occupancy} + 8'(group_loads) <= 8'(LQ_ENTRIES));
+    alloc_fire |-> {1'b0, occupancy} + 8'(group_loads) <= 8'(ENTRIES));
 
   // verilog_format: off
   kill_covers_squashed :
@@ -218,43 +228,55 @@ module wd_lq_checker
   // ==========================================================================
 
   for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_issue
+    entry_t issue_entry;
+
+    assign issue_entry = entry_of(core_lq_ld_issue[pipe].lq_idx);
+
     issue_waiting_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_fire[pipe] && !kill_mask[core_lq_ld_issue[pipe].lq_idx]
-      |-> entry_ctrl_q[core_lq_ld_issue[pipe].lq_idx].valid
-          && entry_ctrl_q[core_lq_ld_issue[pipe].lq_idx].state == ST_ISSUE);
+      issue_fire[pipe] && !kill_mask[issue_entry]
+      |-> entry_ctrl_q[issue_entry].valid && entry_ctrl_q[issue_entry].state == ST_ISSUE);
   end
 
   for (genvar slot = 0; slot < DEC_WIDTH; slot++) begin : g_claim
+    entry_t claim_entry;
+
+    assign claim_entry = entry_of(eau_lq_claim_d4[slot].lq_idx);
+
     claim_waiting_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       eau_lq_claim_d4[slot].valid
-      |-> entry_ctrl_q[eau_lq_claim_d4[slot].lq_idx].valid
-          && entry_ctrl_q[eau_lq_claim_d4[slot].lq_idx].state == ST_ISSUE);
+      |-> entry_ctrl_q[claim_entry].valid && entry_ctrl_q[claim_entry].state == ST_ISSUE);
   end
+
+  entry_t early_entry;
+
+  assign early_entry = entry_of(eau_lq_dc_req.lq_idx);
 
   early_dc_claimed_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    eau_lq_dc_req.valid && lq_eau_dc_ready && !kill_mask[eau_lq_dc_req.lq_idx]
-    |-> entry_ctrl_q[eau_lq_dc_req.lq_idx].claimed
-        && entry_ctrl_q[eau_lq_dc_req.lq_idx].state == ST_EARLY);
+    eau_lq_dc_req.valid && lq_eau_dc_ready && !kill_mask[early_entry]
+    |-> entry_ctrl_q[early_entry].claimed && entry_ctrl_q[early_entry].state == ST_EARLY);
 
   // ==========================================================================
   // Results, learning and replay
   // ==========================================================================
 
   for (genvar port = 0; port < NUM_RESULTS; port++) begin : g_result
+    entry_t result_entry;
+
+    assign result_entry = entry_of(lq_core_result[port].lq_idx);
+
     result_live_load :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       lq_core_result[port].valid
-      |-> !kill_mask[lq_core_result[port].lq_idx]
-          && entry_ctrl_q[lq_core_result[port].lq_idx].valid
-          && entry_static_q[lq_core_result[port].lq_idx].rob_tag
-             == lq_core_result[port].rob_tag);
+      |-> !kill_mask[result_entry]
+          && entry_ctrl_q[result_entry].valid
+          && entry_static_q[result_entry].rob_tag == lq_core_result[port].rob_tag);
 
     result_once :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lq_core_result[port].valid |-> !returned_q[lq_core_result[port].lq_idx]);
+      lq_core_result[port].valid |-> !returned_q[result_entry]);
 
     learn_follows_result :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -289,16 +311,24 @@ module wd_lq_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_lq_commit.ld_count <= 3'(DEC_WIDTH));
 
   for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_e3_hit
+    entry_t e3_entry;
+
+    assign e3_entry = entry_of(pipe_e3_idx[pipe]);
+
     e3_hit_live_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pipe_e3_hit[pipe] |-> entry_valid[pipe_e3_idx[pipe]]);
+      pipe_e3_hit[pipe] |-> entry_valid[e3_entry]);
   end
 
   // A read answered in E4 for a load squashed in E3 names a freed entry
   for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_dropped
+    entry_t dropped_entry;
+
+    assign dropped_entry = entry_of(lq_mhu_miss_idx[pipe]);
+
     dropped_entry_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pipe_dropped[pipe] |-> !entry_valid[lq_mhu_miss_idx[pipe]]);
+      pipe_dropped[pipe] |-> !entry_valid[dropped_entry]);
 
     cover_dropped_read :
     cover property (@(posedge clk_i) disable iff (!rst_ni) pipe_dropped[pipe]);
@@ -307,11 +337,14 @@ module wd_lq_checker
   // A claimed load that faults late (L2 error on its fill) reports its
   // virtual address, never the physical one.
   for (genvar port = NUM_SC_PORTS; port < NUM_RESULTS; port++) begin : g_claim_tval
+    entry_t result_entry;
+
+    assign result_entry = entry_of(lq_core_result[port].lq_idx);
+
     claimed_fault_tval :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lq_core_result[port].valid && lq_core_result[port].exc
-          && entry_ctrl_q[lq_core_result[port].lq_idx].claimed
-      |-> lq_core_result[port].tval == claim_vaddr_q[lq_core_result[port].lq_idx]);
+      lq_core_result[port].valid && lq_core_result[port].exc && entry_ctrl_q[result_entry].claimed
+      |-> lq_core_result[port].tval == claim_vaddr_q[result_entry]);
   end
 
   // ==========================================================================
@@ -355,7 +388,7 @@ module wd_lq_checker
   // ==========================================================================
 
   cover_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) occupancy == lq_ptr_t'(LQ_ENTRIES));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) occupancy == lq_ptr_t'(ENTRIES));
   cover_replay :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lq_core_replay.valid);
   cover_replay_behind_commits :

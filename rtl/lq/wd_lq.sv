@@ -8,7 +8,8 @@ module wd_lq
   import wd_pkg::*;
   import wd_lq_pkg::*;
 #(
-    parameter bit STACK_CACHE = 1'b1
+    parameter bit          STACK_CACHE = 1'b1,
+    parameter int unsigned ENTRIES     = LQ_ENTRIES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -72,23 +73,42 @@ module wd_lq
     input  logic                            core_lq_start_grant
 );
 
+  // ==========================================================================
+  // Queue size
+  // ==========================================================================
+
+  // Pointers keep the port width and wrap at twice LQ_ENTRIES. A smaller
+  // power-of-two size divides that range, so the low bits of a pointer are
+  // still its entry.
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  if (ENTRIES > LQ_ENTRIES || ENTRIES < 2 * DEC_WIDTH || (ENTRIES & (ENTRIES - 1)) != 0) begin : g_size
+    $error("wd_lq: ENTRIES must be a power of two from %0d to %0d", 2 * DEC_WIDTH, LQ_ENTRIES);
+  end
+
+  function automatic entry_t entry_of(lq_idx_t idx);
+    return idx[ENTRY_W-1:0];
+  endfunction
+
   logic                           active_q;
   lq_ptr_t                        head_q;
   lq_ptr_t                        tail_q;
   lq_ptr_t                        head_d;
   lq_ptr_t                        tail_d;
 
-  wd_lq_static_t [LQ_ENTRIES-1:0] entry_static_q;
-  wd_lq_static_t [LQ_ENTRIES-1:0] entry_static_d;
-  logic          [LQ_ENTRIES-1:0] entry_static_we;
-  wd_lq_ctrl_t   [LQ_ENTRIES-1:0] entry_ctrl_q;
-  wd_lq_ctrl_t   [LQ_ENTRIES-1:0] entry_ctrl_d;
-  wd_lq_data_t   [LQ_ENTRIES-1:0] entry_data_q;
-  wd_lq_data_t   [LQ_ENTRIES-1:0] entry_data_d;
-  logic          [LQ_ENTRIES-1:0] entry_data_we;
+  wd_lq_static_t [ENTRIES   -1:0] entry_static_q;
+  wd_lq_static_t [ENTRIES   -1:0] entry_static_d;
+  logic          [ENTRIES   -1:0] entry_static_we;
+  wd_lq_ctrl_t   [ENTRIES   -1:0] entry_ctrl_q;
+  wd_lq_ctrl_t   [ENTRIES   -1:0] entry_ctrl_d;
+  wd_lq_data_t   [ENTRIES   -1:0] entry_data_q;
+  wd_lq_data_t   [ENTRIES   -1:0] entry_data_d;
+  logic          [ENTRIES   -1:0] entry_data_we;
 
-  logic          [LQ_ENTRIES-1:0] kill_mask;
-  logic          [LQ_ENTRIES-1:0] commit_mask;
+  logic          [ENTRIES   -1:0] kill_mask;
+  logic          [ENTRIES   -1:0] commit_mask;
   logic                           kill_any;
 
   // ==========================================================================
@@ -117,18 +137,20 @@ module wd_lq
   assign commit_count = core_lq_commit.ld_count;
   assign kill_from    = rvt_lq_kill.flush ? lq_ptr_t'(commit_count) : rvt_lq_kill.tails.lq - head_q;
 
-  function automatic lq_ptr_t from_head(lq_idx_t idx, lq_ptr_t head);
-    return {1'b0, idx - head[LQ_IDX_W-1:0]};
+  function automatic lq_ptr_t from_head(entry_t idx, lq_ptr_t head);
+    entry_t place;
+    place = idx - head[ENTRY_W-1:0];
+    return lq_ptr_t'(place);
   endfunction
 
-  function automatic logic killed(lq_idx_t idx, lq_ptr_t head, logic any, lq_ptr_t first);
+  function automatic logic killed(entry_t idx, lq_ptr_t head, logic any, lq_ptr_t first);
     return any && from_head(idx, head) >= first;
   endfunction
 
   always_comb begin
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      commit_mask[entry] = from_head(LQ_IDX_W'(entry), head_q) < lq_ptr_t'(commit_count);
-      kill_mask[entry]   = killed(LQ_IDX_W'(entry), head_q, kill_any, kill_from);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      commit_mask[entry] = from_head(entry_t'(entry), head_q) < lq_ptr_t'(commit_count);
+      kill_mask[entry]   = killed(entry_t'(entry), head_q, kill_any, kill_from);
     end
   end
 
@@ -137,7 +159,7 @@ module wd_lq
   // ==========================================================================
 
   logic    [DEC_WIDTH-1:0] slot_is_load;
-  lq_idx_t [DEC_WIDTH-1:0] slot_idx;
+  entry_t  [DEC_WIDTH-1:0] slot_idx;
   lq_ptr_t                 occupancy;
   logic    [          2:0] group_loads;
   logic                    alloc_fire;
@@ -150,11 +172,11 @@ module wd_lq
     running = tail_q;
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       slot_is_load[slot] = core_lq_dec_uop_d[slot].valid && core_lq_dec_uop_d[slot].op == OP_LOAD;
-      slot_idx[slot] = running[LQ_IDX_W-1:0];
+      slot_idx[slot] = running[ENTRY_W-1:0];
 
       lq_top_alloc_d[slot] = '0;
       lq_top_alloc_d[slot].ld_valid = core_lq_dec_valid_d && slot_is_load[slot];
-      lq_top_alloc_d[slot].lq_idx = running[LQ_IDX_W-1:0];
+      lq_top_alloc_d[slot].lq_idx = lq_idx_t'(running[ENTRY_W-1:0]);
 
       running = running + lq_ptr_t'(slot_is_load[slot]);
       lq_top_tail_d[slot] = running;
@@ -162,7 +184,7 @@ module wd_lq
     group_loads = 3'(running - tail_q);
   end
 
-  assign lq_top_dec_ready_d = active_q && ({1'b0, occupancy} + 8'(group_loads) <= 8'(LQ_ENTRIES));
+  assign lq_top_dec_ready_d = active_q && ({1'b0, occupancy} + 8'(group_loads) <= 8'(ENTRIES));
 
   // ==========================================================================
   // Pointers
@@ -212,40 +234,40 @@ module wd_lq
   // Reissue pick
   // ==========================================================================
 
-  logic    [  LQ_ENTRIES-1:0] ready_mask;
-  logic    [  LQ_ENTRIES-1:0] at_or_after_head;
+  logic    [ENTRIES-1:0] ready_mask;
+  logic    [ENTRIES-1:0] at_or_after_head;
   logic    [NUM_LD_PIPES-1:0] pick_valid;
   lq_idx_t [NUM_LD_PIPES-1:0] pick_idx;
   logic    [NUM_LD_PIPES-1:0] reissue_valid_q;
   lq_idx_t [NUM_LD_PIPES-1:0] reissue_idx_q;
 
   always_comb begin
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       ready_mask[entry]       = entry_ctrl_q[entry].valid && entry_ctrl_q[entry].state == ST_READY;
-      at_or_after_head[entry] = LQ_IDX_W'(entry) >= head_q[LQ_IDX_W-1:0];
+      at_or_after_head[entry] = entry_t'(entry) >= head_q[ENTRY_W-1:0];
     end
   end
 
   // Pipe 0 takes the oldest ready load and pipe 1 the youngest, so neither
   // search waits on the other.
   always_comb begin
-    logic [LQ_ENTRIES-1:0] upper;
-    logic [LQ_ENTRIES-1:0] lower;
-    logic [LQ_ENTRIES-1:0] oldest_set;
-    logic [LQ_ENTRIES-1:0] youngest_set;
+    logic [ENTRIES-1:0] upper;
+    logic [ENTRIES-1:0] lower;
+    logic [ENTRIES-1:0] oldest_set;
+    logic [ENTRIES-1:0] youngest_set;
     upper        = ready_mask & at_or_after_head;
     lower        = ready_mask & ~at_or_after_head;
     oldest_set   = (|upper) ? upper : lower;
     youngest_set = (|lower) ? lower : upper;
     pick_valid   = '0;
     pick_idx     = '0;
-    for (int entry = LQ_ENTRIES - 1; entry >= 0; entry--) begin
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
       if (oldest_set[entry]) begin
         pick_valid[0] = 1'b1;
         pick_idx[0]   = LQ_IDX_W'(entry);
       end
     end
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       if (youngest_set[entry]) begin
         pick_valid[1] = 1'b1;
         pick_idx[1]   = LQ_IDX_W'(entry);
@@ -311,7 +333,8 @@ module wd_lq
 
   for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_pipe
     wd_lq_pipe #(
-        .STACK_CACHE(STACK_CACHE)
+        .STACK_CACHE(STACK_CACHE),
+        .ENTRIES    (ENTRIES)
     ) u_pipe (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
@@ -366,11 +389,11 @@ module wd_lq
 
   always_comb begin
     for (int port = 0; port < NUM_SC_PORTS; port++) begin
-      lq_idx_t                    idx;
+      entry_t                     idx;
       wd_lq_static_t              attrs;
       logic          [2*XLEN-1:0] window;
       xlen_t                      raw;
-      idx = sc_lq_rd_rsp[port].tag.lq_idx;
+      idx = entry_of(sc_lq_rd_rsp[port].tag.lq_idx);
       attrs = entry_static_q[idx];
       window = sc_lq_rd_rsp[port].data >> {entry_data_q[idx].paddr[2:0], 3'b000};
       raw = window[XLEN-1:0];
@@ -382,7 +405,7 @@ module wd_lq
       early_result_d[port] = '0;
       early_result_d[port].valid = early_take[port] && sc_lq_rd_rsp[port].hit;
       early_result_d[port].rob_tag = attrs.rob_tag;
-      early_result_d[port].lq_idx = idx;
+      early_result_d[port].lq_idx = lq_idx_t'(idx);
       early_result_d[port].data = extend_load(raw, attrs.size, attrs.mem_unsigned, attrs.fp);
     end
   end
@@ -395,19 +418,21 @@ module wd_lq
   // stack-cache read may be in that cycle. A read that misses, conflicts or
   // finds no MSHR brings no data, so the load has not performed and owes no
   // replay to an invalidation while it waits. Its reissue reads the line again.
-  logic [LQ_ENTRIES-1:0] read_empty;
+  logic [ENTRIES-1:0] read_empty;
 
   always_comb begin
     read_empty = '0;
     for (int port = 0; port < NUM_SC_PORTS; port++) begin
       if (early_take[port] && !sc_lq_rd_rsp[port].hit) begin
-        read_empty[sc_lq_rd_rsp[port].tag.lq_idx] = 1'b1;
+        read_empty[entry_of(sc_lq_rd_rsp[port].tag.lq_idx)] = 1'b1;
       end
     end
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
-      if (pipe_update[pipe].valid && !entry_ctrl_q[pipe_update[pipe].lq_idx].part
+      entry_t idx;
+      idx = entry_of(pipe_update[pipe].lq_idx);
+      if (pipe_update[pipe].valid && !entry_ctrl_q[idx].part
           && (pipe_update[pipe].kind inside {OUT_WAIT, OUT_READY})) begin
-        read_empty[pipe_update[pipe].lq_idx] = 1'b1;
+        read_empty[idx] = 1'b1;
       end
     end
   end
@@ -417,8 +442,8 @@ module wd_lq
       early_result_valid_q <= '0;
     end else begin
       for (int port = 0; port < NUM_SC_PORTS; port++) begin
-        early_result_valid_q[port] <= early_result_d[port].valid
-                                   && !kill_mask[early_result_d[port].lq_idx];
+        early_result_valid_q[port] <= early_result_d[port].valid &&
+            !kill_mask[entry_of(early_result_d[port].lq_idx)];
       end
     end
   end
@@ -439,7 +464,9 @@ module wd_lq
   lq_idx_t nc_idx;
   logic    nc_waiting;
 
-  wd_lq_nc u_nc (
+  wd_lq_nc #(
+      .ENTRIES(ENTRIES)
+  ) u_nc (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .lq_nc_static       (entry_static_q),
@@ -463,7 +490,7 @@ module wd_lq
   // ==========================================================================
 
   always_comb begin
-    lq_idx_t       idx;
+    entry_t        idx;
     wd_lq_update_t upd;
     entry_static_d  = entry_static_q;
     entry_static_we = '0;
@@ -491,7 +518,7 @@ module wd_lq
 
     // claims at D+4
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      idx = eau_lq_claim_d4[slot].lq_idx;
+      idx = entry_of(eau_lq_claim_d4[slot].lq_idx);
       if (eau_lq_claim_d4[slot].valid) begin
         entry_ctrl_d[idx].state   = ST_EARLY;
         entry_ctrl_d[idx].claimed = 1'b1;
@@ -506,19 +533,19 @@ module wd_lq
     // into a pipe
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
       if (issue_fire[pipe]) begin
-        entry_ctrl_d[core_lq_ld_issue[pipe].lq_idx].state = ST_PIPE;
+        entry_ctrl_d[entry_of(core_lq_ld_issue[pipe].lq_idx)].state = ST_PIPE;
       end
       if (pick_valid[pipe]) begin
-        entry_ctrl_d[pick_idx[pipe]].state = ST_PIPE;
+        entry_ctrl_d[entry_of(pick_idx[pipe])].state = ST_PIPE;
       end
       if (early_fire[pipe]) begin
-        entry_ctrl_d[eau_lq_dc_req.lq_idx].state = ST_PIPE;
+        entry_ctrl_d[entry_of(eau_lq_dc_req.lq_idx)].state = ST_PIPE;
       end
     end
 
     // early stack-cache responses
     for (int port = 0; port < NUM_SC_PORTS; port++) begin
-      idx = sc_lq_rd_rsp[port].tag.lq_idx;
+      idx = entry_of(sc_lq_rd_rsp[port].tag.lq_idx);
       if (early_take[port]) begin
         entry_data_we[idx] = 1'b1;
         if (sc_lq_rd_rsp[port].hit) begin
@@ -544,7 +571,7 @@ module wd_lq
     // E4 outcomes
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
       upd = pipe_update[pipe];
-      idx = upd.lq_idx;
+      idx = entry_of(upd.lq_idx);
       if (upd.valid) begin
         entry_data_we[idx]      = 1'b1;
         entry_data_d[idx].vaddr = upd.vaddr;
@@ -595,7 +622,7 @@ module wd_lq
     end
 
     // wake of waiting loads
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       if (entry_ctrl_q[entry].valid && entry_ctrl_q[entry].state == ST_WAIT) begin
         unique case (entry_ctrl_q[entry].cause)
           WAIT_MSHR: begin
@@ -632,23 +659,24 @@ module wd_lq
 
     // non-cacheable data
     if (nc_finish) begin
-      entry_ctrl_d[nc_idx].state  = ST_READY;
-      entry_ctrl_d[nc_idx].finish = 1'b1;
-      entry_ctrl_d[nc_idx].exc    = mhu_lq_nc_rsp.error;
-      entry_data_we[nc_idx]       = 1'b1;
-      entry_data_d[nc_idx].data   = mhu_lq_nc_rsp.rdata;
-      entry_data_d[nc_idx].cause  = EXC_LD_ACCESS;
+      idx                      = entry_of(nc_idx);
+      entry_ctrl_d[idx].state  = ST_READY;
+      entry_ctrl_d[idx].finish = 1'b1;
+      entry_ctrl_d[idx].exc    = mhu_lq_nc_rsp.error;
+      entry_data_we[idx]       = 1'b1;
+      entry_data_d[idx].data   = mhu_lq_nc_rsp.rdata;
+      entry_data_d[idx].cause  = EXC_LD_ACCESS;
     end
 
     // reads that brought no data
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       if (read_empty[entry]) begin
         entry_ctrl_d[entry].perf = 1'b0;
       end
     end
 
     // commit and kill
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       if (commit_mask[entry] || kill_mask[entry]) begin
         entry_ctrl_d[entry].valid = 1'b0;
       end
@@ -664,7 +692,7 @@ module wd_lq
   end
 
   always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       if (entry_static_we[entry]) begin
         entry_static_q[entry] <= entry_static_d[entry];
       end
@@ -715,7 +743,9 @@ module wd_lq
     for (int port = 0; port < NUM_SC_PORTS; port++) begin
       lq_mhu_miss_idx[NUM_LD_PIPES+port] = sc_lq_rd_rsp[port].tag.lq_idx;
     end
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    // entries beyond a reduced size are always free
+    lq_mhu_settled = '1;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       lq_mhu_settled[entry] = !entry_ctrl_q[entry].valid || entry_ctrl_q[entry].part
                            || (entry_ctrl_q[entry].state == ST_DONE)
                            || ((entry_ctrl_q[entry].state == ST_WAIT)
@@ -732,9 +762,11 @@ module wd_lq
   // Ordering checks
   // ==========================================================================
 
-  logic [LQ_ENTRIES-1:0] replay_pending;
+  logic [ENTRIES-1:0] replay_pending;
 
-  wd_lq_order u_order (
+  wd_lq_order #(
+      .ENTRIES(ENTRIES)
+  ) u_order (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .lq_order_static      (entry_static_q),
@@ -772,8 +804,8 @@ module wd_lq
 
     // squashed loads return nothing
     for (int port = 0; port < NUM_RESULTS; port++) begin
-      lq_idx_t idx;
-      idx = result_raw[port].lq_idx;
+      entry_t idx;
+      idx = entry_of(result_raw[port].lq_idx);
       lq_core_result[port] = result_raw[port];
       lq_core_result[port].valid = result_raw[port].valid &&
           !killed(idx, head_q, kill_any, kill_from);

@@ -7,16 +7,18 @@
 module wd_lq_nc
   import wd_pkg::*;
   import wd_lq_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = LQ_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input wd_lq_static_t [LQ_ENTRIES-1:0] lq_nc_static,
-    input wd_lq_ctrl_t   [LQ_ENTRIES-1:0] lq_nc_ctrl,
-    input wd_lq_data_t   [LQ_ENTRIES-1:0] lq_nc_data,
-    input lq_ptr_t                        lq_nc_head,
-    input logic          [LQ_ENTRIES-1:0] lq_nc_kill,
-    input wd_commit_t                     core_nc_commit,
+    input wd_lq_static_t [ENTRIES-1:0] lq_nc_static,
+    input wd_lq_ctrl_t   [ENTRIES-1:0] lq_nc_ctrl,
+    input wd_lq_data_t   [ENTRIES-1:0] lq_nc_data,
+    input lq_ptr_t                     lq_nc_head,
+    input logic          [ENTRIES-1:0] lq_nc_kill,
+    input wd_commit_t                  core_nc_commit,
 
     output wd_start_req_t nc_core_start_req,
     input  logic          core_nc_start_grant,
@@ -28,6 +30,14 @@ module wd_lq_nc
     output lq_idx_t nc_lq_idx,
     output logic    nc_lq_waiting
 );
+
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  function automatic entry_t entry_of(lq_idx_t idx);
+    return idx[ENTRY_W-1:0];
+  endfunction
 
   typedef enum logic [1:0] {
     NC_IDLE  = 2'd0,
@@ -44,10 +54,10 @@ module wd_lq_nc
   logic      nc_live_q;
   logic      nc_live_d;
   logic      nc_candidate;
-  lq_idx_t   head_idx;
+  entry_t    head_idx;
 
   // the oldest load is at the head
-  assign head_idx = lq_nc_head[LQ_IDX_W-1:0];
+  assign head_idx = lq_nc_head[ENTRY_W-1:0];
   assign nc_candidate = lq_nc_ctrl[head_idx].valid && lq_nc_ctrl[head_idx].state == ST_NC
                      && core_nc_commit.oldest_valid
                      && core_nc_commit.oldest_tag == lq_nc_static[head_idx].rob_tag
@@ -55,7 +65,7 @@ module wd_lq_nc
 
   always_comb begin
     nc_state_d = nc_state_q;
-    nc_live_d = nc_live_q && !lq_nc_kill[nc_idx_q];
+    nc_live_d = nc_live_q && !lq_nc_kill[entry_of(nc_idx_q)];
     nc_lq_finish = 1'b0;
     unique case (nc_state_q)
       NC_IDLE: begin
@@ -65,7 +75,7 @@ module wd_lq_nc
         end
       end
       NC_START: begin
-        if (lq_nc_kill[nc_idx_q]) begin
+        if (lq_nc_kill[entry_of(nc_idx_q)]) begin
           nc_state_d = NC_IDLE;
         end else if (core_nc_start_grant) begin
           nc_state_d = NC_SEND;
@@ -82,7 +92,7 @@ module wd_lq_nc
         // a squashed load's response is still taken, and dropped
         if (mhu_nc_rsp.valid && mhu_nc_rsp.to_lq) begin
           nc_state_d   = NC_IDLE;
-          nc_lq_finish = nc_live_q && !lq_nc_kill[nc_idx_q];
+          nc_lq_finish = nc_live_q && !lq_nc_kill[entry_of(nc_idx_q)];
         end
       end
       default: nc_state_d = NC_IDLE;
@@ -103,7 +113,7 @@ module wd_lq_nc
   // squashed load's request is still held on the port.
   always_ff @(posedge clk_i) begin
     if (nc_state_q == NC_IDLE && nc_candidate) begin
-      nc_idx_q   <= head_idx;
+      nc_idx_q   <= lq_idx_t'(head_idx);
       nc_paddr_q <= lq_nc_data[head_idx].paddr;
       nc_size_q  <= lq_nc_static[head_idx].size;
     end
@@ -111,8 +121,8 @@ module wd_lq_nc
 
   always_comb begin
     nc_core_start_req         = '0;
-    nc_core_start_req.valid   = nc_state_q == NC_START && !lq_nc_kill[nc_idx_q];
-    nc_core_start_req.rob_tag = lq_nc_static[nc_idx_q].rob_tag;
+    nc_core_start_req.valid   = nc_state_q == NC_START && !lq_nc_kill[entry_of(nc_idx_q)];
+    nc_core_start_req.rob_tag = lq_nc_static[entry_of(nc_idx_q)].rob_tag;
 
     nc_mhu_req                = '0;
     nc_mhu_req.valid          = nc_state_q == NC_SEND;

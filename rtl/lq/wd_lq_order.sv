@@ -7,18 +7,20 @@
 module wd_lq_order
   import wd_pkg::*;
   import wd_lq_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = LQ_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input wd_lq_static_t [LQ_ENTRIES-1:0] lq_order_static,
-    input wd_lq_ctrl_t   [LQ_ENTRIES-1:0] lq_order_ctrl,
-    input wd_lq_data_t   [LQ_ENTRIES-1:0] lq_order_data,
-    input lq_ptr_t                        lq_order_head,
-    input logic          [LQ_ENTRIES-1:0] lq_order_kill,
-    input logic          [LQ_ENTRIES-1:0] lq_order_commit,
-    input logic          [           2:0] lq_order_commit_count,
-    input logic          [LQ_ENTRIES-1:0] lq_order_read_empty,
+    input wd_lq_static_t [ENTRIES-1:0] lq_order_static,
+    input wd_lq_ctrl_t   [ENTRIES-1:0] lq_order_ctrl,
+    input wd_lq_data_t   [ENTRIES-1:0] lq_order_data,
+    input lq_ptr_t                     lq_order_head,
+    input logic          [ENTRIES-1:0] lq_order_kill,
+    input logic          [ENTRIES-1:0] lq_order_commit,
+    input logic          [        2:0] lq_order_commit_count,
+    input logic          [ENTRIES-1:0] lq_order_read_empty,
 
     // Events
     input wd_line_inval_t [   NUM_INVAL-1:0] mhu_order_inval,
@@ -28,18 +30,26 @@ module wd_lq_order
     input logic           [NUM_LD_PIPES-1:0] pipe_order_e3_hit,
     input lq_idx_t        [NUM_LD_PIPES-1:0] pipe_order_e3_idx,
 
-    output wd_replay_t                  order_core_replay,
-    output logic       [LQ_ENTRIES-1:0] order_lq_pending
+    output wd_replay_t               order_core_replay,
+    output logic       [ENTRIES-1:0] order_lq_pending
 );
 
-  logic [LQ_ENTRIES-1:0] inval_hit;
-  logic [LQ_ENTRIES-1:0] resolve_hit;
-  logic [LQ_ENTRIES-1:0] inflight_hit;
-  logic [LQ_ENTRIES-1:0] e3_hit;
-  logic [LQ_ENTRIES-1:0] marked;
-  logic [LQ_ENTRIES-1:0] pending_d;
-  logic [LQ_ENTRIES-1:0] pending_q;
-  logic [LQ_ENTRIES-1:0] at_or_after_head;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  function automatic entry_t entry_of(lq_idx_t idx);
+    return idx[ENTRY_W-1:0];
+  endfunction
+
+  logic [ENTRIES-1:0] inval_hit;
+  logic [ENTRIES-1:0] resolve_hit;
+  logic [ENTRIES-1:0] inflight_hit;
+  logic [ENTRIES-1:0] e3_hit;
+  logic [ENTRIES-1:0] marked;
+  logic [ENTRIES-1:0] pending_d;
+  logic [ENTRIES-1:0] pending_q;
+  logic [ENTRIES-1:0] at_or_after_head;
 
   // ==========================================================================
   // Search of performed loads
@@ -54,7 +64,7 @@ module wd_lq_order
   assign store_high = store_low + {3'b0, sq_order_resolve.bytes};
 
   always_comb begin
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       line_addr_t       line_a;
       logic       [6:0] load_low;
       logic       [6:0] load_high;
@@ -104,16 +114,16 @@ module wd_lq_order
         if (eau_order_claim[slot].valid && mhu_order_inval[port].valid
             && eau_order_claim[slot].paddr[PALEN-1:LINE_OFF_W] == mhu_order_inval[port].line)
         begin
-          inflight_hit[eau_order_claim[slot].lq_idx] = 1'b1;
+          inflight_hit[entry_of(eau_order_claim[slot].lq_idx)] = 1'b1;
         end
       end
     end
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
       if (pipe_order_update[pipe].valid && pipe_order_update[pipe].replay) begin
-        inflight_hit[pipe_order_update[pipe].lq_idx] = 1'b1;
+        inflight_hit[entry_of(pipe_order_update[pipe].lq_idx)] = 1'b1;
       end
       if (pipe_order_e3_hit[pipe]) begin
-        e3_hit[pipe_order_e3_idx[pipe]] = 1'b1;
+        e3_hit[entry_of(pipe_order_e3_idx[pipe])] = 1'b1;
       end
     end
   end
@@ -127,24 +137,25 @@ module wd_lq_order
   // A mark on a load that has not performed is kept only while the load is
   // in E3 and dropped in E4 unless the load performs there, since a reissue
   // reads the line again.
-  logic [LQ_ENTRIES-1:0] performed_now;
+  logic [ENTRIES-1:0] performed_now;
 
   always_comb begin
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    entry_t idx;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       performed_now[entry] = lq_order_ctrl[entry].valid && lq_order_ctrl[entry].perf;
     end
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      if (eau_order_claim[slot].valid && lq_order_ctrl[eau_order_claim[slot].lq_idx].valid) begin
-        performed_now[eau_order_claim[slot].lq_idx] = 1'b1;
+      idx = entry_of(eau_order_claim[slot].lq_idx);
+      if (eau_order_claim[slot].valid && lq_order_ctrl[idx].valid) begin
+        performed_now[idx] = 1'b1;
       end
     end
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
       // the same conditions that set the entry's performed bit
-      if (pipe_order_update[pipe].valid
-          && lq_order_ctrl[pipe_order_update[pipe].lq_idx].valid
-          && !lq_order_ctrl[pipe_order_update[pipe].lq_idx].finish
+      idx = entry_of(pipe_order_update[pipe].lq_idx);
+      if (pipe_order_update[pipe].valid && lq_order_ctrl[idx].valid && !lq_order_ctrl[idx].finish
           && (pipe_order_update[pipe].kind inside {OUT_DONE, OUT_PART})) begin
-        performed_now[pipe_order_update[pipe].lq_idx] = 1'b1;
+        performed_now[idx] = 1'b1;
       end
     end
     performed_now &= ~lq_order_read_empty;
@@ -180,70 +191,70 @@ module wd_lq_order
   localparam int unsigned SLOTS = NEAR + 1;
   localparam int unsigned PICKS = DEC_WIDTH + 1;
 
-  function automatic logic [LQ_ENTRIES-1:0] prefix_or(logic [LQ_ENTRIES-1:0] bits);
-    logic [LQ_ENTRIES-1:0] spread;
+  function automatic logic [ENTRIES-1:0] prefix_or(logic [ENTRIES-1:0] bits);
+    logic [ENTRIES-1:0] spread;
     spread = bits;
-    for (int step = 1; step < LQ_ENTRIES; step = step * 2) begin
+    for (int step = 1; step < ENTRIES; step = step * 2) begin
       spread = spread | (spread << step);
     end
     return spread;
   endfunction
 
   // Oldest member of a set, searching from the head and then wrapping
-  function automatic logic [LQ_ENTRIES-1:0] oldest_of(logic [LQ_ENTRIES-1:0] set,
-                                                      logic [LQ_ENTRIES-1:0] from_head);
-    logic [LQ_ENTRIES-1:0] upper;
-    logic [LQ_ENTRIES-1:0] upper_seen;
-    logic [LQ_ENTRIES-1:0] all_seen;
+  function automatic logic [ENTRIES-1:0] oldest_of(logic [ENTRIES-1:0] set,
+                                                   logic [ENTRIES-1:0] from_head);
+    logic [ENTRIES-1:0] upper;
+    logic [ENTRIES-1:0] upper_seen;
+    logic [ENTRIES-1:0] all_seen;
     upper      = set & from_head;
     upper_seen = prefix_or(upper);
     all_seen   = prefix_or(set);
-    if (upper_seen[LQ_ENTRIES-1]) begin
+    if (upper_seen[ENTRIES-1]) begin
       return upper & ~(upper_seen << 1);
     end
     return set & ~(all_seen << 1);
   endfunction
 
-  function automatic rob_tag_t tag_of(logic [LQ_ENTRIES-1:0] onehot,
-                                      wd_lq_static_t [LQ_ENTRIES-1:0] entries);
+  function automatic rob_tag_t tag_of(logic [ENTRIES-1:0] onehot,
+                                      wd_lq_static_t [ENTRIES-1:0] entries);
     rob_tag_t tag;
     tag = '0;
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       tag = tag | (entries[entry].rob_tag & {ROB_TAG_W{onehot[entry]}});
     end
     return tag;
   endfunction
 
-  function automatic lq_idx_t index_of(logic [LQ_ENTRIES-1:0] onehot);
-    lq_idx_t idx;
+  function automatic entry_t index_of(logic [ENTRIES-1:0] onehot);
+    entry_t idx;
     idx = '0;
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      idx = idx | (LQ_IDX_W'(entry) & {LQ_IDX_W{onehot[entry]}});
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      idx = idx | (entry_t'(entry) & {ENTRY_W{onehot[entry]}});
     end
     return idx;
   endfunction
 
-  lq_idx_t                   head_idx;
-  logic     [LQ_ENTRIES-1:0] far_set;
-  logic     [LQ_ENTRIES-1:0] far_onehot;
-  logic                      far_found;
-  logic     [      NEAR-1:0] near_marked;
-  rob_tag_t [      NEAR-1:0] near_tag;
+  entry_t                 head_idx;
+  logic     [ENTRIES-1:0] far_set;
+  logic     [ENTRIES-1:0] far_onehot;
+  logic                   far_found;
+  logic     [   NEAR-1:0] near_marked;
+  rob_tag_t [   NEAR-1:0] near_tag;
 
-  assign head_idx = lq_order_head[LQ_IDX_W-1:0];
+  assign head_idx = lq_order_head[ENTRY_W-1:0];
 
   always_comb begin
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      lq_idx_t from_head;
-      from_head               = LQ_IDX_W'(entry) - head_idx;
-      at_or_after_head[entry] = LQ_IDX_W'(entry) >= head_idx;
-      far_set[entry]          = marked[entry] && from_head >= LQ_IDX_W'(NEAR);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_t from_head;
+      from_head               = entry_t'(entry) - head_idx;
+      at_or_after_head[entry] = entry_t'(entry) >= head_idx;
+      far_set[entry]          = marked[entry] && 32'(from_head) >= NEAR;
     end
     far_onehot = oldest_of(far_set, at_or_after_head);
     far_found  = |far_set;
     for (int place = 0; place < NEAR; place++) begin
-      lq_idx_t idx;
-      idx                = head_idx + LQ_IDX_W'(place);
+      entry_t idx;
+      idx                = head_idx + entry_t'(place);
       near_marked[place] = marked[idx];
       near_tag[place]    = lq_order_static[idx].rob_tag;
     end
@@ -253,14 +264,14 @@ module wd_lq_order
   // Picks of the previous cycle
   // ==========================================================================
 
-  logic                      far_found_q;
-  lq_idx_t                   far_idx_q;
-  rob_tag_t                  far_tag_q;
-  logic     [      NEAR-1:0] near_marked_q;
-  rob_tag_t [      NEAR-1:0] near_tag_q;
-  lq_idx_t                   head_prev_q;
-  logic     [           2:0] commit_prev_q;
-  logic     [LQ_ENTRIES-1:0] kill_prev_q;
+  logic                   far_found_q;
+  entry_t                 far_idx_q;
+  rob_tag_t               far_tag_q;
+  logic     [   NEAR-1:0] near_marked_q;
+  rob_tag_t [   NEAR-1:0] near_tag_q;
+  entry_t                 head_prev_q;
+  logic     [        2:0] commit_prev_q;
+  logic     [ENTRIES-1:0] kill_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,7 +311,7 @@ module wd_lq_order
 
   always_comb begin
     for (int place = 0; place < NEAR; place++) begin
-      slot_live[place] = near_marked_q[place] && !kill_prev_q[head_prev_q+LQ_IDX_W'(place)];
+      slot_live[place] = near_marked_q[place] && !kill_prev_q[head_prev_q+entry_t'(place)];
       slot_tag[place]  = near_tag_q[place];
     end
     slot_live[NEAR] = far_found_q && !kill_prev_q[far_idx_q];

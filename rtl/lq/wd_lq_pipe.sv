@@ -8,7 +8,8 @@ module wd_lq_pipe
   import wd_pkg::*;
   import wd_lq_pkg::*;
 #(
-    parameter bit STACK_CACHE = 1'b1
+    parameter bit          STACK_CACHE = 1'b1,
+    parameter int unsigned ENTRIES     = LQ_ENTRIES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,10 +24,10 @@ module wd_lq_pipe
     output logic             pipe_eau_e2_free,
 
     // Entry arrays
-    input wd_lq_static_t [LQ_ENTRIES-1:0] lq_pipe_static,
-    input wd_lq_ctrl_t   [LQ_ENTRIES-1:0] lq_pipe_ctrl,
-    input wd_lq_data_t   [LQ_ENTRIES-1:0] lq_pipe_data,
-    input logic          [LQ_ENTRIES-1:0] lq_pipe_kill,
+    input wd_lq_static_t [ENTRIES-1:0] lq_pipe_static,
+    input wd_lq_ctrl_t   [ENTRIES-1:0] lq_pipe_ctrl,
+    input wd_lq_data_t   [ENTRIES-1:0] lq_pipe_data,
+    input logic          [ENTRIES-1:0] lq_pipe_kill,
 
     // Translation
     output wd_dtlb_req_t pipe_dtlb_req,
@@ -61,6 +62,14 @@ module wd_lq_pipe
     output lq_idx_t       pipe_lq_e3_idx,
     output wd_result_t    pipe_lq_result
 );
+
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  function automatic entry_t entry_of(lq_idx_t idx);
+    return idx[ENTRY_W-1:0];
+  endfunction
 
   localparam int unsigned WIN_BYTES = 16;
 
@@ -118,9 +127,9 @@ module wd_lq_pipe
 
   always_comb begin
     e1_idx      = lq_pipe_reissue_valid ? lq_pipe_reissue_idx : core_pipe_issue.lq_idx;
-    e1_static   = lq_pipe_static[e1_idx];
-    e1_ctrl     = lq_pipe_ctrl[e1_idx];
-    e1_data     = lq_pipe_data[e1_idx];
+    e1_static   = lq_pipe_static[entry_of(e1_idx)];
+    e1_ctrl     = lq_pipe_ctrl[entry_of(e1_idx)];
+    e1_data     = lq_pipe_data[entry_of(e1_idx)];
 
     e1          = '0;
     e1.lq_idx   = e1_idx;
@@ -150,7 +159,7 @@ module wd_lq_pipe
   logic e3_valid_d;
   logic e4_valid_d;
 
-  assign e2_valid_d = e1.valid && !lq_pipe_kill[e1_idx];
+  assign e2_valid_d = e1.valid && !lq_pipe_kill[entry_of(e1_idx)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,8 +189,8 @@ module wd_lq_pipe
   logic          [6:0] e2_end;
 
   // The claim wrote the virtual address at D+4, before any EIQ offer
-  assign early_static     = lq_pipe_static[eau_pipe_early_req.lq_idx];
-  assign early_vaddr      = lq_pipe_data[eau_pipe_early_req.lq_idx].vaddr;
+  assign early_static     = lq_pipe_static[entry_of(eau_pipe_early_req.lq_idx)];
+  assign early_vaddr      = lq_pipe_data[entry_of(eau_pipe_early_req.lq_idx)].vaddr;
   assign pipe_eau_e2_free = !e2_valid_q;
 
   always_comb begin
@@ -223,7 +232,7 @@ module wd_lq_pipe
   // stack-cache port claimed for E3
   assign pipe_sc_busy = STACK_CACHE && e2_q.valid && e2_q.steer_sc && !e2_q.finish;
 
-  assign e3_valid_d   = e2.valid && !lq_pipe_kill[e2.lq_idx];
+  assign e3_valid_d   = e2.valid && !lq_pipe_kill[entry_of(e2.lq_idx)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,7 +261,7 @@ module wd_lq_pipe
   logic          e3_translate;
   logic          e3_fault;
 
-  assign e3_static = lq_pipe_static[e3_q.lq_idx];
+  assign e3_static = lq_pipe_static[entry_of(e3_q.lq_idx)];
 
   always_comb begin
     e3 = e3_q;
@@ -306,7 +315,7 @@ module wd_lq_pipe
   // load behind it
   logic e4_dropped_q;
 
-  assign e4_valid_d = e3.valid && !lq_pipe_kill[e3.lq_idx];
+  assign e4_valid_d = e3.valid && !lq_pipe_kill[entry_of(e3.lq_idx)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,9 +364,9 @@ module wd_lq_pipe
   logic                                   e4_data_ready;
   logic                                   e4_mshr_done;
 
-  assign e4_static = lq_pipe_static[e4_q.lq_idx];
-  assign e4_ctrl   = lq_pipe_ctrl[e4_q.lq_idx];
-  assign e4_data   = lq_pipe_data[e4_q.lq_idx];
+  assign e4_static = lq_pipe_static[entry_of(e4_q.lq_idx)];
+  assign e4_ctrl   = lq_pipe_ctrl[entry_of(e4_q.lq_idx)];
+  assign e4_data   = lq_pipe_data[entry_of(e4_q.lq_idx)];
   assign e4_rsp    = (STACK_CACHE && e4_q.steer_sc) ? sc_pipe_rsp : dc_pipe_rsp_e4;
 
   always_comb begin
@@ -494,7 +503,7 @@ module wd_lq_pipe
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
     end else begin
-      result_valid_q <= result_d.valid && !lq_pipe_kill[e4.lq_idx];
+      result_valid_q <= result_d.valid && !lq_pipe_kill[entry_of(e4.lq_idx)];
     end
   end
 
