@@ -309,13 +309,19 @@ the bit stays set, until the entry is committed or squashed. A mark on a load
 in E3 is kept into E4 and dropped there unless the load performs. Every cycle the
 ordering search reads the marks and ROB tags of the first eight places from
 the head one by one, and searches the rest of the queue once for its oldest
-marked entry, with a 64-bit prefix-OR priority search from the head, a
+marked entry, with a prefix-OR priority search from the head, a
 wrap-around second search, an AND-OR read of the tag and an OR encode of the
-entry. These results, the head, the cycle's ``ld_count`` and the kill mask are
-registered. In the next cycle the load shown for a commit count k is the first
-one of the nine that is still live and at least the registered count plus k
-places behind the registered head, so the replay output is a 5-input
-multiplexer behind logic that reads only flops. Neither the kill nor the
+entry. The far search leaves out the loads that are in E4 in that cycle,
+because whether such a load performs is known only late in the cycle, behind
+the store queue's forwarding response. Instead each pipe registers the entry
+and ROB tag of its E4 load when the load is marked, performs and lies beyond
+the first eight places. These results, the head, the cycle's ``ld_count`` and
+the kill mask are registered. In the next cycle the oldest of the far result
+and the two E4 loads, by place from the registered head, fills the ninth
+slot. The load shown for a commit count k is the first one of the nine slots
+that is still live and at least the registered count plus k places behind
+the registered head, so the replay output is a 5-input multiplexer behind
+logic that reads only flops. Neither the kill nor the
 commit count of a cycle reaches the search. A pick squashed in its own cycle
 is dropped in the next cycle, and because a kill takes every load from some
 place to the tail, no other load is owed in its place. A load squashed in a
@@ -333,6 +339,13 @@ cycle of a load's E4, and of the cycle before, as already seen, so the MHU
 never reports ``miss_accepted`` with an MSHR whose wake pulsed more than one
 cycle earlier. Non-cacheable read data is right-aligned. 32-bit FP loads are
 NaN-boxed.
+
+The number of entries is the parameter ``ENTRIES`` of ``wd_lq``. The block
+uses the default of 64, and the unit alone can be built with any power of two
+from 8 to 64 for layout at reduced size. Ports, indices and pointers keep the
+widths of the 64-entry queue. Pointers wrap at 128, so an entry is the low
+bits of its pointer at every size, and ``lq_mhu_settled`` reports the entries
+above a reduced size as settled.
 
 4.3 Stack cache
 ---------------

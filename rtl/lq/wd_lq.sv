@@ -418,15 +418,18 @@ module wd_lq
   // stack-cache read may be in that cycle. A read that misses, conflicts or
   // finds no MSHR brings no data, so the load has not performed and owes no
   // replay to an invalidation while it waits. Its reissue reads the line again.
+  logic [ENTRIES-1:0] sc_empty;
   logic [ENTRIES-1:0] read_empty;
 
   always_comb begin
-    read_empty = '0;
+    sc_empty = '0;
     for (int port = 0; port < NUM_SC_PORTS; port++) begin
       if (early_take[port] && !sc_lq_rd_rsp[port].hit) begin
-        read_empty[entry_of(sc_lq_rd_rsp[port].tag.lq_idx)] = 1'b1;
+        sc_empty[entry_of(sc_lq_rd_rsp[port].tag.lq_idx)] = 1'b1;
       end
     end
+
+    read_empty = sc_empty;
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
       entry_t idx;
       idx = entry_of(pipe_update[pipe].lq_idx);
@@ -777,6 +780,7 @@ module wd_lq
       .lq_order_commit      (commit_mask),
       .lq_order_commit_count(commit_count),
       .lq_order_read_empty  (read_empty),
+      .lq_order_sc_empty    (sc_empty),
       .mhu_order_inval      (mhu_lq_inval),
       .sq_order_resolve     (sq_lq_resolve),
       .eau_order_claim      (eau_lq_claim_d4),

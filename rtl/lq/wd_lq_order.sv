@@ -21,6 +21,7 @@ module wd_lq_order
     input logic          [ENTRIES-1:0] lq_order_commit,
     input logic          [        2:0] lq_order_commit_count,
     input logic          [ENTRIES-1:0] lq_order_read_empty,
+    input logic          [ENTRIES-1:0] lq_order_sc_empty,
 
     // Events
     input wd_line_inval_t [   NUM_INVAL-1:0] mhu_order_inval,
@@ -137,28 +138,37 @@ module wd_lq_order
   // A mark on a load that has not performed is kept only while the load is
   // in E3 and dropped in E4 unless the load performs there, since a reissue
   // reads the line again.
+  logic [ENTRIES-1:0] performed_before;
+  logic [ENTRIES-1:0] performed_e4;
   logic [ENTRIES-1:0] performed_now;
+  logic [ENTRIES-1:0] in_e4;
 
   always_comb begin
     entry_t idx;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      performed_now[entry] = lq_order_ctrl[entry].valid && lq_order_ctrl[entry].perf;
+      performed_before[entry] = lq_order_ctrl[entry].valid && lq_order_ctrl[entry].perf;
     end
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       idx = entry_of(eau_order_claim[slot].lq_idx);
       if (eau_order_claim[slot].valid && lq_order_ctrl[idx].valid) begin
-        performed_now[idx] = 1'b1;
+        performed_before[idx] = 1'b1;
       end
     end
+
+    performed_e4 = '0;
+    in_e4        = '0;
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
       // the same conditions that set the entry's performed bit
       idx = entry_of(pipe_order_update[pipe].lq_idx);
+      if (pipe_order_update[pipe].valid) begin
+        in_e4[idx] = 1'b1;
+      end
       if (pipe_order_update[pipe].valid && lq_order_ctrl[idx].valid && !lq_order_ctrl[idx].finish
           && (pipe_order_update[pipe].kind inside {OUT_DONE, OUT_PART})) begin
-        performed_now[idx] = 1'b1;
+        performed_e4[idx] = 1'b1;
       end
     end
-    performed_now &= ~lq_order_read_empty;
+    performed_now = (performed_before | performed_e4) & ~lq_order_read_empty;
   end
 
   // Marks of this cycle's kill and commit reach the pick only through the
@@ -167,6 +177,15 @@ module wd_lq_order
   // in the next cycle.
   assign marked    = (pending_q | inval_hit | resolve_hit | inflight_hit) & performed_now;
   assign pending_d = (marked | e3_hit) & ~lq_order_kill & ~lq_order_commit;
+
+  // Whether a load in E4 performs is known only late in the cycle, behind the
+  // store queue's forwarding answer. The far search therefore leaves this
+  // cycle's E4 loads out and reads only marks settled early, and each E4 load
+  // is carried into the next cycle in a slot of its own.
+  logic [ENTRIES-1:0] search_marked;
+
+  assign search_marked = (pending_q | inval_hit | resolve_hit | inflight_hit)
+                       & performed_before & ~lq_order_sc_empty & ~in_e4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,6 +206,8 @@ module wd_lq_order
   // committed in this cycle and the next, so j is at most 2 * DEC_WIDTH.
   // The places in front of that are read one by one and the rest of the
   // queue is searched once, so no pick depends on either commit count.
+  // Loads in E4 past the near places are joined with the far pick in the
+  // next cycle.
   localparam int unsigned NEAR = 2 * DEC_WIDTH;
   localparam int unsigned SLOTS = NEAR + 1;
   localparam int unsigned PICKS = DEC_WIDTH + 1;
@@ -234,12 +255,14 @@ module wd_lq_order
     return idx;
   endfunction
 
-  entry_t                 head_idx;
-  logic     [ENTRIES-1:0] far_set;
-  logic     [ENTRIES-1:0] far_onehot;
-  logic                   far_found;
-  logic     [   NEAR-1:0] near_marked;
-  rob_tag_t [   NEAR-1:0] near_tag;
+  entry_t                      head_idx;
+  logic     [     ENTRIES-1:0] far_set;
+  logic     [     ENTRIES-1:0] far_onehot;
+  logic                        far_found;
+  logic     [        NEAR-1:0] near_marked;
+  rob_tag_t [        NEAR-1:0] near_tag;
+  logic     [NUM_LD_PIPES-1:0] e4_found;
+  entry_t   [NUM_LD_PIPES-1:0] e4_idx;
 
   assign head_idx = lq_order_head[ENTRY_W-1:0];
 
@@ -248,7 +271,7 @@ module wd_lq_order
       entry_t from_head;
       from_head               = entry_t'(entry) - head_idx;
       at_or_after_head[entry] = entry_t'(entry) >= head_idx;
-      far_set[entry]          = marked[entry] && 32'(from_head) >= NEAR;
+      far_set[entry]          = search_marked[entry] && 32'(from_head) >= NEAR;
     end
     far_onehot = oldest_of(far_set, at_or_after_head);
     far_found  = |far_set;
@@ -258,20 +281,30 @@ module wd_lq_order
       near_marked[place] = marked[idx];
       near_tag[place]    = lq_order_static[idx].rob_tag;
     end
+    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
+      entry_t from_head;
+      e4_idx[pipe] = entry_of(pipe_order_update[pipe].lq_idx);
+      from_head = e4_idx[pipe] - head_idx;
+      e4_found[pipe] = pipe_order_update[pipe].valid && marked[e4_idx[pipe]]
+                    && 32'(from_head) >= NEAR;
+    end
   end
 
   // ==========================================================================
   // Picks of the previous cycle
   // ==========================================================================
 
-  logic                   far_found_q;
-  entry_t                 far_idx_q;
-  rob_tag_t               far_tag_q;
-  logic     [   NEAR-1:0] near_marked_q;
-  rob_tag_t [   NEAR-1:0] near_tag_q;
-  entry_t                 head_prev_q;
-  logic     [        2:0] commit_prev_q;
-  logic     [ENTRIES-1:0] kill_prev_q;
+  logic                        far_found_q;
+  entry_t                      far_idx_q;
+  rob_tag_t                    far_tag_q;
+  logic     [        NEAR-1:0] near_marked_q;
+  rob_tag_t [        NEAR-1:0] near_tag_q;
+  entry_t                      head_prev_q;
+  logic     [             2:0] commit_prev_q;
+  logic     [     ENTRIES-1:0] kill_prev_q;
+  logic     [NUM_LD_PIPES-1:0] e4_found_q;
+  entry_t   [NUM_LD_PIPES-1:0] e4_idx_q;
+  rob_tag_t [NUM_LD_PIPES-1:0] e4_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,12 +313,14 @@ module wd_lq_order
       head_prev_q   <= '0;
       commit_prev_q <= '0;
       kill_prev_q   <= '0;
+      e4_found_q    <= '0;
     end else begin
       far_found_q   <= far_found;
       near_marked_q <= near_marked;
       head_prev_q   <= head_idx;
       commit_prev_q <= lq_order_commit_count;
       kill_prev_q   <= lq_order_kill;
+      e4_found_q    <= e4_found;
     end
   end
 
@@ -299,6 +334,12 @@ module wd_lq_order
         near_tag_q[place] <= near_tag[place];
       end
     end
+    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
+      if (e4_found[pipe]) begin
+        e4_idx_q[pipe] <= e4_idx[pipe];
+        e4_tag_q[pipe] <= lq_order_static[e4_idx[pipe]].rob_tag;
+      end
+    end
   end
 
   // A pick squashed in the previous cycle is dropped here. The kill takes
@@ -310,12 +351,28 @@ module wd_lq_order
   rob_tag_t [PICKS-1:0] pick_tag;
 
   always_comb begin
+    logic   far_seen;
+    entry_t far_place;
     for (int place = 0; place < NEAR; place++) begin
       slot_live[place] = near_marked_q[place] && !kill_prev_q[head_prev_q+entry_t'(place)];
       slot_tag[place]  = near_tag_q[place];
     end
+
+    // oldest of the far pick and the E4 slots
+    far_seen        = far_found_q;
+    far_place       = far_idx_q - head_prev_q;
     slot_live[NEAR] = far_found_q && !kill_prev_q[far_idx_q];
     slot_tag[NEAR]  = far_tag_q;
+    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
+      entry_t place;
+      place = e4_idx_q[pipe] - head_prev_q;
+      if (e4_found_q[pipe] && (!far_seen || place < far_place)) begin
+        far_seen        = 1'b1;
+        far_place       = place;
+        slot_live[NEAR] = !kill_prev_q[e4_idx_q[pipe]];
+        slot_tag[NEAR]  = e4_tag_q[pipe];
+      end
+    end
 
     for (int pick = 0; pick < PICKS; pick++) begin
       logic [3:0] first;
