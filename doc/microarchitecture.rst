@@ -328,7 +328,9 @@ place to the tail, no other load is owed in its place. A load squashed in a
 cycle still makes that cycle's cache, translation and forwarding requests. It
 is dropped at the next stage's valid flop and before its result flop, and a
 read answered in E4 for a load squashed in E3 reports its entry settled to the
-MHU for one cycle.
+MHU for one cycle. That cycle is right only because both caches present a
+load miss exactly one cycle after its E3 request, which their checkers assert
+(``a_ld_miss_next_cycle`` and ``a_lq_miss_next_cycle``).
 
 A search event in cycle c that hits a performed load, or a load in E4,
 marks it in c and shows its replay in c+1. A hit on a load in E3 shows it in

@@ -142,6 +142,16 @@ module wd_dc_checker
   // Load pipes
   // ==========================================================================
 
+  wd_cache_rd_req_t [NUM_LD_PIPES-1:0] ld_req_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_req_prev_q <= '0;
+    end else begin
+      ld_req_prev_q <= lq_dc_req_e3;
+    end
+  end
+
   for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_pipe
     a_ld_rsp_follows_req :
     assert property (@(posedge clk_i) disable iff (!rst_ni) dc_lq_rsp_e4[pipe].valid == $past(
@@ -156,6 +166,21 @@ module wd_dc_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       dc_mhu_miss[pipe].valid |-> dc_lq_rsp_e4[pipe].valid && !dc_lq_rsp_e4[pipe].hit
                                   && !dc_lq_rsp_e4[pipe].conflict);
+
+    // The load queue reports the entry of a read squashed in E3 settled to
+    // the MHU in the cycle after E4 only, so the miss must be presented
+    // exactly one cycle after the E3 request, with its entry and line.
+    a_ld_miss_next_cycle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ld_req_prev_q[pipe].valid
+      |-> dc_lq_rsp_e4[pipe].tag == ld_req_prev_q[pipe].tag
+          && dc_mhu_miss[pipe].valid == (!dc_lq_rsp_e4[pipe].hit && !dc_lq_rsp_e4[pipe].conflict)
+          && (!dc_mhu_miss[pipe].valid
+              || dc_mhu_miss[pipe].line == ld_req_prev_q[pipe].paddr[PALEN-1:LINE_OFF_W]));
+
+    a_ld_miss_only_after_req :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dc_mhu_miss[pipe].valid |-> ld_req_prev_q[pipe].valid);
 
     a_ld_bank_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (ld_use_e3[pipe] & bank_sh_busy) == '0);

@@ -145,6 +145,21 @@ module wd_sc_checker
   // Read ports
   // ==========================================================================
 
+  wd_cache_rd_req_t [NUM_SC_PORTS-1:0] lq_req_prev_q;
+  logic             [NUM_SC_PORTS-1:0] early_req_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lq_req_prev_q    <= '0;
+      early_req_prev_q <= '0;
+    end else begin
+      lq_req_prev_q <= lq_sc_rd_req;
+      for (int port = 0; port < NUM_SC_PORTS; port++) begin
+        early_req_prev_q[port] <= eau_sc_rd_req[port].valid;
+      end
+    end
+  end
+
   for (genvar port = 0; port < NUM_SC_PORTS; port++) begin : g_rd
     env_one_requester :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -193,6 +208,21 @@ module wd_sc_checker
         eau_sc_rd_req[port].valid ? eau_sc_rd_req[port].paddr[PALEN-1:LINE_OFF_W] :
                                          lq_sc_rd_req[port].paddr[PALEN-1:LINE_OFF_W]
     )));
+
+    // The load queue reports the entry of a read squashed in E3 settled to
+    // the MHU in the cycle after E4 only, so the miss must be presented
+    // exactly one cycle after the E3 request, with its entry and line.
+    a_lq_miss_next_cycle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lq_req_prev_q[port].valid
+      |-> sc_lq_rd_rsp[port].valid && sc_lq_rd_rsp[port].tag == lq_req_prev_q[port].tag
+          && sc_mhu_miss[port].valid == (!sc_lq_rd_rsp[port].hit && !sc_lq_rd_rsp[port].conflict)
+          && (!sc_mhu_miss[port].valid
+              || sc_mhu_miss[port].line == lq_req_prev_q[port].paddr[PALEN-1:LINE_OFF_W]));
+
+    a_miss_only_after_req :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sc_mhu_miss[port].valid |-> lq_req_prev_q[port].valid || early_req_prev_q[port]);
 
     a_accept_only_on_miss :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
