@@ -11,8 +11,8 @@ NPROC      := $(shell nproc)
 JOBS           ?= 2
 BUILD_PARALLEL ?= $(shell echo $$(( $(NPROC) / $(JOBS) > 0 ? $(NPROC) / $(JOBS) : 1 )))
 
-# Yosys reads the whole design in each elaboration, so at most four run at once
-ELAB_JOBS      ?= $(shell n=$(NPROC); echo $$(( n < 4 ? n : 4 )))
+# Each elaboration holds the whole design, near 5 GB, so at most three run at once
+ELAB_JOBS      ?= $(shell n=$(NPROC); echo $$(( n < 3 ? n : 3 )))
 
 # Build combinations as TRACK_ALL_GPRS, STACK_CACHE, FED
 COMBOS     := 111 110 101 100 011 010 001 000
