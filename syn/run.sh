@@ -115,7 +115,13 @@ synth() {
 
   # Units, each job writes its own status so that a failure is never lost
   echo "synth: ${#UNITS[@]} units, $jobs jobs, NUM_CORES $NUM_CORES"
+  # SYNTH_KEEP=1 keeps the unit runs whose status is ok, so that only units
+  # whose RTL changed are synthesized again before the block is joined.
   for unit in "${UNITS[@]}"; do
+    if [ "${SYNTH_KEEP:-0}" = 1 ] && [ "$(cat "$out/synth-$unit.status" 2>/dev/null)" = ok ]; then
+      echo "synth $unit: kept from $(readlink -f "$out/synth-$unit")"
+      continue
+    fi
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n || true
     done
