@@ -606,6 +606,11 @@ queue) and M32 (data cache) were drawn from data logic with
 ``scripts/mutants.py draw --class data``, and the table again holds 30 live
 rows. The two rows were committed before they were run.
 
+The loop bounds of the load queue and store queue became the unit parameter
+``ENTRIES`` when their reduced-size builds were added, so the old and new text
+of rows M12 and M17 were changed to the renamed bound. The line and the fault
+(``<`` to ``>=`` on the entry loop) are the same as drawn.
+
 ``make mutants`` runs every row, and it is the last stage of ``make ci``. A
 row finds its line by the old text, so it follows the line when other edits
 move it. When the text occurs more than once in the file, the line is mapped
@@ -1009,9 +1014,6 @@ Liberty-derived netlist passes them (section 7.3).
 
 7.3 Results
 -----------
-
-The netlists were taken from one ``make synth`` run of the full-size RTL.
-The results are listed below.
 
 All but the load queue were taken from one ``make synth`` run of the
 full-size RTL. That run did not produce a load-queue netlist, because its
