@@ -1038,7 +1038,21 @@ Netlist                Cells      Control fields  Result  Wall time   Memory
 ``wd_lq``, 8 entries   50,195     36              fail    13 s        0.5 GB
 =====================  =========  ==============  ======  ==========  =======
 
-The reduced load queue fails on one port. ``lq_mhu_miss_idx`` is a plain
+The load queue, store queue and data cache were changed after that run and
+were checked again on netlists of their current RTL, synthesized at full size
+with ``syn/run.sh unit``. The results are listed below.
+
+=====================  =========  ==============  ======
+Netlist                Cells      Control fields  Result
+=====================  =========  ==============  ======
+``wd_lq``              296,719    36              fail
+``wd_sq``              198,491    30              pass
+``wd_dc``              43,064     14              pass
+=====================  =========  ==============  ======
+
+At full size the load queue fails on the bits of ``lq_mhu_miss_idx`` that are
+passed through from the stack-cache response tags, which the bench drives as
+payload. The reduced load queue fails on one port. ``lq_mhu_miss_idx`` is a plain
 vector of load-queue indices, taken from the load pipeline registers and the
 stack-cache response tags, which are not reset, so it is X after reset. The
 rule treats every plain port as control. Whether the miss-handling unit reads
