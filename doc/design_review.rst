@@ -97,25 +97,26 @@ The findings and their fixes are listed below.
      - port pick in D+3 from virtual facts, disambiguation and claim in D+4,
        unclaimed reads killed in D+5
      - unit synthesis of ``wd_eau`` alone (``syn/run.sh unit wd_eau``), timed
-       at the slow corner before placement. The whole block has not met
-       2.5 ns in ``make synth`` since the fix, so the path is not covered at
-       block level.
+       at the slow corner before placement, and ``make synth`` of the block,
+       whose early address unit paths meet 2.5 ns (the block still fails on
+       the recovery input).
    * - R9
      - One-cycle recovery did a 24:1 checkpoint mux and a 64-bit add behind the
        flush input, about 2.55 ns.
      - timing not closable
      - the value-plus-delta add finishes in the cycle after recovery
      - tracker unit tests ``r9_recover_add_*``; unit synthesis of ``wd_rvt``
-       alone (``syn/run.sh unit wd_rvt``). As for R8, no block-level timing
-       run covers the path.
+       alone (``syn/run.sh unit wd_rvt``). In ``make synth`` of the block the
+       recovery input still fails 2.5 ns through the checkpoint row into the
+       other units' kill logic, so the path is not closed at block level.
    * - R10
      - 2 back-end loads, 1 store and 2 early loads a cycle is 5 memory uops
        against a 4-wide decode, so a sustained average cannot be met.
      - target not measurable
-     - measured as same-cycle concurrency over repeated bursts on the full
-       build
-     - top-level test ``throughput``. ``sustained_throughput`` offers the
-       full mix for 2,000 cycles and is a known failure.
+     - judged port by port over a 2,000-cycle window in which every port is
+       offered whenever decode width and queue occupancy allow, and every
+       offer must be accepted
+     - top-level tests ``throughput`` and ``sustained_throughput``
    * - R11
      - An LR, then the core's own stack accesses migrate the reserved line,
        clearing the reservation, so the SC of an LR/SC loop fails forever.
