@@ -665,82 +665,64 @@ verdict reads, and compile the model at ``-O0``.
 5.2 Results
 -----------
 
-The last complete run of ``make mutants`` is listed below, each row with its
-line in this tree, the test that killed it and the wall time of the row (slang
-check, and build and tests where the row has its own copy). It ran on the
-8-core machine at a load of 30 to 38 with memory exhausted at times, so the
-wall times only rank the rows. 29 rows were killed, none survived and none is
-waived. Row M22 could not run, because ``kill_sc_fill_snoops`` fails on the
-unmodified design (it sends no eviction to the L2, below its own floor of
-one), so the run failed.
+The last run of ``make mutants``, as the last stage of ``make ci`` on a clean
+clone, is listed below, each row with its line in this tree, the test that
+killed it and the wall time of the row (tests only for the schema rows, and
+build and tests for row M02, which has its own copy). The schema models were
+built before the rows ran. All 30 live rows were killed, none survived and
+none is waived. The stage took 273 s of wall time and 649 CPU seconds on the
+8-core machine.
 
-Row M22 was run alone afterwards, once ``kill_sc_fill_snoops`` had been
-reworked as described below.
+===  ====  ===============================  ===============  ===================================  ======
+Row  Unit  Line                             Verdict          Caught by                            Time s
+===  ====  ===============================  ===============  ===================================  ======
+M01  rvt   ``rtl/rvt/wd_rvt.sv:103``        killed           tracker unit testbench               1
+M02  rvt   ``rtl/rvt/wd_rvt.sv:363``        killed           tracker unit testbench               63
+M03  rvt   ``rtl/rvt/wd_rvt.sv:198``        killed           ``random_plain``                     2
+M04  rvt   ``rtl/rvt/wd_rvt_slot.sv:101``   killed           ``four_sp_updates``                  3
+M05  ckpt  ``rtl/ckpt/wd_ckpt.sv:61``       killed           tracker unit testbench               0
+M06  ckpt  ``rtl/ckpt/wd_ckpt.sv:39``       killed           tracker unit testbench               0
+M07  eau   ``rtl/eau/wd_eau_eiq.sv:199``    killed           ``fed_overflow_recover``, watchdog   8
+M08  eau   ``rtl/eau/wd_eau.sv:129``        killed           ``early_stack_d6``, assertion        1
+M09  eau   ``rtl/eau/wd_eau.sv:344``        killed           ``four_sp_updates``                  11
+M10  fed   ``rtl/fed/wd_fed.sv:56``         killed           ``fed_overflow_recover``, assertion  1
+M11  fed   ``rtl/fed/wd_fed.sv:63``         killed           ``fed_overflow_recover``, assertion  1
+M12  lq    ``rtl/lq/wd_lq_order.sv:68``     killed           ``store_load_replay``                4
+M13  lq    ``rtl/lq/wd_lq.sv:136``          killed           ``store_load_replay``, assertion     1
+M14  lq    ``rtl/lq/wd_lq_order.sv``        left, line gone  none
+M15  lq    ``rtl/lq/wd_lq_order.sv:77``     killed           ``store_load_replay``                4
+M16  sq    ``rtl/sq/wd_sq.sv:307``          killed           ``forward_bytes``, watchdog          5
+M17  sq    ``rtl/sq/wd_sq.sv:729``          killed           ``forward_bytes``, assertion         1
+M18  sq    ``rtl/sq/wd_sq.sv:793``          killed           ``forward_bytes``, assertion         1
+M19  cb    ``rtl/sq/wd_cb.sv:485``          killed           ``forward_bytes``                    10
+M20  cb    ``rtl/sq/wd_cb.sv:484``          killed           ``forward_bytes``                    10
+M21  sc    ``rtl/sc/wd_sc_rd.sv:169``       killed           ``lrsc_migration``, assertion        2
+M22  sc    ``rtl/sc/wd_sc_fill.sv:130``     killed           ``kill_sc_fill_snoops``              20
+M23  dc    ``rtl/dc/wd_dc_shared.sv:240``   killed           ``kill_sc_other_line``               11
+M24  dc    ``rtl/dc/wd_dc_shared.sv:144``   killed           ``dcache_hit_latency``, assertion    1
+M25  dc    ``rtl/dc/wd_dc.sv``              left, no build   none
+M26  dtlb  ``rtl/dtlb/wd_dtlb.sv:349``      killed           ``kill_walk_across_sfence``          6
+M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:390``      killed           ``page_faults``                      3
+M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:431``   killed           ``snoop_migrating_early``            14
+M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``  killed           ``snoop_migrating_early``            13
+M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``     killed           ``evict_then_miss``, watchdog        7
+M31  lq    ``rtl/lq/wd_lq.sv:759``          killed           ``kill_lq_dropped_miss``, watchdog   23
+M32  dc    ``rtl/dc/wd_dc.sv:216``          killed           ``throughput``                       12
+===  ====  ===============================  ===============  ===================================  ======
 
-The table below gives the verdict of every row.
-
-The snoops of that test invalidated its six lines before a victim was
-needed. Its stimulus was reworked as described below, and row M22 was then
-run alone on the same RTL with ``scripts/mutants.py run M22``, beside other
-builds on the loaded machine. The unmodified copy passed the four row tests.
-The mutant passed ``early_stack_d6``, ``lrsc_migration`` and
-``snoop_migrating_early`` and was killed by ``kill_sc_fill_snoops``, in which
+Before this run, ``kill_sc_fill_snoops`` had failed on the unmodified design
+once the recovery-kill changes were merged, because its snoops invalidated
+its six lines before a victim was needed, so row M22 could not run. Its
+stimulus was reworked as described below. Row M22 was then run alone with
+``scripts/mutants.py run M22``, which killed it in ``kill_sc_fill_snoops``:
 the L2 model received a GetS for a line it still listed in S, so a
-stack-cache line had been lost without an eviction. The row took 326 s, and
-the run 472 s with the unmodified copy. Rows other than M22 were not run
-again.
+stack-cache line had been lost without an eviction.
 
-The reworked ``kill_sc_fill_snoops`` passes on the stack-cache builds 111,
-110 and 011, with 79 evictions (83 on 011) of the lines that only the stack
-cache holds and 444 to 468 snoops answered. Build 010 has not run it. In the
-builds without the stack cache the first versions saw no eviction at all:
-ten lines (101 and 100) and then sixteen lines (000) at the stack-cache
-snoop rate, where the invalidations emptied the data-cache set faster than
-the passes filled it. At the snoop rate of the other busy tests, with no
-second-agent writes, build 001 gave 200 evictions of the lines and 67 snoops
-answered, and failed only the snoop floor of 100, which is 20 for those
-builds since then. With that floor build 000 passes, with 167 evictions and
-69 snoops answered. Builds 101, 100 and 001 have not run this version, so
-they stay known failures.
-
-===  ====  ================================  ==========  ====================================  ======
-Row  Unit  Line                              Verdict     Caught by                             Time s
-===  ====  ================================  ==========  ====================================  ======
-M01  rvt   ``rtl/rvt/wd_rvt.sv:103``         killed      tracker unit testbench                2
-M02  rvt   ``rtl/rvt/wd_rvt.sv:363``         killed      tracker unit testbench (own copy)     2564
-M03  rvt   ``rtl/rvt/wd_rvt.sv:198``         killed      tracker unit testbench                52
-M04  rvt   ``rtl/rvt/wd_rvt_slot.sv:101``    killed      tracker unit testbench                19
-M05  ckpt  ``rtl/ckpt/wd_ckpt.sv:61``        killed      tracker unit testbench, assertion     2
-M06  ckpt  ``rtl/ckpt/wd_ckpt.sv:39``        killed      tracker unit testbench                2
-M07  eau   ``rtl/eau/wd_eau_eiq.sv:199``     killed      ``fed_overflow_recover``, watchdog    304
-M08  eau   ``rtl/eau/wd_eau.sv:129``         killed      ``early_stack_d6``, assertion         144
-M09  eau   ``rtl/eau/wd_eau.sv:344``         killed      ``four_sp_updates``                   602
-M10  fed   ``rtl/fed/wd_fed.sv:56``          killed      ``fed_overflow_recover``, assertion   5
-M11  fed   ``rtl/fed/wd_fed.sv:63``          killed      ``fed_overflow_recover``, assertion   164
-M12  lq    ``rtl/lq/wd_lq_order.sv:57``      killed      ``store_load_replay``                 220
-M13  lq    ``rtl/lq/wd_lq.sv:116``           killed      ``store_load_replay``, assertion      199
-M14  lq    ``rtl/lq/wd_lq_order.sv``         left, line  none
-                                             gone
-M15  lq    ``rtl/lq/wd_lq_order.sv:66``      killed      ``store_load_replay``                 240
-M16  sq    ``rtl/sq/wd_sq.sv:290``           killed      ``forward_bytes``, watchdog           252
-M17  sq    ``rtl/sq/wd_sq.sv:701``           killed      ``forward_bytes``, assertion          371
-M18  sq    ``rtl/sq/wd_sq.sv:763``           killed      ``forward_bytes``, assertion          255
-M19  cb    ``rtl/sq/wd_cb.sv:470``           killed      ``forward_bytes``                     246
-M20  cb    ``rtl/sq/wd_cb.sv:469``           killed      ``forward_bytes``                     60
-M21  sc    ``rtl/sc/wd_sc_rd.sv:169``        killed      ``lrsc_migration``, assertion         188
-M22  sc    ``rtl/sc/wd_sc_fill.sv:130``      killed      ``kill_sc_fill_snoops``, L2 model     326
-M23  dc    ``rtl/dc/wd_dc_shared.sv:240``    killed      ``kill_sc_other_line``                221
-M24  dc    ``rtl/dc/wd_dc_shared.sv:144``    killed      ``dcache_hit_latency``, assertion     2
-M25  dc    ``rtl/dc/wd_dc.sv:158``           left, no    slang and Verilator ``-Wall``
-                                             build
-M26  dtlb  ``rtl/dtlb/wd_dtlb.sv:349``       killed      ``kill_walk_across_sfence``           42
-M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:390``       killed      ``page_faults``                       22
-M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:431``    killed      ``snoop_migrating_early``             1105
-M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``   killed      ``snoop_migrating_early``             1086
-M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``      killed      ``evict_then_miss``, watchdog         1036
-M31  lq    ``rtl/lq/wd_lq.sv:726``           killed      ``kill_lq_dropped_miss``, watchdog    184
-M32  dc    ``rtl/dc/wd_dc.sv:215``           killed      ``throughput``                        106
-===  ====  ================================  ==========  ====================================  ======
+The reworked ``kill_sc_fill_snoops`` passes on all eight builds in ``make
+test``. On the stack-cache builds it gives about 80 evictions of the lines
+that only the stack cache holds. Without the stack cache, sixteen lines 4 KB
+apart overflow one data-cache set at the snoop rate of the other busy tests,
+and at least 8 evictions of the lines and 20 snoop answers are required.
 
 Rows M22, M23, M26 and M31 survived the tests first listed for them and are
 killed by the tests below, which were added to their rows. Row M32 survived its first four tests and is killed by
