@@ -119,13 +119,13 @@ they are for the full build and come from the last clean-clone run of
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | on an older RTL, before the load-queue, store-queue and atomic changes of this release: first run `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; the 13 failing top-level seeds pass in `make test` and all 400 unit seeds pass; the other 387 top-level seeds have not been rerun | `make regress` |
 | clock, whole block (full build), before placement | 2.5 ns | WC setup slack -418.1 ps (TNS -52,915 ps), BC setup slack +318.2 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,330,902 cells | `make synth` (see below) |
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
-| mutant rows killed | 30 of 30, at most 2 waived | MUTANT_RESULT | `make mutants` (in `make ci`) |
-| layout, unit by unit | routed, 0 DRC, no negative slack at WC and BC | LAYOUT_RESULT | `make pnr` |
+| mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 273 s and 649 CPU s | `make mutants` (in `make ci`) |
+| layout, unit by unit | routed, 0 DRC, no negative slack at WC and BC | no unit has finished a layout with the current SDC (see the layout table below) | `make pnr` |
 | gate-level reset check from X, control outputs known | every unit | every full-size unit netlist passes except `wd_lq` (see the known issues); the block netlist is not checked | `syn/run.sh gate` |
 | one top-level test on a netlist | passes | `wd_sc` netlist passes `early_stack_d6`, `programs` and `snoop_stress` | `syn/run.sh gate-test` |
 | line and branch coverage of `rtl/`, every unit | 90 % each | all eight builds merged (496 runs): 100 % of lines and branches in every unit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage` after `make test` |
 | cover points hit | every point | 93 of 93 | `make coverage` (same run) |
-| make ci, CPU time | under about 11,000 CPU s | CI_RESULT | `make ci` |
+| make ci, CPU time | under about 11,000 CPU s | 6,811 CPU s on a clean clone on 8 cores (1,581 s wall): lint 130, elab 1,303, test 4,623, coverage 13, formal 93, mutants 649 | `make ci` |
 
 The target of 2 back-end loads, 1 store and 2 early loads a cycle without
 stalling decode is judged port by port (Interface Specification, section
@@ -201,7 +201,11 @@ flow, from one `syn/config.mk` and one `syn/constraint.sdc`. A unit past
 every unit at full size. `syn/layout_report.sh` reads each run's reports and
 prints one row a unit. The layouts of this release are listed below.
 
-LAYOUT_TABLE
+| Unit | Build parameters | Cells after synthesis | Result |
+|---|---|---|---|
+| wd_lq | `ENTRIES 8` | 50,195 | not finished: the first run ran out of hold buffers in clock-tree synthesis (-232.1 ps left) while port delays were taken from the ideal clock edge; the second reached the end of clock-tree synthesis with no negative slack (setup +185.3 ps after placement) and was stopped there; a third was running when this was written |
+| wd_sq | `ENTRIES 4 CB_DEPTH 1` | 27,657 | not finished: after clock-tree synthesis WC setup +307.6 ps and hold +23.5 ps, then stopped in global routing; a second run was running when this was written |
+| wd_regs | full size | 10,308 | routed before the SDC gained its minimum delays: setup +887 ps (WC), +1340 ps (BC), hold met, 0 DRC |
 
 ## Known issues
 
@@ -223,7 +227,10 @@ failing it. The list is empty in this release.
 - The block figure joins unit netlists from two runs of `make synth`: the load
   queue, store queue and data cache on the current RTL, and the other six
   units from a run of older RTL in which those units are unchanged.
-- Layouts: LAYOUT_KNOWN
+- No layout has finished with the current SDC, so no unit has yet met the
+  layout targets (every net routed, no router DRC violation, no negative
+  slack at WC and BC). The load-queue and store-queue runs were stopped before
+  routing finished (see the layout table).
 - The tracker cannot be laid out at a reduced size under 40,000 cells with
   the parameters it has. Its smallest build (sp and s0 only, one checkpoint)
   is 116,813 cells (`WD_REDUCED=1 syn/run.sh unit wd_rvt`). It meets timing
