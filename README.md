@@ -116,7 +116,7 @@ they are for the full build and come from the last clean-clone run of
 | worst snoop answer under bursts, misses, migrations | at most 8 cycles | 6 cycles over 1,048 snoops | `make test` (`snoop_burst`) |
 | alternating sp and non-sp accesses to one line, worst round | at most 400 cycles | 170 cycles | `make test` (`migration_progress`) |
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 790 and 510, GetM 1,029 and 1,672, PutM 849 and 1,814, clean evictions 455 and 188 | `make test` (`programs`) |
-| random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | on an older RTL, before the load-queue, store-queue and atomic changes of this release: first run `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; the 13 failing top-level seeds pass in `make test` and all 400 unit seeds pass; the other 387 top-level seeds have not been rerun | `make regress` |
+| random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | on older RTL, before the latest load-queue, store-queue and atomic changes: first run `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; the 13 failing top-level seeds pass in `make test` and all 400 unit seeds pass; the other 387 top-level seeds have not been rerun | `make regress` |
 | clock, whole block (full build), before placement | 2.5 ns | WC setup slack -418.1 ps (TNS -52,915 ps), BC setup slack +318.2 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,330,902 cells | `make synth` (see below) |
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
 | mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 273 s and 649 CPU s | `make mutants` (in `make ci`) |
@@ -160,8 +160,9 @@ has a maximum delay of 30 % of the period and separate minimum delays (35 ps
 at inputs, -25 ps at outputs), each measured from the clock arrival at a flop
 of the unit. The block figure above joins unit netlists of the current RTL:
 `wd_lq`, `wd_sq` and `wd_dc` were synthesized on it, and the other six units
-come from a `make synth` run of the RTL before this release's changes, in
-which their RTL is unchanged (`SYNTH_KEEP=1`). In that earlier run the load
+come from a `make synth` run of the RTL before the latest load-queue,
+store-queue and data-cache changes, in which their RTL is unchanged
+(`SYNTH_KEEP=1`). In that earlier run the load
 queue's synthesis was killed when the machine ran out of memory. Every
 failing block path starts at the recovery or flush input and runs through the
 checkpoint row and each unit's kill logic: to the ordered-start request
@@ -199,7 +200,7 @@ flow, from one `syn/config.mk` and one `syn/constraint.sdc`. A unit past
 40,000 cells at full size is laid out at the reduced size that
 `syn/config.mk` gives as build parameters of the unit, and `make synth` keeps
 every unit at full size. `syn/layout_report.sh` reads each run's reports and
-prints one row a unit. The layouts of this release are listed below.
+prints one row a unit. The layout runs so far are listed below.
 
 | Unit | Build parameters | Cells after synthesis | Result |
 |---|---|---|---|
@@ -211,7 +212,7 @@ prints one row a unit. The layouts of this release are listed below.
 
 Each line gives the issue and its reason. Tests listed in
 `dv/tests/known_failures.txt` fail and are reported by `make test` without
-failing it. The list is empty in this release.
+failing it. The list is empty at present.
 
 - The whole block fails 2.5 ns before placement by 418.1 ps at the slow
   corner (`make synth`). Every failing path starts at `core_lsu_recover` or
