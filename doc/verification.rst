@@ -902,7 +902,7 @@ current                    210 s       4.8 GB       105 s              30 to 38
 
 The current script took a quarter less CPU time than the previous one while
 the machine was more heavily loaded. The mapping raises the peak memory of an
-elaboration by about 1.4 GB, and four run at once in ``make elab``. The other
+elaboration by about 1.4 GB, so ``make elab`` runs at most three at once. The other
 seven combinations were not elaborated with the current script.
 
 The current script was also run on copies of the RTL with one fault planted
@@ -931,12 +931,26 @@ cell. An undriven variable feeding a submodule input passed, because the slang
 frontend drives an undriven variable with a constant x. That fault is found by
 ``make lint`` instead, where Verilator ``-Wall`` stops on ``UNDRIVEN``.
 
-``make ci`` was not run on this branch. The stages changed here were measured
-as above: ``make mutants`` took 682 to 1,122 CPU seconds (section 5.3) and the
-elaboration of combo 111 a quarter less than before. Scaled from the last
-clean-clone run (elab 3,605, and test 5,999 plus one test on eight builds),
-``make ci`` comes to about 10,200 CPU seconds: lint 129, elab about 2,700,
-test about 6,050, coverage 25, formal about 150 and mutants about 1,100.
+A clean-clone run of ``.ci/run`` on the 8-core machine, with two layouts
+running beside it for part of the time, took the CPU times below (user plus
+system, as ``make ci`` prints them). The whole run took 1,581 s of wall time.
+
+=========  ==========  =========
+Stage      Wall time   CPU time
+=========  ==========  =========
+lint       22 s        130 s
+elab       443 s       1,303 s
+test       790 s       4,623 s
+coverage   14 s        13 s
+formal     38 s        93 s
+mutants    274 s       649 s
+total      1,581 s     6,811 s
+=========  ==========  =========
+
+That run failed in its coverage stage on five exclusions whose lines had
+moved. The exclusions were corrected, and ``make coverage`` passed over the
+databases of the same run. With ``make elab`` at three elaborations at once,
+a 2-core machine needs about an hour for the whole of ``make ci``.
 
 7. Gate-level checks
 ====================
