@@ -950,7 +950,7 @@ total      1,581 s     6,811 s
 That run failed in its coverage stage on five exclusions whose lines had
 moved. The exclusions were corrected, and ``make coverage`` passed over the
 databases of the same run. With ``make elab`` at three elaborations at once,
-a 2-core machine needs about an hour for the whole of ``make ci``.
+a 2-core machine needs at least an hour for the whole of ``make ci``.
 
 7. Gate-level checks
 ====================
