@@ -200,7 +200,10 @@ flow, from one `syn/config.mk` and one `syn/constraint.sdc`. A unit past
 40,000 cells at full size is laid out at the reduced size that
 `syn/config.mk` gives as build parameters of the unit, and `make synth` keeps
 every unit at full size. `syn/layout_report.sh` reads each run's reports and
-prints one row a unit. The layout runs so far are listed below.
+prints one row a unit. The reduced-size parameters are `ENTRIES` of `wd_lq`
+(a power of two from 8 to 64), `ENTRIES` and `CB_DEPTH` of `wd_sq`, and
+`TRACK_ALL_GPRS` and `NUM_CKPT` of `wd_rvt`. The layout runs so far are
+listed below.
 
 | Unit | Build parameters | Cells after synthesis | Result |
 |---|---|---|---|
