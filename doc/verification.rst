@@ -671,7 +671,8 @@ killed it and the wall time of the row (tests only for the schema rows, and
 build and tests for row M02, which has its own copy). The schema models were
 built before the rows ran. All 30 live rows were killed, none survived and
 none is waived. The stage took 273 s of wall time and 649 CPU seconds on the
-8-core machine.
+8-core machine, and 195 s and 361 CPU seconds in the next clean-clone run,
+with the same verdicts.
 
 ===  ====  ===============================  ===============  ===================================  ======
 Row  Unit  Line                             Verdict          Caught by                            Time s
@@ -932,25 +933,25 @@ frontend drives an undriven variable with a constant x. That fault is found by
 ``make lint`` instead, where Verilator ``-Wall`` stops on ``UNDRIVEN``.
 
 A clean-clone run of ``.ci/run`` on the 8-core machine, with two layouts
-running beside it for part of the time, took the CPU times below (user plus
-system, as ``make ci`` prints them). The whole run took 1,581 s of wall time.
+running beside it, passed with the CPU times below (user plus system, as
+``make ci`` prints them). The whole run took 1,976 s of wall time.
 
 =========  ==========  =========
 Stage      Wall time   CPU time
 =========  ==========  =========
-lint       22 s        130 s
-elab       443 s       1,303 s
-test       790 s       4,623 s
-coverage   14 s        13 s
-formal     38 s        93 s
-mutants    274 s       649 s
-total      1,581 s     6,811 s
+lint       22 s        119 s
+elab       452 s       1,315 s
+test       1,269 s     3,950 s
+coverage   9 s         8 s
+formal     28 s        57 s
+mutants    195 s       361 s
+total      1,976 s     5,809 s
 =========  ==========  =========
 
-That run failed in its coverage stage on five exclusions whose lines had
-moved. The exclusions were corrected, and ``make coverage`` passed over the
-databases of the same run. With ``make elab`` at three elaborations at once,
-a 2-core machine needs at least an hour for the whole of ``make ci``.
+An earlier clean-clone run took 6,811 CPU seconds and failed only in its
+coverage stage, on five exclusions whose lines had moved, which were then
+corrected. With ``make elab`` at three elaborations at once, a 2-core machine
+needs at least an hour for the whole of ``make ci``.
 
 7. Gate-level checks
 ====================

@@ -119,13 +119,13 @@ they are for the full build and come from the last clean-clone run of
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | on older RTL, before the latest load-queue, store-queue and atomic changes: first run `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; the 13 failing top-level seeds pass in `make test` and all 400 unit seeds pass; the other 387 top-level seeds have not been rerun | `make regress` |
 | clock, whole block (full build), before placement | 2.5 ns | WC setup slack -418.1 ps (TNS -52,915 ps), BC setup slack +318.2 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,330,902 cells | `make synth` (see below) |
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
-| mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 273 s and 649 CPU s | `make mutants` (in `make ci`) |
+| mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 195 s and 361 CPU s | `make mutants` (in `make ci`) |
 | layout, unit by unit | routed, 0 DRC, no negative slack at WC and BC | no unit has finished a layout with the current SDC (see the layout table below) | `make pnr` |
 | gate-level reset check from X, control outputs known | every unit | every full-size unit netlist passes except `wd_lq` (see the known issues); the block netlist is not checked | `syn/run.sh gate` |
 | one top-level test on a netlist | passes | `wd_sc` netlist passes `early_stack_d6`, `programs` and `snoop_stress` | `syn/run.sh gate-test` |
 | line and branch coverage of `rtl/`, every unit | 90 % each | all eight builds merged (496 runs): 100 % of lines and branches in every unit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage` after `make test` |
 | cover points hit | every point | 93 of 93 | `make coverage` (same run) |
-| make ci, CPU time | under about 11,000 CPU s | 6,811 CPU s on a clean clone on 8 cores (1,581 s wall): lint 130, elab 1,303, test 4,623, coverage 13, formal 93, mutants 649 | `make ci` |
+| make ci, CPU time | under about 11,000 CPU s | 5,809 CPU s on a clean clone on 8 cores (1,976 s wall, with two layouts running beside it): lint 119, elab 1,315, test 3,950, coverage 8, formal 57, mutants 361 | `make ci` |
 
 The target of 2 back-end loads, 1 store and 2 early loads a cycle without
 stalling decode is judged port by port (Interface Specification, section
@@ -140,7 +140,7 @@ The secondary-miss and migration counts that `programs` prints for the large
 programs are estimates made by the testbench from the L2 port and the steering
 of each access, since the block has no counters for them.
 
-`make formal` passes in 38 s with its four tasks side by side. Cache
+`make formal` passes in 28 s with its four tasks side by side. Cache
 exclusivity (task `prove`, two lines, two MSHRs, four writeback entries) is
 proved without a bound by k-induction at depth 2, and its cover task `reach`
 reaches a migration. Tracker soundness (task `ci`, one uop a group, 4-bit
