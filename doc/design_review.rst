@@ -11,7 +11,8 @@ worked through the plan. A second reading of the plan against the requirements
 added rows S1 to S6. The plan and the Interface Specification were fixed as
 the table shows. The last column names the tests and runs that cover each row
 by the names that ``make test``, ``make formal`` and the other make targets
-print, and says plainly where a row has no covering run.
+print, and says plainly where a row has no covering run. Section 3 holds the
+review of the changes made to the architecture after the plan review.
 
 2. Findings
 ===========
@@ -177,3 +178,146 @@ The findings and their fixes are listed below.
      - migration does not clear the reservation; snoop invalidations and
        evictions to the L2 do
      - top-level test ``lrsc_migration``
+
+3. Later architecture changes
+=============================
+
+Five changes made after the plan review were reviewed in the same way,
+independently of their design. The review read the requirements, the
+Interface Specification, the Microarchitecture document, the Coherence
+Protocol document and the Verification document, and not the RTL. Row C5 is a
+proposed change, so its reasoning was reviewed rather than its text. Each
+change was worked through a recovery in the cycle of the event, a branch that
+commits in its own recovery cycle, recoveries one cycle apart, a flush one or
+two cycles after a recovery, a recovery and a flush in one cycle, full
+queues, an entry allocated again in the cycle after its kill, and a snoop or
+an L2 error meeting the event. A reset in mid-operation adds no case, because
+the state these changes add (the registered miss, the ninth slot and the E4
+registers) is control state that reset clears. Rows C2, C3 and C5 give a
+failing case that follows from the documents as written. They are open, and
+the fix column gives the proposed fix.
+
+The changes, the cases worked and the outcome are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 25 20
+
+   * - Id
+     - Change and failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - Picks and searches run without the kill of their own cycle, which
+       drops valids at flop inputs and port valids only (Microarchitecture,
+       section 3.2). Worked for the load-queue reissue pick, the store pipe,
+       store completion, EIQ reads, the stack-cache port announcement and
+       the claim, in every case listed above. Decode ready is low in the
+       kill cycle, so an entry allocated again becomes live two cycles after
+       its kill, one cycle after the work picked from it is dropped. The
+       queues find killed entries from the restored tails and the EIQ from
+       the tag registered in the cycle before, so a branch that commits in
+       its own recovery cycle kills the right entries. No case failed. A
+       pick given to a killed entry costs that resource one cycle, and only
+       under a recovery or flush, which the sustained rate excludes.
+     - none
+     - none needed
+     - top-level tests ``recovery_positions``, ``recovery_full_queues``,
+       ``recovery_sequences``, ``recovery_branch_commits`` and
+       ``kill_lq_dropped_miss``
+   * - C2
+     - The DTLB registers a miss and starts its walk in the next cycle, and
+       a miss looked up in the cycle a walk ends starts no walk
+       (Microarchitecture, sections 3.6 and 4.5). Section 3.6 says that
+       ``dtlb_all_wake`` pulses when a walk ends, two cycles after the walk
+       response. A walk answers in cycle P and wakes in P+2. A load in E2 in
+       P+2 misses on another page and starts no walk. Its miss is seen in
+       E3 (P+3) and it waits from E4 (P+4). The only wake window given for
+       the load queue (section 4.2) covers a load's E4 and the cycle before,
+       so the wake of P+2 is lost.
+       No walk is in flight or registered, and the load waits until another
+       miss walks. If it is the oldest load, the block hangs. Killed misses
+       that start a walk a cycle later were worked against an sfence.vma
+       flush in the same cycle, a walk port held not ready and recoveries
+       one cycle apart, and none failed.
+     - hang, as documented
+     - Open. Proposed: name the walk response as the cycle a walk ends, so
+       that its wake falls in the E4 of a load looked up then, and give the
+       wake window of the store pipe. Otherwise a dropped lookup must count
+       the wake of its own E2.
+     - killed-miss walks: ``kill_walk_across_sfence`` and
+       ``recovery_positions``. A lookup in the wake cycle: no test.
+   * - C3
+     - The far ordering search leaves out this cycle's E4 loads, and each
+       pipe registers its E4 load for the ninth slot when it is marked,
+       performs and lies beyond the first eight places (Microarchitecture,
+       section 4.2). A line-crossing load 8 or more places from the head
+       has its first part performed and marked by an invalidation. Its
+       second part misses in E4 in cycle c. It keeps its performed bit and
+       mark, but the far search skips it and its pipe does not register it,
+       so in c+1 the port shows a younger marked load or none, where
+       section 3.5 of the Interface Specification asks for the oldest. The
+       load has no result, so it cannot commit in c+2, and it is shown again
+       from c+2. Wrong data is never committed, but the core may flush from
+       the younger load first. Also worked, without a failure: an E3 hit
+       that performs in E4, a claimed load whose E4 read returns no data, a
+       kill in c or c+1, a flush with commits in c, four commits in c and
+       four in c+1, and an entry allocated again in c+1.
+     - none (one extra replay, and a cycle-by-cycle check of the port
+       fails)
+     - Open. Proposed: a pipe also registers an E4 load that is marked and
+       still performed at the end of E4.
+     - ``lq_order_four``, ``lq_order_eight``, ``snoop_replay`` and
+       ``store_load_replay`` for the other cases. The line-crossing case:
+       no test.
+   * - C4
+     - A load squashed in a cycle still makes that cycle's cache, DTLB and
+       forwarding requests (Microarchitecture, section 4.2). Worked for a
+       load squashed in E2 with a DTLB miss, in E3 with a miss (first waiter
+       reported settled in E4), in E4 with its miss in the kill cycle (the
+       entry is free, so settled, in the next cycle and is not live again
+       before the cycle after), an early load squashed in D+5 with its
+       stack-cache miss, a miss that moves a line to the other side, an L2
+       error and a snoop on the squashed load's MSHR, and a forwarding
+       answer with ``wait_data``. A non-cacheable load cannot be squashed
+       once granted. No case failed. The E4 and D+5 cases rely on the MHU
+       taking a first waiter's settled report in the cycle after its miss,
+       and the document gives the one-cycle report for the E3 case only.
+     - none
+     - none needed. Extra walks and line moves cost performance only.
+     - ``kill_lq_dropped_miss`` (recoveries 0 to 4 cycles after issue) and
+       ``recovery_positions``
+   * - C5
+     - Proposed: the start request is gated by the full flush alone, and the
+       ordering unit takes store resolutions and claims without the kill of
+       their cycle. Failing case: branch B is the oldest uncommitted uop at
+       the start of cycle R and commits in R, its own recovery cycle. The
+       AMO after it has every older store written. ``core_lsu_commit`` of R
+       names the AMO as oldest after the commits, and the recovery squashes
+       it in R. A request raised from that report is up in R for a squashed
+       uop, and a request flop set from it is up in R+1 for the same uop.
+       Section 3.6 of the Interface Specification has no rule that the core
+       ignores it, and a core that grants it takes no flush and no interrupt
+       until the AMO commits, which never happens. The argument holds when
+       the request in a cycle is raised only for a uop still held at the
+       start of that cycle and named oldest by the commit report of the
+       cycle before, because a recovering branch is uncommitted at the start
+       of its cycle and so younger than that uop. Resolutions and claims were
+       worked for a squashed store and a surviving store resolved in R, a
+       claim in R of a load killed in R, and the entry allocated again in
+       R+1. They hold if a squash or an allocation clears the performed bit
+       and the mark ahead of a set in the same cycle. Section 4.2 of the
+       Microarchitecture document ends the mark at a squash, but names no
+       event that clears the performed bit of a freed entry. A stale bit
+       would replay the entry's next load once.
+     - hang (request raised from the commit report of its own cycle),
+       none otherwise
+     - Open. Proposed: raise the request only as the argument requires and
+       say so in section 3.6, with a rule that the core ignores a request
+       for a uop squashed in that cycle, and state that a squash and an
+       allocation clear the performed bit and the mark.
+     - ``amo_start_grant`` and ``recovery_sequences`` (branches that commit
+       in their own recovery cycle), neither with an atomic right behind
+       such a branch: no test. The core model ignores a start request for a
+       uop squashed in its cycle, so the case would not fail there.

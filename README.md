@@ -285,9 +285,15 @@ failing it. The list is empty at present.
   clear against a counter event in the same cycle, a `BUSERR_STATUS` clear in
   the cycle of a dropped entry, and the exact cycle at which `EARLY_EN` and
   `ELIM_EN` take effect.
-- The design review table has no rows for architecture changes made after
-  the plan review (the kill taken off same-cycle picks, the registered DTLB
-  miss), which have not had a review of their own.
+- The review of the architecture changes made after the plan review (Design
+  Review, section 3) leaves three rows open, each without a test. C2: as
+  documented, a DTLB lookup in the cycle a walk wakes starts no walk and
+  misses the wake, so the load can wait for ever. C3: a marked line-crossing
+  load whose second part misses in E4 beyond the first eight places is left
+  out of the replay port for one cycle, which costs an extra replay. C5: the
+  proposed start request gated by the full flush alone is sound only if it
+  is raised from the oldest tag of the cycle before, which the Interface
+  Specification does not yet state.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded
   machine: `programs` ran past it once while the machine's load average was
   above 20.
