@@ -194,8 +194,8 @@ queues, an entry allocated again in the cycle after its kill, and a snoop or
 an L2 error meeting the event. A reset in mid-operation adds no case, because
 the state these changes add (the registered miss, the ninth slot and the E4
 registers) is control state that reset clears. Rows C2, C3 and C5 give a
-failing case that follows from the documents as written. They are open, and
-the fix column gives the proposed fix.
+failing case that followed from the documents as they were written. In each
+the RTL already behaved as the fix states, so the fix is to the documents.
 
 The changes, the cases worked and the outcome are listed below.
 
@@ -242,10 +242,10 @@ The changes, the cases worked and the outcome are listed below.
        flush in the same cycle, a walk port held not ready and recoveries
        one cycle apart, and none failed.
      - hang, as documented
-     - Open. Proposed: name the walk response as the cycle a walk ends, so
-       that its wake falls in the E4 of a load looked up then, and give the
-       wake window of the store pipe. Otherwise a dropped lookup must count
-       the wake of its own E2.
+     - Fixed in the Microarchitecture document, section 3.6: a walk ends in
+       the cycle of its response, and a load takes a wake seen in its E2, E3
+       or E4, a store one seen in its E2 or E3. The RTL already counted the
+       wake of a load's E2.
      - killed-miss walks: ``kill_walk_across_sfence`` and
        ``recovery_positions``. A lookup in the wake cycle: no test.
    * - C3
@@ -266,8 +266,9 @@ The changes, the cases worked and the outcome are listed below.
        four in c+1, and an entry allocated again in c+1.
      - none (one extra replay, and a cycle-by-cycle check of the port
        fails)
-     - Open. Proposed: a pipe also registers an E4 load that is marked and
-       still performed at the end of E4.
+     - Fixed in the Microarchitecture document, section 4.2: a pipe
+       registers its E4 load when it is marked, and a load performed before
+       E4 counts as marked there. The RTL already did so.
      - ``lq_order_four``, ``lq_order_eight``, ``snoop_replay`` and
        ``store_load_replay`` for the other cases. The line-crossing case:
        no test.
@@ -313,10 +314,12 @@ The changes, the cases worked and the outcome are listed below.
        would replay the entry's next load once.
      - hang (request raised from the commit report of its own cycle),
        none otherwise
-     - Open. Proposed: raise the request only as the argument requires and
-       say so in section 3.6, with a rule that the core ignores a request
-       for a uop squashed in that cycle, and state that a squash and an
-       allocation clear the performed bit and the mark.
+     - Fixed in the documents. Section 3.6 of the Interface Specification
+       states that the request rises no earlier than the cycle after the
+       commit report that names its uop the oldest, and not when the uop is
+       squashed in that cycle, as the RTL already raised it. Section 4.2 of
+       the Microarchitecture document states that allocation clears the
+       performed bit and the mark.
      - ``amo_start_grant`` and ``recovery_sequences`` (branches that commit
        in their own recovery cycle), neither with an atomic right behind
        such a branch: no test. The core model ignores a start request for a

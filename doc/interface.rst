@@ -294,7 +294,12 @@ core_lsu_start_grant   in   logic           one-cycle grant of the pending reque
 =====================  ===  ==============  ===========================================
 
 The LSU raises the request only for the oldest uncommitted uop and holds it
-until the grant or until the uop is squashed. After granting, the core takes no
+until the grant or until the uop is squashed. The request rises no earlier
+than the cycle after the commit report that first names the uop as the oldest,
+and not at all when the uop is squashed in that report's cycle (a branch that
+commits in its own recovery cycle, for example). A recovery therefore never
+meets a raised request of its own squashed uop, and only a full flush can
+squash a uop whose request is up. After granting, the core takes no
 interrupt and no flush, and the LSU requests no replay of that uop, until the
 uop has returned its result or its exception and committed.
 

@@ -136,9 +136,12 @@ pipe that no issue or reissue uses in that cycle.
 
 ``lq_dtlb_req`` and ``sq_dtlb_req`` are presented in E2 with the virtual
 address. ``dtlb_lq_rsp`` and ``dtlb_sq_rsp`` are registered and valid in E3. A miss is registered and starts a walk in the next cycle when no walk is in
-flight, or else waits for the wake of the walk in flight. A miss looked up in
-the cycle a walk ends starts no walk. The requester waits for
-``dtlb_all_wake``, which pulses when a walk ends. A walk that ends in
+flight, or else waits for the wake of the walk in flight. A walk ends in the
+cycle of its response on ``ptw_lsu_rsp``, and a miss looked up in that cycle
+starts no walk. ``dtlb_all_wake`` pulses two cycles after the walk response.
+A load takes a pulse seen in its E2, E3 or E4 as the wake of its miss and is
+reissued, and a store takes one seen in its E2 or E3. Any later pulse wakes
+every waiting entry of either queue. A walk that ends in
 a fault leaves a record, so the retried lookup returns the fault.
 ``eau_dtlb_refill_req`` is a lookup only: a miss starts no walk. The response is
 registered and carries the generation of the request. ``dtlb_eau_flush`` and
@@ -321,6 +324,8 @@ outcome with data, and by a claim at D+4. It is cleared by an early
 stack-cache answer without a hit and by an E4 outcome that sends the load to
 wait or to reissue, unless the entry holds the first part of a line-crossing
 load. The ordering search sees the cleared bit in the cycle of that answer.
+Allocation clears both, and a kill or commit clears the mark, so an entry
+used again never carries the state of its last load.
 The mark is set by an event that meets the performed load and is kept while
 the bit stays set, until the entry is committed or squashed. A mark on a load
 in E3 is kept into E4 and dropped there unless the load performs. Every cycle the
@@ -331,8 +336,9 @@ wrap-around second search, an AND-OR read of the tag and an OR encode of the
 entry. The far search leaves out the loads that are in E4 in that cycle,
 because whether such a load performs is known only late in the cycle, behind
 the store queue's forwarding response. Instead each pipe registers the entry
-and ROB tag of its E4 load when the load is marked, performs and lies beyond
-the first eight places. These results, the head, the cycle's ``ld_count`` and
+and ROB tag of its E4 load when the load is marked and lies beyond the first
+eight places. A load counts as marked there when it performed before E4 (the
+first part of a line-crossing load, for example) or performs in E4. These results, the head, the cycle's ``ld_count`` and
 the kill mask are registered. In the next cycle the oldest of the far result
 and the two E4 loads, by place from the registered head, fills the ninth
 slot. The load shown for a commit count k is the first one of the nine slots

@@ -286,14 +286,9 @@ failing it. The list is empty at present.
   the cycle of a dropped entry, and the exact cycle at which `EARLY_EN` and
   `ELIM_EN` take effect.
 - The review of the architecture changes made after the plan review (Design
-  Review, section 3) leaves three rows open, each without a test. C2: as
-  documented, a DTLB lookup in the cycle a walk wakes starts no walk and
-  misses the wake, so the load can wait for ever. C3: a marked line-crossing
-  load whose second part misses in E4 beyond the first eight places is left
-  out of the replay port for one cycle, which costs an extra replay. C5: the
-  proposed start request gated by the full flush alone is sound only if it
-  is raised from the oldest tag of the cycle before, which the Interface
-  Specification does not yet state.
+  Review, section 3) found three cases that followed from the documents as
+  written (C2, C3, C5). The RTL already behaved as the fixes state, and the
+  documents were corrected. None of the three cases has a directed test.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded
   machine: `programs` ran past it once while the machine's load average was
   above 20.
