@@ -307,6 +307,13 @@ keeps an unwrapped count of writes per register and asserts that the LVT
 version equals it modulo 256 and that it exceeds the count saved in any live
 checkpoint by less than 256.
 
+Two build parameters narrow the tracker's own ports for a layout at reduced
+size. ``DECODE_SLOTS`` (1 to 4) sets the slots of the decode group and of the
+T2 results, and ``LEARN_PORTS`` (1 to 9) the learn ports, of which the first
+are kept. The missing slots are held empty inside, so the tables and the
+chains keep the code of the full size. The block always uses the defaults of
+4 and 9.
+
 4.2 Load queue
 --------------
 

@@ -35,10 +35,17 @@ endif
 # every unit at full size. A unit without a line here is laid out at full
 # size. A sizing trial may set WD_REDUCED_<unit> in the environment.
 #
-# Synthesized at these sizes, the tracker has 116,813 cells, the load queue
-# 50,195 and the store queue 27,657. The tracker and the load queue are at
-# their smallest builds.
-WD_REDUCED_wd_rvt        ?= TRACK_ALL_GPRS 0 NUM_CKPT 1
+# Cells after synthesis at the reduced size (WD_REDUCED=1 syn/run.sh unit)
+# and at full size (make synth) are listed below.
+#
+#   unit        reduced        full
+#   wd_rvt       29,491     387,886
+#   wd_lq        50,195     296,719
+#   wd_sq        27,657     198,491
+#
+# The tracker keeps sp and s0, one checkpoint, two decode slots and the first
+# three learn ports. The load queue is at its smallest build.
+WD_REDUCED_wd_rvt        ?= TRACK_ALL_GPRS 0 NUM_CKPT 1 DECODE_SLOTS 2 LEARN_PORTS 3
 WD_REDUCED_wd_lq         ?= ENTRIES 8
 WD_REDUCED_wd_sq         ?= ENTRIES 4 CB_DEPTH 1
 

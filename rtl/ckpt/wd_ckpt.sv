@@ -7,7 +7,9 @@ module wd_ckpt
   import wd_rvt_pkg::*;
 #(
     parameter bit          TRACK_ALL_GPRS = 1'b1,
-    parameter int unsigned NUM_CKPT       = NUM_CKPTS
+    parameter int unsigned NUM_CKPT       = NUM_CKPTS,
+    parameter int unsigned DECODE_SLOTS   = DEC_WIDTH,
+    parameter int unsigned LEARN_PORTS    = NUM_LEARN
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,7 +40,7 @@ module wd_ckpt
     for (int ckpt = 0; ckpt < NUM_CKPT; ckpt++) begin
       row_we[ckpt]      = 1'b0;
       row_wr_slot[ckpt] = '0;
-      for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+      for (int slot = 0; slot < DECODE_SLOTS; slot++) begin
         if (rvt_ckpt_wr_valid_t2[slot] && (rvt_ckpt_wr_id_t2[slot] == ckpt_id_t'(ckpt))) begin
           row_we[ckpt]      = 1'b1;
           row_wr_slot[ckpt] = slot_t'(slot);
@@ -114,7 +116,7 @@ module wd_ckpt
         xlen_t         delta_q;
 
         assign base_wr      = rvt_ckpt_wr_row_t2[row_wr_slot[ckpt]].base[base_idx];
-        assign base_learned = apply_learn(row_base[ckpt][base_idx], rvt_ckpt_learn);
+        assign base_learned = apply_learn(row_base[ckpt][base_idx], rvt_ckpt_learn, LEARN_PORTS);
         assign base_capture = (state_q == RS_PENDING) && (base_learned.state == RS_KNOWN);
 
         always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -7,36 +7,54 @@ module wd_rvt
   import wd_rvt_pkg::*;
 #(
     parameter bit          TRACK_ALL_GPRS = 1'b1,
-    parameter int unsigned NUM_CKPT       = NUM_CKPTS
+    parameter int unsigned NUM_CKPT       = NUM_CKPTS,
+    parameter int unsigned DECODE_SLOTS   = DEC_WIDTH,
+    parameter int unsigned LEARN_PORTS    = NUM_LEARN
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Decode group
-    input logic                        core_rvt_dec_fire_d,
-    input wd_dec_uop_t [DEC_WIDTH-1:0] core_rvt_dec_uop_d,
-    input wd_alloc_t   [DEC_WIDTH-1:0] alloc_rvt_alloc_d,
-    input wd_tails_t   [DEC_WIDTH-1:0] alloc_rvt_tails_d,
+    input logic                           core_rvt_dec_fire_d,
+    input wd_dec_uop_t [DECODE_SLOTS-1:0] core_rvt_dec_uop_d,
+    input wd_alloc_t   [DECODE_SLOTS-1:0] alloc_rvt_alloc_d,
+    input wd_tails_t   [DECODE_SLOTS-1:0] alloc_rvt_tails_d,
 
     // Learning, commit and kill sources
-    input wd_learn_t   [NUM_LEARN-1:0] all_rvt_learn,
+    input wd_learn_t   [LEARN_PORTS-1:0] all_rvt_learn,
     // Only the oldest tag is used, to age learns against a recovering branch
     /* verilator lint_off UNUSEDSIGNAL */
-    input wd_commit_t                  core_rvt_commit,
+    input wd_commit_t                    core_rvt_commit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wd_recover_t                 core_rvt_recover,
-    input wd_flush_t                   core_rvt_flush,
+    input wd_recover_t                   core_rvt_recover,
+    input wd_flush_t                     core_rvt_flush,
     // early_en belongs to the early address unit
     /* verilator lint_off UNUSEDSIGNAL */
-    input wd_ctrl_t                    regs_rvt_ctrl,
+    input wd_ctrl_t                      regs_rvt_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Results
-    output wd_kill_t                    rvt_all_kill,
-    output wd_elim_t    [DEC_WIDTH-1:0] rvt_core_elim_t2,
-    output wd_t2_mem_t  [DEC_WIDTH-1:0] rvt_eau_mem_t2,
-    output wd_evt_rvt_t                 rvt_regs_evt
+    output wd_kill_t                       rvt_all_kill,
+    output wd_elim_t    [DECODE_SLOTS-1:0] rvt_core_elim_t2,
+    output wd_t2_mem_t  [DECODE_SLOTS-1:0] rvt_eau_mem_t2,
+    output wd_evt_rvt_t                    rvt_regs_evt
 );
+
+  // ==========================================================================
+  // Port counts
+  // ==========================================================================
+
+  // A layout build may narrow the decode group and the learn ports. Slots
+  // past DECODE_SLOTS are held empty and learns are matched on the first
+  // LEARN_PORTS ports only, so the tables and chains keep their full-size
+  // code and lose the dead logic in synthesis.
+  if (DECODE_SLOTS < 1 || DECODE_SLOTS > DEC_WIDTH) begin : g_slots_check
+    $error("wd_rvt: DECODE_SLOTS must be from 1 to %0d", DEC_WIDTH);
+  end
+
+  if (LEARN_PORTS < 1 || LEARN_PORTS > NUM_LEARN) begin : g_learn_check
+    $error("wd_rvt: LEARN_PORTS must be from 1 to %0d", NUM_LEARN);
+  end
 
   // ==========================================================================
   // Kill
@@ -90,16 +108,16 @@ module wd_rvt
   // drops can wait on it: T1 and T2, LVT registers written since the
   // checkpoint, and the rows of younger branches. The rows of older
   // branches and registers not written since wait on older tags.
-  logic          [NUM_LEARN-1:0] learn_valid_q;
-  rob_tag_t      [NUM_LEARN-1:0] learn_tag_q;
-  xlen_t         [NUM_LEARN-1:0] learn_value_q;
-  wd_rvt_learn_t [NUM_LEARN-1:0] learn;
+  logic          [LEARN_PORTS-1:0] learn_valid_q;
+  rob_tag_t      [LEARN_PORTS-1:0] learn_tag_q;
+  xlen_t         [LEARN_PORTS-1:0] learn_value_q;
+  wd_rvt_learn_t [  NUM_LEARN-1:0] learn;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       learn_valid_q <= '0;
     end else begin
-      for (int port = 0; port < NUM_LEARN; port++) begin
+      for (int port = 0; port < LEARN_PORTS; port++) begin
         learn_valid_q[port] <= all_rvt_learn[port].valid && (all_rvt_learn[port].rd != '0) &&
                                !learn_squashed(all_rvt_learn[port].rob_tag, oldest_start_q);
       end
@@ -107,7 +125,7 @@ module wd_rvt
   end
 
   always_ff @(posedge clk_i) begin
-    for (int port = 0; port < NUM_LEARN; port++) begin
+    for (int port = 0; port < LEARN_PORTS; port++) begin
       if (all_rvt_learn[port].valid) begin
         learn_tag_q[port]   <= all_rvt_learn[port].rob_tag;
         learn_value_q[port] <= all_rvt_learn[port].value;
@@ -116,7 +134,8 @@ module wd_rvt
   end
 
   always_comb begin
-    for (int port = 0; port < NUM_LEARN; port++) begin
+    learn = '0;
+    for (int port = 0; port < LEARN_PORTS; port++) begin
       learn[port].valid   = learn_valid_q[port];
       learn[port].rob_tag = learn_tag_q[port];
       learn[port].value   = learn_value_q[port];
@@ -226,9 +245,9 @@ module wd_rvt
   // D to T1
   // ==========================================================================
 
-  logic                        t1_valid_q;
-  wd_rvt_uop_t [DEC_WIDTH-1:0] t1_uop_q;
-  wd_rvt_uop_t [DEC_WIDTH-1:0] t1_uop;
+  logic                           t1_valid_q;
+  wd_rvt_uop_t [DECODE_SLOTS-1:0] t1_uop_q;
+  wd_rvt_uop_t [   DEC_WIDTH-1:0] t1_uop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,7 +259,7 @@ module wd_rvt
 
   always_ff @(posedge clk_i) begin
     if (core_rvt_dec_fire_d) begin
-      for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+      for (int slot = 0; slot < DECODE_SLOTS; slot++) begin
         t1_uop_q[slot] <=
             classify(core_rvt_dec_uop_d[slot], alloc_rvt_alloc_d[slot], alloc_rvt_tails_d[slot]);
       end
@@ -248,7 +267,8 @@ module wd_rvt
   end
 
   always_comb begin
-    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+    t1_uop = '0;
+    for (int slot = 0; slot < DECODE_SLOTS; slot++) begin
       t1_uop[slot]       = t1_uop_q[slot];
       t1_uop[slot].valid = t1_uop_q[slot].valid && t1_valid_q;
     end
@@ -261,9 +281,10 @@ module wd_rvt
   wd_rvt_chain_t [DEC_WIDTH-1:0] t1_chain;
 
   wd_rvt_chain #(
-      .TRACK_ALL_GPRS(TRACK_ALL_GPRS)
+      .TRACK_ALL_GPRS(TRACK_ALL_GPRS),
+      .DECODE_SLOTS  (DECODE_SLOTS)
   ) u_chain (
-      .t1_uop  (t1_uop),
+      .t1_group(t1_uop),
       .t1_chain(t1_chain)
   );
 
@@ -272,8 +293,26 @@ module wd_rvt
   wd_rvt_uop_t   [DEC_WIDTH-1:0] t2_uop;
   wd_rvt_entry_t [DEC_WIDTH-1:0] t2_result;
   ver_t          [DEC_WIDTH-1:0] t2_ver_q;
+  // Untracked registers are read as constants, not from the table
+  /* verilator lint_off UNUSEDSIGNAL */
   wd_rvt_entry_t [ NUM_GPRS-1:0] lvt_rvt_entry;
   ver_t          [ NUM_GPRS-1:0] lvt_rvt_ver;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wd_rvt_entry_t [ NUM_GPRS-1:0] lvt_entry;
+  ver_t          [ NUM_GPRS-1:0] lvt_ver;
+
+  // The table drives the same constants, but synthesis keeps it as a module
+  // of its own and would keep the selects of untracked registers here.
+  always_comb begin
+    for (int reg_idx = 0; reg_idx < NUM_GPRS; reg_idx++) begin
+      lvt_entry[reg_idx] = lvt_rvt_entry[reg_idx];
+      lvt_ver[reg_idx]   = lvt_rvt_ver[reg_idx];
+      if ((reg_idx != 0) && !is_tracked(gpr_t'(reg_idx), TRACK_ALL_GPRS)) begin
+        lvt_entry[reg_idx] = UNTRACKED_ENTRY;
+        lvt_ver[reg_idx]   = '0;
+      end
+    end
+  end
 
   // Newest state of a register for the group in T1: the group in T2 writes
   // the LVT at the end of this cycle, so its results are bypassed here. A T2
@@ -282,7 +321,7 @@ module wd_rvt
   // learns are applied to the LVT side alone, ahead of the bypass.
   function automatic wd_rvt_entry_t t1_read_entry(gpr_t reg_idx);
     wd_rvt_entry_t result;
-    result = apply_learn(lvt_rvt_entry[reg_idx], learn);
+    result = apply_learn(lvt_entry[reg_idx], learn, LEARN_PORTS);
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       if (t2_uop[slot].valid && t2_uop[slot].writes && (t2_uop[slot].rd == reg_idx)) begin
         result = t2_result[slot];
@@ -293,7 +332,7 @@ module wd_rvt
 
   function automatic ver_t t1_read_ver(gpr_t reg_idx);
     ver_t result;
-    result = lvt_rvt_ver[reg_idx];
+    result = lvt_ver[reg_idx];
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
       if (t2_uop[slot].valid && t2_uop[slot].writes && (t2_uop[slot].rd == reg_idx)) begin
         result = t2_ver_q[slot];
@@ -356,7 +395,7 @@ module wd_rvt
   // Learns of this cycle reach the roots before the add
   always_comb begin
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      t2_port[slot] = apply_learn(t2_port_q[slot], learn);
+      t2_port[slot] = apply_learn(t2_port_q[slot], learn, LEARN_PORTS);
     end
   end
 
@@ -405,15 +444,21 @@ module wd_rvt
   ver_t          [NUM_GPRS-1:0] lvt_ver_t2;
 
   always_comb begin
+    lvt_we_t2    = '0;
+    lvt_entry_t2 = '0;
+    lvt_ver_t2   = '0;
     for (int reg_idx = 0; reg_idx < NUM_GPRS; reg_idx++) begin
-      lvt_we_t2[reg_idx]    = upto_we[DEC_WIDTH-1][reg_idx];
-      lvt_entry_t2[reg_idx] = t2_result[upto_slot[DEC_WIDTH-1][reg_idx]];
-      lvt_ver_t2[reg_idx]   = t2_ver_q[upto_slot[DEC_WIDTH-1][reg_idx]];
+      if (is_tracked(gpr_t'(reg_idx), TRACK_ALL_GPRS)) begin
+        lvt_we_t2[reg_idx]    = upto_we[DEC_WIDTH-1][reg_idx];
+        lvt_entry_t2[reg_idx] = t2_result[upto_slot[DEC_WIDTH-1][reg_idx]];
+        lvt_ver_t2[reg_idx]   = t2_ver_q[upto_slot[DEC_WIDTH-1][reg_idx]];
+      end
     end
   end
 
   wd_rvt_lvt #(
-      .TRACK_ALL_GPRS(TRACK_ALL_GPRS)
+      .TRACK_ALL_GPRS(TRACK_ALL_GPRS),
+      .LEARN_PORTS   (LEARN_PORTS)
   ) u_lvt (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -444,16 +489,20 @@ module wd_rvt
       ckpt_wr_id[slot]    = t2_uop[slot].ckpt_id;
       ckpt_wr_row[slot]   = '0;
       for (int reg_idx = 0; reg_idx < NUM_GPRS; reg_idx++) begin
-        ckpt_wr_row[slot].ver[reg_idx] = upto_we[slot][reg_idx] ?
-            t2_ver_q[upto_slot[slot][reg_idx]] : lvt_rvt_ver[reg_idx];
+        if (is_tracked(gpr_t'(reg_idx), TRACK_ALL_GPRS)) begin
+          ckpt_wr_row[slot].ver[reg_idx] = upto_we[slot][reg_idx] ?
+              t2_ver_q[upto_slot[slot][reg_idx]] : lvt_ver[reg_idx];
+        end
       end
       for (int base_idx = 0; base_idx < NUM_BASES; base_idx++) begin
         gpr_t          base;
         wd_rvt_entry_t entry;
         base = base_reg(base_idx);
         entry = upto_we[slot][base] ? t2_result[upto_slot[slot][base]] :
-            apply_learn(lvt_rvt_entry[base], learn);
-        ckpt_wr_row[slot].base[base_idx] = entry;
+            apply_learn(lvt_entry[base], learn, LEARN_PORTS);
+        if (is_tracked(base, TRACK_ALL_GPRS)) begin
+          ckpt_wr_row[slot].base[base_idx] = entry;
+        end
       end
       ckpt_wr_row[slot].tails = t2_uop[slot].tails;
     end
@@ -461,7 +510,9 @@ module wd_rvt
 
   wd_ckpt #(
       .TRACK_ALL_GPRS(TRACK_ALL_GPRS),
-      .NUM_CKPT      (NUM_CKPT)
+      .NUM_CKPT      (NUM_CKPT),
+      .DECODE_SLOTS  (DECODE_SLOTS),
+      .LEARN_PORTS   (LEARN_PORTS)
   ) u_ckpt (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -480,7 +531,7 @@ module wd_rvt
   // ==========================================================================
 
   always_comb begin
-    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+    for (int slot = 0; slot < DECODE_SLOTS; slot++) begin
       rvt_core_elim_t2[slot].valid   = t2_elim_ok[slot] && regs_rvt_ctrl.elim_en && !kill;
       rvt_core_elim_t2[slot].rob_tag = t2_uop[slot].rob_tag;
       rvt_core_elim_t2[slot].rd      = t2_uop[slot].rd;
@@ -537,7 +588,7 @@ module wd_rvt
   end
 
   always_comb begin
-    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+    for (int slot = 0; slot < DECODE_SLOTS; slot++) begin
       rvt_eau_mem_t2[slot]       = mem_q[slot];
       rvt_eau_mem_t2[slot].valid = mem_valid_q[slot];
     end

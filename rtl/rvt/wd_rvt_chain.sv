@@ -6,11 +6,22 @@ module wd_rvt_chain
   import wd_pkg::*;
   import wd_rvt_pkg::*;
 #(
-    parameter bit TRACK_ALL_GPRS = 1'b1
+    parameter bit          TRACK_ALL_GPRS = 1'b1,
+    parameter int unsigned DECODE_SLOTS   = DEC_WIDTH
 ) (
-    input  wd_rvt_uop_t   [DEC_WIDTH-1:0] t1_uop,
+    input  wd_rvt_uop_t   [DEC_WIDTH-1:0] t1_group,
     output wd_rvt_chain_t [DEC_WIDTH-1:0] t1_chain
 );
+
+  // Slots past DECODE_SLOTS are empty in a reduced build
+  wd_rvt_uop_t [DEC_WIDTH-1:0] t1_uop;
+
+  always_comb begin
+    t1_uop = '0;
+    for (int slot = 0; slot < DECODE_SLOTS; slot++) begin
+      t1_uop[slot] = t1_group[slot];
+    end
+  end
 
   // ==========================================================================
   // Youngest older producer of each source

@@ -6,7 +6,8 @@ module wd_rvt_lvt
   import wd_pkg::*;
   import wd_rvt_pkg::*;
 #(
-    parameter bit TRACK_ALL_GPRS = 1'b1
+    parameter bit          TRACK_ALL_GPRS = 1'b1,
+    parameter int unsigned LEARN_PORTS    = NUM_LEARN
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -77,7 +78,7 @@ module wd_rvt_lvt
       // Recovery keeps a register nobody wrote since the checkpoint, restores
       // a base, and leaves any other register UNKNOWN
       always_comb begin
-        entry_next = apply_learn(entry_cur, rvt_lvt_learn);
+        entry_next = apply_learn(entry_cur, rvt_lvt_learn, LEARN_PORTS);
         ver_next   = ver_q;
         if (core_lvt_flush.valid) begin
           entry_next.state = IS_BASE ? RS_KNOWN : RS_UNKNOWN;
@@ -122,7 +123,7 @@ module wd_rvt_lvt
       assign lvt_rvt_entry[reg_idx] = entry_cur;
       assign lvt_rvt_ver[reg_idx]   = ver_q;
     end else begin : g_untracked
-      assign lvt_rvt_entry[reg_idx] = '{state: RS_UNKNOWN, tag: '0, raw: '0, delta: '0};
+      assign lvt_rvt_entry[reg_idx] = UNTRACKED_ENTRY;
       assign lvt_rvt_ver[reg_idx]   = '0;
     end
   end

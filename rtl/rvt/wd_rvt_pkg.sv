@@ -88,6 +88,9 @@ package wd_rvt_pkg;
     logic [VER_INC_W-1:0] ver_inc;
   } wd_rvt_chain_t;
 
+  // Read value of a register without storage
+  localparam wd_rvt_entry_t UNTRACKED_ENTRY = '{state: RS_UNKNOWN, tag: '0, raw: '0, delta: '0};
+
   // Registered learn port
   typedef struct packed {
     logic     valid;
@@ -130,16 +133,17 @@ package wd_rvt_pkg;
 
   // A PENDING entry whose producer is on a learn port becomes KNOWN. At most
   // one port carries a given tag in a cycle, so the value is an AND-OR select
-  // rather than a priority chain over the ports.
-  function automatic wd_rvt_entry_t apply_learn(wd_rvt_entry_t entry,
-                                                wd_rvt_learn_t [NUM_LEARN-1:0] learn);
+  // rather than a priority chain over the ports. A reduced build reads only
+  // its first ports.
+  function automatic wd_rvt_entry_t apply_learn(
+      wd_rvt_entry_t entry, wd_rvt_learn_t [NUM_LEARN-1:0] learn, int unsigned ports);
     wd_rvt_entry_t result;
     logic          hit;
     xlen_t         value;
     result = entry;
     hit    = 1'b0;
     value  = '0;
-    for (int port = 0; port < NUM_LEARN; port++) begin
+    for (int port = 0; port < ports; port++) begin
       if (learn[port].valid && (learn[port].rob_tag == entry.tag)) begin
         hit   = 1'b1;
         value = value | learn[port].value;
