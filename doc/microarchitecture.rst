@@ -416,3 +416,7 @@ generation in one cycle, and done follows a cycle later. ``dtlb_all_wake``
 pulses 2 cycles after the walk response. In bare mode or with effective
 privilege M the refill port answers with an identity 4 KB entry, and any
 change of privilege or satp flushes the micro-TLB and steps the generation.
+
+The number of entries is the parameter ``ENTRIES`` of ``wd_dtlb``, 48 at the
+block. The unit alone can be built with 2 to 48 entries for layout at reduced
+size, and the round-robin victim wraps at the last entry.

@@ -5,7 +5,9 @@
 module wd_dtlb
   import wd_pkg::*;
   import wd_dtlb_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = DTLB_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -36,7 +38,11 @@ module wd_dtlb
 
   localparam int unsigned NUM_PORTS = NUM_LD_PIPES + 1;
   localparam int unsigned SQ_PORT = NUM_LD_PIPES;
-  localparam int unsigned ENTRY_W = $clog2(DTLB_ENTRIES);
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+
+  if (ENTRIES < 2 || ENTRIES > DTLB_ENTRIES) begin : g_size_check
+    $error("wd_dtlb: ENTRIES must be from 2 to %0d", DTLB_ENTRIES);
+  end
 
   typedef enum logic [1:0] {
     WALK_IDLE = 2'd0,
@@ -77,27 +83,27 @@ module wd_dtlb
   // Entry array
   // ==========================================================================
 
-  wd_tlb_entry_t [DTLB_ENTRIES-1:0] entry_q;
-  logic          [DTLB_ENTRIES-1:0] valid_q;
-  logic          [DTLB_ENTRIES-1:0] valid_d;
-  logic                             install;
-  wd_tlb_entry_t                    install_entry;
-  logic          [     ENTRY_W-1:0] install_idx;
-  logic          [     ENTRY_W-1:0] replace_ptr_q;
-  logic          [DTLB_ENTRIES-1:0] flush_hit;
-  logic                             flush_apply;
+  wd_tlb_entry_t [  ENTRIES-1:0] entry_q;
+  logic          [  ENTRIES-1:0] valid_q;
+  logic          [  ENTRIES-1:0] valid_d;
+  logic                          install;
+  wd_tlb_entry_t                 install_entry;
+  logic          [  ENTRY_W-1:0] install_idx;
+  logic          [  ENTRY_W-1:0] replace_ptr_q;
+  logic          [  ENTRIES-1:0] flush_hit;
+  logic                          flush_apply;
 
   // ==========================================================================
   // Lookup ports
   // ==========================================================================
 
-  wd_dtlb_req_t  [   NUM_PORTS-1:0] port_req;
-  logic          [   NUM_PORTS-1:0] port_tlb_hit;
-  wd_tlb_entry_t [   NUM_PORTS-1:0] port_entry;
-  logic          [   NUM_PORTS-1:0] port_miss;
-  wd_dtlb_rsp_t  [   NUM_PORTS-1:0] port_rsp;
-  wd_dtlb_rsp_t  [   NUM_PORTS-1:0] port_rsp_q;
-  fault_rec_t                       fault_rec_q;
+  wd_dtlb_req_t  [NUM_PORTS-1:0] port_req;
+  logic          [NUM_PORTS-1:0] port_tlb_hit;
+  wd_tlb_entry_t [NUM_PORTS-1:0] port_entry;
+  logic          [NUM_PORTS-1:0] port_miss;
+  wd_dtlb_rsp_t  [NUM_PORTS-1:0] port_rsp;
+  wd_dtlb_rsp_t  [NUM_PORTS-1:0] port_rsp_q;
+  fault_rec_t                    fault_rec_q;
 
   always_comb begin
     for (int port = 0; port < NUM_LD_PIPES; port++) begin
@@ -127,7 +133,9 @@ module wd_dtlb
                      && (fault_rec_q.asid == cur_asid);
     assign beyond_pa = |port_req[port].vaddr[XLEN-1:PALEN];
 
-    wd_dtlb_match u_match (
+    wd_dtlb_match #(
+        .ENTRIES(ENTRIES)
+    ) u_match (
         .entry_i(entry_q),
         .valid_i(valid_q),
         .asid_i (cur_asid),
@@ -199,7 +207,9 @@ module wd_dtlb
   wd_utlb_refill_rsp_t refill_rsp;
   wd_utlb_refill_rsp_t refill_rsp_q;
 
-  wd_dtlb_match u_refill_match (
+  wd_dtlb_match #(
+      .ENTRIES(ENTRIES)
+  ) u_refill_match (
       .entry_i(entry_q),
       .valid_i(valid_q),
       .asid_i (cur_asid),
@@ -439,7 +449,7 @@ module wd_dtlb
   // First free entry, else round robin
   always_comb begin
     install_idx = replace_ptr_q;
-    for (int idx = DTLB_ENTRIES - 1; idx >= 0; idx--) begin
+    for (int idx = ENTRIES - 1; idx >= 0; idx--) begin
       if (!valid_q[idx]) begin
         install_idx = ENTRY_W'(idx);
       end
@@ -450,7 +460,7 @@ module wd_dtlb
     if (!rst_ni) begin
       replace_ptr_q <= '0;
     end else if (install) begin
-      replace_ptr_q <= (replace_ptr_q == ENTRY_W'(DTLB_ENTRIES - 1)) ? '0 : replace_ptr_q + 1'b1;
+      replace_ptr_q <= (replace_ptr_q == ENTRY_W'(ENTRIES - 1)) ? '0 : replace_ptr_q + 1'b1;
     end
   end
 
@@ -502,7 +512,7 @@ module wd_dtlb
   end
 
   always_comb begin
-    for (int idx = 0; idx < DTLB_ENTRIES; idx++) begin
+    for (int idx = 0; idx < ENTRIES; idx++) begin
       flush_hit[idx] = flush.all
         || ((!flush.addr_valid
              || (((entry_q[idx].vpn ^ flush.vpn) & vpn_mask(entry_q[idx].level)) == '0)) &&

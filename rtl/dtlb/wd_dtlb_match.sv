@@ -4,23 +4,25 @@
 
 module wd_dtlb_match
   import wd_pkg::*;
-(
-    input  wd_tlb_entry_t [DTLB_ENTRIES-1:0] entry_i,
-    input  logic          [DTLB_ENTRIES-1:0] valid_i,
-    input  logic          [      ASID_W-1:0] asid_i,
-    input  logic          [       VPN_W-1:0] vpn_i,
-    output logic                             hit_o,
-    output wd_tlb_entry_t                    entry_o
+#(
+    parameter int unsigned ENTRIES = DTLB_ENTRIES
+) (
+    input  wd_tlb_entry_t [ENTRIES-1:0] entry_i,
+    input  logic          [ENTRIES-1:0] valid_i,
+    input  logic          [ ASID_W-1:0] asid_i,
+    input  logic          [  VPN_W-1:0] vpn_i,
+    output logic                        hit_o,
+    output wd_tlb_entry_t               entry_o
 );
 
   // ==========================================================================
   // Compare
   // ==========================================================================
 
-  logic [DTLB_ENTRIES-1:0] match;
+  logic [ENTRIES-1:0] match;
 
   always_comb begin
-    for (int idx = 0; idx < DTLB_ENTRIES; idx++) begin
+    for (int idx = 0; idx < ENTRIES; idx++) begin
       match[idx] = valid_i[idx] &&
           (((entry_i[idx].vpn ^ vpn_i) & wd_dtlb_pkg::vpn_mask(entry_i[idx].level)) == '0) &&
           (entry_i[idx].global_page || (entry_i[idx].asid == asid_i));
@@ -33,13 +35,13 @@ module wd_dtlb_match
 
   // Two entries can match only after a page-table change without sfence.vma.
   // The lowest one is taken, so the result is still one of the translations.
-  logic [DTLB_ENTRIES-1:0] first;
+  logic [ENTRIES-1:0] first;
 
-  assign first = match & ~(match - DTLB_ENTRIES'(1));
+  assign first = match & ~(match - ENTRIES'(1));
 
   always_comb begin
     entry_o = '0;
-    for (int idx = 0; idx < DTLB_ENTRIES; idx++) begin
+    for (int idx = 0; idx < ENTRIES; idx++) begin
       if (first[idx]) begin
         entry_o = entry_o | entry_i[idx];
       end
