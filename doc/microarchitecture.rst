@@ -37,6 +37,14 @@ with 8 and 2 entries. Index and pointer widths stay those of the full size, so
 the ports do not change, and the block always uses the defaults. ``ENTRIES``
 must lie between the decode width and 64, and ``CB_DEPTH`` between 1 and 8.
 
+The early address unit has three such parameters, ``UTLB_DEPTH`` (default 8)
+for the micro-TLB, ``EIQ_DEPTH`` (default 16) for the early-issue queue and
+``FED_DEPTH`` (default 32) for the disambiguator. The micro-TLB takes a power
+of two from 2 to 8 and the queue 2 to 16. The disambiguator takes a power of
+two from the decode width to 32, because its pointers keep the width of the
+full size and wrap at 64, so the low bits of a pointer are its entry at every
+size.
+
 2. Cycle names
 ==============
 

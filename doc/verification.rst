@@ -609,7 +609,9 @@ rows. The two rows were committed before they were run.
 The loop bounds of the load queue and store queue became the unit parameter
 ``ENTRIES`` when their reduced-size builds were added, so the old and new text
 of rows M12 and M17 were changed to the renamed bound. The line and the fault
-(``<`` to ``>=`` on the entry loop) are the same as drawn.
+(``<`` to ``>=`` on the entry loop) are the same as drawn. For the same reason
+row M10 compares the lap bit ``ENTRY_W`` of the disambiguator pointers instead
+of ``FED_IDX_W``, with the line and the fault (``==`` to ``!=``) as drawn.
 
 ``make mutants`` runs every row, and it is the last stage of ``make ci``. A
 row finds its line by the old text, so it follows the line when other edits

@@ -7,8 +7,11 @@ module wd_eau
   import wd_fed_pkg::*;
   import wd_eau_pkg::*;
 #(
-    parameter bit FED         = 1'b1,
-    parameter bit STACK_CACHE = 1'b1
+    parameter bit          FED         = 1'b1,
+    parameter bit          STACK_CACHE = 1'b1,
+    parameter int unsigned UTLB_DEPTH  = UTLB_ENTRIES,
+    parameter int unsigned EIQ_DEPTH   = EIQ_ENTRIES,
+    parameter int unsigned FED_DEPTH   = FED_ENTRIES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -235,7 +238,9 @@ module wd_eau
     end
   end
 
-  wd_eau_utlb u_utlb (
+  wd_eau_utlb #(
+      .ENTRIES(UTLB_DEPTH)
+  ) u_utlb (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .core_utlb_sys      (core_eau_sys),
@@ -456,7 +461,9 @@ module wd_eau
       end
     end
 
-    wd_fed u_fed (
+    wd_fed #(
+        .ENTRIES(FED_DEPTH)
+    ) u_fed (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .eau_fed_alloc_en_d   (dec_alloc_en),
@@ -579,7 +586,9 @@ module wd_eau
     end
   end
 
-  wd_eau_eiq u_eiq (
+  wd_eau_eiq #(
+      .ENTRIES(EIQ_DEPTH)
+  ) u_eiq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .eau_eiq_push_d4   (eiq_push_d4),

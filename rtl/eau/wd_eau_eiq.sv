@@ -5,7 +5,9 @@
 module wd_eau_eiq
   import wd_pkg::*;
   import wd_eau_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = EIQ_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -34,9 +36,11 @@ module wd_eau_eiq
     input rob_tag_t eau_eiq_oldest_tag
 );
 
-  localparam int unsigned ENTRIES = EIQ_ENTRIES;
-
   typedef logic [ENTRIES-1:0] eiq_mask_t;
+
+  if (ENTRIES < 2 || ENTRIES > EIQ_ENTRIES) begin : g_size_check
+    $error("wd_eau_eiq: ENTRIES must be from 2 to %0d", EIQ_ENTRIES);
+  end
 
   function automatic eiq_mask_t lowest_bit(eiq_mask_t mask);
     return mask & (~mask + eiq_mask_t'(1));

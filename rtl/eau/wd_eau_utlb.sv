@@ -4,7 +4,9 @@
 
 module wd_eau_utlb
   import wd_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = UTLB_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -24,13 +26,17 @@ module wd_eau_utlb
     input  logic                [TLB_GEN_W-1:0] dtlb_eau_gen
 );
 
-  localparam int unsigned ENTRIES = UTLB_ENTRIES;
-  localparam int unsigned ENTRY_W = $clog2(UTLB_ENTRIES);
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned LEVEL_BITS = 9;
   localparam int unsigned SUPER_W = 3 * LEVEL_BITS;
 
   typedef logic [VPN_W-1:0] vpn_t;
   typedef logic [ENTRIES-1:0] utlb_mask_t;
+
+  // The victim pointer wraps by overflow
+  if (ENTRIES < 2 || ENTRIES > UTLB_ENTRIES || (ENTRIES & (ENTRIES - 1)) != 0) begin : g_size_check
+    $error("wd_eau_utlb: ENTRIES must be a power of two from 2 to %0d", UTLB_ENTRIES);
+  end
 
   // VPN bits a page of this level compares
   function automatic vpn_t level_mask(wd_pg_e level);

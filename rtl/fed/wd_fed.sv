@@ -5,7 +5,9 @@
 module wd_fed
   import wd_pkg::*;
   import wd_fed_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = FED_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -41,19 +43,35 @@ module wd_fed
     output logic                          fed_eau_overflow_d4
 );
 
-  localparam int unsigned ENTRIES = FED_ENTRIES;
   localparam int unsigned SLOT_SEL_W = $clog2(DEC_WIDTH);
 
-  typedef logic [FED_IDX_W-1:0] fed_idx_t;
+  // Pointers keep the port width and wrap at twice FED_ENTRIES. A smaller
+  // power-of-two size divides that range, so the low bits of a pointer are
+  // still its entry and the next bit its lap.
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+
+  if (ENTRIES < DEC_WIDTH || ENTRIES > FED_ENTRIES || (ENTRIES & (ENTRIES - 1)) != 0)
+  begin : g_size_check
+    $error("wd_fed: ENTRIES must be a power of two from %0d to %0d", DEC_WIDTH, FED_ENTRIES);
+  end
+
+  typedef logic [ENTRY_W-1:0] fed_idx_t;
   typedef logic [ENTRIES-1:0] fed_mask_t;
+
+  // The lap bits above the entry are not read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic fed_idx_t entry_of(fed_ptr_t ptr);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return ptr[ENTRY_W-1:0];
+  endfunction
 
   // Entries [head, tail) of the ring
   function automatic fed_mask_t ring_mask(fed_ptr_t head, fed_ptr_t tail);
     fed_mask_t from_head;
     fed_mask_t below_tail;
-    from_head  = {ENTRIES{1'b1}} << head[FED_IDX_W-1:0];
-    below_tail = ~({ENTRIES{1'b1}} << tail[FED_IDX_W-1:0]);
-    if (head[FED_IDX_W] == tail[FED_IDX_W]) begin
+    from_head  = {ENTRIES{1'b1}} << entry_of(head);
+    below_tail = ~({ENTRIES{1'b1}} << entry_of(tail));
+    if (head[ENTRY_W] == tail[ENTRY_W]) begin
       return from_head & below_tail;
     end
     return from_head | below_tail;
@@ -97,16 +115,18 @@ module wd_fed
   always_comb begin
     fed_ptr_t seen;
     fed_ptr_t taken;
+    fed_idx_t alloc_entry;
     seen       = '0;
     taken      = '0;
     alloc_mask = '0;
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+      alloc_entry                 = entry_of(tail_q + seen);
       fed_eau_alloc_d[slot].valid = eau_fed_sq_uop_d[slot] && (seen < free_count);
-      fed_eau_alloc_d[slot].idx   = tail_q[FED_IDX_W-1:0] + fed_idx_t'(seen);
+      fed_eau_alloc_d[slot].idx   = FED_IDX_W'(alloc_entry);
       if (fed_eau_alloc_d[slot].valid) begin
         taken = taken + fed_ptr_t'(1);
         if (eau_fed_alloc_en_d) begin
-          alloc_mask[fed_eau_alloc_d[slot].idx] = 1'b1;
+          alloc_mask[alloc_entry] = 1'b1;
         end
       end
       if (eau_fed_sq_uop_d[slot]) begin
@@ -132,7 +152,7 @@ module wd_fed
   fed_mask_t pop_mask;
   fed_ptr_t  head_next;
 
-  assign head_idx = head_q[FED_IDX_W-1:0];
+  assign head_idx = entry_of(head_q);
   assign next_idx = head_idx + fed_idx_t'(1);
   assign sq_head_next = (sq_fed_to_cb == 2'd0) ? sq_head_q : (sq_fed_to_cb == 2'd1) ? sq_idx_inc(
       sq_head_q
@@ -221,11 +241,11 @@ module wd_fed
       early_hit  = 1'b0;
       early_slot = '0;
       for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-        if (fed_eau_alloc_d[slot].valid && (fed_eau_alloc_d[slot].idx == fed_idx_t'(entry))) begin
+        if (fed_eau_alloc_d[slot].valid && (fed_eau_alloc_d[slot].idx == FED_IDX_W'(entry))) begin
           alloc_slot = SLOT_SEL_W'(slot);
         end
         if (eau_fed_resolve_d3[slot].valid &&
-            (eau_fed_resolve_d3[slot].idx == fed_idx_t'(entry))) begin
+            (eau_fed_resolve_d3[slot].idx == FED_IDX_W'(entry))) begin
           early_hit  = 1'b1;
           early_slot = SLOT_SEL_W'(slot);
         end
