@@ -45,6 +45,12 @@ two from the decode width to 32, because its pointers keep the width of the
 full size and wrap at 64, so the low bits of a pointer are its entry at every
 size.
 
+The miss-handling unit takes ``MSHR_DEPTH`` (default 16, from 1) and
+``WB_DEPTH`` (default 8, from 2, one entry for each fill's victim) in the
+same way. Entries past the count are never allocated, so MSHR and writeback
+indices and the L2 ids keep their full-size encoding. The two snoop slots
+are fixed.
+
 2. Cycle names
 ==============
 

@@ -42,14 +42,17 @@ endif
 #   wd_rvt       29,491     387,886
 #   wd_lq        50,195     296,719
 #   wd_sq        27,657     198,491
+#   wd_mhu       33,009     185,569
 #   wd_eau       30,516      84,933
 #   wd_dtlb      29,996      55,639
 #
 # The tracker keeps sp and s0, one checkpoint, two decode slots and the first
-# three learn ports. The load queue is at its smallest build.
+# three learn ports. The load queue is at its smallest build. The miss
+# handling unit has 40,912 cells with two MSHRs, so it keeps one.
 WD_REDUCED_wd_rvt        ?= TRACK_ALL_GPRS 0 NUM_CKPT 1 DECODE_SLOTS 2 LEARN_PORTS 3
 WD_REDUCED_wd_lq         ?= ENTRIES 8
 WD_REDUCED_wd_sq         ?= ENTRIES 4 CB_DEPTH 1
+WD_REDUCED_wd_mhu        ?= MSHR_DEPTH 1 WB_DEPTH 2
 WD_REDUCED_wd_eau        ?= UTLB_DEPTH 4 EIQ_DEPTH 8 FED_DEPTH 8
 WD_REDUCED_wd_dtlb       ?= ENTRIES 24
 

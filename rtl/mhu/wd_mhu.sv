@@ -6,7 +6,9 @@ module wd_mhu
   import wd_pkg::*;
   import wd_mhu_pkg::*;
 #(
-    parameter bit STACK_CACHE = 1'b1
+    parameter bit          STACK_CACHE = 1'b1,
+    parameter int unsigned MSHR_DEPTH  = MSHR_ENTRIES,
+    parameter int unsigned WB_DEPTH    = WB_ENTRIES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -168,7 +170,8 @@ module wd_mhu
   /* verilator lint_on UNUSEDSIGNAL */
 
   wd_mhu_mshr #(
-      .STACK_CACHE(STACK_CACHE)
+      .STACK_CACHE(STACK_CACHE),
+      .ENTRIES    (MSHR_DEPTH)
   ) u_mshr (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
@@ -265,7 +268,9 @@ module wd_mhu
   // Writeback buffer and snoop-response channel
   // ==========================================================================
 
-  wd_mhu_wb u_wb (
+  wd_mhu_wb #(
+      .ENTRIES(WB_DEPTH)
+  ) u_wb (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .live_i                  (live_q),

@@ -6,7 +6,8 @@ module wd_mhu_mshr
   import wd_pkg::*;
   import wd_mhu_pkg::*;
 #(
-    parameter bit STACK_CACHE = 1'b1
+    parameter bit          STACK_CACHE = 1'b1,
+    parameter int unsigned ENTRIES     = MSHR_ENTRIES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -81,6 +82,12 @@ module wd_mhu_mshr
 );
 
   localparam int unsigned Ports = NUM_MISS_PORTS;
+
+  // A reduced build holds the entries past ENTRIES free and never picks
+  // them, so MSHR indices and L2 ids keep their full-size encoding.
+  if (ENTRIES < 1 || ENTRIES > MSHR_ENTRIES) begin : g_size_check
+    $error("wd_mhu_mshr: ENTRIES must be from 1 to %0d", MSHR_ENTRIES);
+  end
 
   mshr_entry_t [ MSHR_ENTRIES-1:0]                   entry_q;
   mshr_entry_t [ MSHR_ENTRIES-1:0]                   entry_d;
@@ -158,7 +165,7 @@ module wd_mhu_mshr
     free_found = 1'b0;
     free_idx   = '0;
     for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
-      entry_free[idx] = (entry_q[idx].phase == MS_FREE);
+      entry_free[idx] = (idx < ENTRIES) && (entry_q[idx].phase == MS_FREE);
       if (entry_free[idx]) begin
         free_found = 1'b1;
         free_idx   = mshr_idx_t'(idx);
@@ -704,7 +711,9 @@ module wd_mhu_mshr
       entry_q       <= '0;
       mshr_all_free <= 1'b0;
     end else begin
-      entry_q       <= entry_d;
+      for (int idx = 0; idx < ENTRIES; idx++) begin
+        entry_q[idx] <= entry_d[idx];
+      end
       mshr_all_free <= freed_any || refuse_retry;
     end
   end
@@ -728,8 +737,8 @@ module wd_mhu_mshr
     assign take_sc   = coh_mshr_lookup_sc_rsp.valid && coh_mshr_lookup_sc_rsp.hit
                     && (coh_mshr_lookup_sc_rsp.mshr == mshr_idx_t'(idx));
     assign take_beat = grant_valid && (grant_idx == mshr_idx_t'(idx));
-    assign low_en = take_dc || take_sc || (take_beat && !l2_mshr_grant.beat);
-    assign high_en = take_dc || take_sc || (take_beat && l2_mshr_grant.beat);
+    assign low_en = (idx < ENTRIES) && (take_dc || take_sc || (take_beat && !l2_mshr_grant.beat));
+    assign high_en = (idx < ENTRIES) && (take_dc || take_sc || (take_beat && l2_mshr_grant.beat));
     assign line_d    = take_dc ? coh_mshr_lookup_dc_rsp.data
                      : take_sc ? coh_mshr_lookup_sc_rsp.data
                      : {l2_mshr_grant.data, l2_mshr_grant.data};

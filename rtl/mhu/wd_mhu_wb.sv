@@ -5,7 +5,9 @@
 module wd_mhu_wb
   import wd_pkg::*;
   import wd_mhu_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = WB_ENTRIES
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic live_i,
@@ -50,30 +52,37 @@ module wd_mhu_wb
   wb_entry_t  [WB_ENTRIES-1:0] entry_d;
   line_data_t [WB_ENTRIES-1:0] data_q;
 
+  // A reduced build never frees the entries past ENTRIES, so writeback
+  // indices and eviction ids keep their full-size encoding. The two fills
+  // each reserve an entry.
+  if (ENTRIES < 2 || ENTRIES > WB_ENTRIES) begin : g_size_check
+    $error("wd_mhu_wb: ENTRIES must be from 2 to %0d", WB_ENTRIES);
+  end
+
   // ==========================================================================
   // Free entries and reservations
   // ==========================================================================
 
-  logic                        free_any;
-  logic                        free_two;
-  wb_idx_t                     free_low;
-  wb_idx_t                     free_high;
-  logic                        dc_reserved_q;
-  wb_idx_t                     dc_slot_q;
-  logic                        sc_reserved_q;
-  wb_idx_t                     sc_slot_q;
+  logic    free_any;
+  logic    free_two;
+  wb_idx_t free_low;
+  wb_idx_t free_high;
+  logic    dc_reserved_q;
+  wb_idx_t dc_slot_q;
+  logic    sc_reserved_q;
+  wb_idx_t sc_slot_q;
 
   always_comb begin
     free_any  = 1'b0;
     free_low  = '0;
     free_high = '0;
-    for (int idx = WB_ENTRIES - 1; idx >= 0; idx--) begin
+    for (int idx = ENTRIES - 1; idx >= 0; idx--) begin
       if (entry_q[idx].phase == WB_FREE) begin
         free_any = 1'b1;
         free_low = wb_idx_t'(idx);
       end
     end
-    for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+    for (int idx = 0; idx < ENTRIES; idx++) begin
       if (entry_q[idx].phase == WB_FREE) begin
         free_high = wb_idx_t'(idx);
       end
@@ -280,12 +289,14 @@ module wd_mhu_wb
     if (!rst_ni) begin
       entry_q <= '0;
     end else begin
-      entry_q <= entry_d;
+      for (int idx = 0; idx < ENTRIES; idx++) begin
+        entry_q[idx] <= entry_d[idx];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+    for (int idx = 0; idx < ENTRIES; idx++) begin
       if (dc_wb_victim.valid && dc_reserved_q && !mshr_wb_dc_victim_silent
           && (dc_slot_q == wb_idx_t'(idx))) begin
         data_q[idx] <= dc_wb_victim.data;
