@@ -37,6 +37,20 @@ with 8 and 2 entries. Index and pointer widths stay those of the full size, so
 the ports do not change, and the block always uses the defaults. ``ENTRIES``
 must lie between the decode width and 64, and ``CB_DEPTH`` between 1 and 8.
 
+The early address unit has three such parameters, ``UTLB_DEPTH`` (default 8)
+for the micro-TLB, ``EIQ_DEPTH`` (default 16) for the early-issue queue and
+``FED_DEPTH`` (default 32) for the disambiguator. The micro-TLB takes a power
+of two from 2 to 8 and the queue 2 to 16. The disambiguator takes a power of
+two from the decode width to 32, because its pointers keep the width of the
+full size and wrap at 64, so the low bits of a pointer are its entry at every
+size.
+
+The miss-handling unit takes ``MSHR_DEPTH`` (default 16, from 1) and
+``WB_DEPTH`` (default 8, from 2, one entry for each fill's victim) in the
+same way. Entries past the count are never allocated, so MSHR and writeback
+indices and the L2 ids keep their full-size encoding. The two snoop slots
+are fixed.
+
 2. Cycle names
 ==============
 
@@ -310,6 +324,13 @@ keeps an unwrapped count of writes per register and asserts that the LVT
 version equals it modulo 256 and that it exceeds the count saved in any live
 checkpoint by less than 256.
 
+Two build parameters narrow the tracker's own ports for a layout at reduced
+size. ``DECODE_SLOTS`` (1 to 4) sets the slots of the decode group and of the
+T2 results, and ``LEARN_PORTS`` (1 to 9) the learn ports, of which the first
+are kept. The missing slots are held empty inside, so the tables and the
+chains keep the code of the full size. The block always uses the defaults of
+4 and 9.
+
 4.2 Load queue
 --------------
 
@@ -415,3 +436,7 @@ generation in one cycle, and done follows a cycle later. ``dtlb_all_wake``
 pulses 2 cycles after the walk response. In bare mode or with effective
 privilege M the refill port answers with an identity 4 KB entry, and any
 change of privilege or satp flushes the micro-TLB and steps the generation.
+
+The number of entries is the parameter ``ENTRIES`` of ``wd_dtlb``, 48 at the
+block. The unit alone can be built with 2 to 48 entries for layout at reduced
+size, and the round-robin victim wraps at the last entry.
