@@ -95,6 +95,15 @@ The kill reaches flop inputs and port valids only. Picks and searches run over
 the state at the start of the cycle, and work picked from an entry killed in
 that cycle is dropped in the next cycle, when the entry is no longer live.
 
+The ordered-start requests of the load and store queues are gated by
+``flush`` alone. A request is raised only for the oldest uncommitted uop, and
+a recovering branch is uncommitted at the start of its recovery cycle, so a
+recovery never squashes the uop of a raised request. A candidate that becomes
+oldest in the cycle its branch commits and recovers is squashed in that cycle.
+Its kill reaches only the sequencer's state flops, and no request is raised
+for it. The load-queue and store-queue checkers assert that a raised request
+survives the kill of its cycle.
+
 3.3 Tracker to early address unit
 ---------------------------------
 
@@ -159,8 +168,12 @@ a store whose data has not arrived, and the load then waits for
 
 ``sq_all_resolve`` is valid in the cycle the store pipe writes a store's
 physical address (one part of a split store per pulse, ``bytes`` bytes from
-``paddr``). The load queue searches it against younger performed loads. The
-disambiguator marks the entry resolved.
+``paddr``). The load queue searches it against younger performed loads, and
+the disambiguator marks the entry resolved. ``valid`` is low for a store
+squashed in that cycle. ``order_valid`` is the same pulse without the squash,
+and only the load queue's replay search and its in-flight event match read
+it. A squashed store meets only younger loads, which are squashed in the same
+cycle and lose the mark at the pending flops and at the next cycle's picks.
 
 Bytes of the window past the end of the load's line are never valid, and
 bytes of non-cacheable stores are never forwarded. ``wait_data`` arises only
@@ -224,7 +237,8 @@ the signals below.
 Signal                 Dir  Meaning
 =====================  ===  ==========================================================
 lq_mhu_miss_idx[4]     in   load-queue index behind load miss ports 0, 1, 3 and 4, in
-                            the cycle of the miss
+                            the cycle of the miss, and 0 in a cycle with no cache
+                            response on the port
 lq_mhu_settled[64]     in   entry has its data or fault or the first part of a
                             line-crossing load, waits for store data, or is free
 cb_mhu_dc_write        in   line of a commit-buffer write taken by the data cache

@@ -44,12 +44,16 @@ module wd_lq_checker
     input logic                                             mhu_lq_nc_ready,
     input wd_nc_rsp_t                                       mhu_lq_nc_rsp,
     input logic                                             nc_waiting,
+    input lq_idx_t                                          nc_idx,
     input wd_cache_rd_req_t [             NUM_SC_PORTS-1:0] lq_sc_rd_req,
     input logic             [             NUM_SC_PORTS-1:0] lq_eau_sc_busy,
     input logic             [             NUM_LD_PIPES-1:0] pipe_e3_hit,
     input lq_idx_t          [             NUM_LD_PIPES-1:0] pipe_e3_idx,
     input logic             [             NUM_LD_PIPES-1:0] pipe_dropped,
     input lq_idx_t          [NUM_LD_PIPES+NUM_SC_PORTS-1:0] lq_mhu_miss_idx,
+    input wd_lq_update_t    [             NUM_LD_PIPES-1:0] pipe_update,
+    input wd_cache_rd_rsp_t [             NUM_LD_PIPES-1:0] dc_lq_rsp_e4,
+    input wd_cache_rd_rsp_t [             NUM_SC_PORTS-1:0] sc_lq_rd_rsp,
     input logic             [                  ENTRIES-1:0] replay_pending
 );
 
@@ -324,7 +328,7 @@ module wd_lq_checker
   for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_dropped
     entry_t dropped_entry;
 
-    assign dropped_entry = entry_of(lq_mhu_miss_idx[pipe]);
+    assign dropped_entry = entry_of(pipe_update[pipe].lq_idx);
 
     dropped_entry_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -332,6 +336,19 @@ module wd_lq_checker
 
     cover_dropped_read :
     cover property (@(posedge clk_i) disable iff (!rst_ni) pipe_dropped[pipe]);
+  end
+
+  // A miss index without a cache response on its port is zero
+  for (genvar pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin : g_miss_idx_dc
+    miss_idx_zero_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !dc_lq_rsp_e4[pipe].valid |-> lq_mhu_miss_idx[pipe] == '0);
+  end
+
+  for (genvar port = 0; port < NUM_SC_PORTS; port++) begin : g_miss_idx_sc
+    miss_idx_zero_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !sc_lq_rd_rsp[port].valid |-> lq_mhu_miss_idx[NUM_LD_PIPES+port] == '0);
   end
 
   // A claimed load that faults late (L2 error on its fill) reports its
@@ -368,6 +385,14 @@ module wd_lq_checker
     $rose(lq_core_start_req.valid)
     |-> $past(core_lq_commit.oldest_valid)
         && $past(core_lq_commit.oldest_tag) == lq_core_start_req.rob_tag);
+
+  // Only the oldest uncommitted uop asks to start, so no recovery squashes it
+  // while its request is up, and the port drops the request for a flush only
+  start_survives_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lq_core_start_req.valid
+    |-> entry_ctrl_q[entry_of(nc_idx)].valid && entry_ctrl_q[entry_of(nc_idx)].state == ST_NC
+        && !kill_mask[entry_of(nc_idx)]);
 
   nc_held_until_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -44,6 +44,7 @@ module wd_sq_checker
     input logic            [  ENTRIES-1:0] keep,
     input wd_sq_pipe_res_t                 res_e3,
     input logic                            res_kill,
+    input wd_sq_done_t                     atom_done,
     input wd_sq_cmpl_t                     cmpl_stage2_q,
     input logic                            cmpl_keep,
     input wd_sq_entry_t                    entry_q        [ENTRIES],
@@ -261,6 +262,11 @@ module wd_sq_checker
     sq_all_resolve.valid |-> live[sq_all_resolve.sq_idx]
                              && (sq_all_resolve.bytes != '0) && (sq_all_resolve.bytes <= 4'd8));
 
+  // The ordering copy differs from the valid only by this cycle's kill
+  a_resolve_order_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_all_resolve.valid == (sq_all_resolve.order_valid && !res_kill));
+
   a_resolve_stays_in_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sq_all_resolve.valid |-> ({1'b0, sq_all_resolve.paddr[LINE_OFF_W-1:0]}
@@ -306,6 +312,13 @@ module wd_sq_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sq_core_start_req.valid |-> core_sq_commit.oldest_valid
                                 && (sq_core_start_req.rob_tag == entry_q[head_idx].rob_tag));
+
+  // Only the oldest uncommitted uop asks to start, so no recovery squashes it
+  // while its request is up, and the port drops the request for a flush only
+  a_start_survives_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_core_start_req.valid |-> keep[atom_done.idx]
+                                && (entry_q[atom_done.idx].rob_tag == sq_core_start_req.rob_tag));
 
   a_amo_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

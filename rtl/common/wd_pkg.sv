@@ -601,9 +601,12 @@ package wd_pkg;
     sq_idx_t           wait_sq_idx;
   } wd_fwd_rsp_t;
 
-  // Store address resolved in the back-end store pipe
+  // Store address resolved in the back-end store pipe. order_valid is the
+  // same pulse without this cycle's kill and is read only by the load queue's
+  // replay marks, which drop a squashed load on their own.
   typedef struct packed {
     logic     valid;
+    logic     order_valid;
     sq_idx_t  sq_idx;
     sq_ptr_t  sq_ptr;
     paddr_t   paddr;

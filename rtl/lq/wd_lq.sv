@@ -477,6 +477,7 @@ module wd_lq
       .lq_nc_data         (entry_data_q),
       .lq_nc_head         (head_q),
       .lq_nc_kill         (kill_mask),
+      .lq_nc_flush        (rvt_lq_kill.flush),
       .core_nc_commit     (core_lq_commit),
       .nc_core_start_req  (lq_core_start_req),
       .core_nc_start_grant(core_lq_start_grant),
@@ -739,12 +740,15 @@ module wd_lq
   // A load sent to wait for an older store's data also counts, because that
   // data can depend on the other cache (an AMO waits for the commit buffer
   // to drain), and the load reads the line afresh once the data arrives.
+  // A cache presents a load miss only with its response, so each index is
+  // zero in a cycle with no response on its port and is known from reset.
   always_comb begin
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
-      lq_mhu_miss_idx[pipe] = pipe_update[pipe].lq_idx;
+      lq_mhu_miss_idx[pipe] = dc_lq_rsp_e4[pipe].valid ? pipe_update[pipe].lq_idx : '0;
     end
     for (int port = 0; port < NUM_SC_PORTS; port++) begin
-      lq_mhu_miss_idx[NUM_LD_PIPES+port] = sc_lq_rd_rsp[port].tag.lq_idx;
+      lq_mhu_miss_idx[NUM_LD_PIPES+port] = sc_lq_rd_rsp[port].valid
+          ? sc_lq_rd_rsp[port].tag.lq_idx : '0;
     end
     // entries beyond a reduced size are always free
     lq_mhu_settled = '1;

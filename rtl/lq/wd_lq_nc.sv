@@ -18,6 +18,7 @@ module wd_lq_nc
     input wd_lq_data_t   [ENTRIES-1:0] lq_nc_data,
     input lq_ptr_t                     lq_nc_head,
     input logic          [ENTRIES-1:0] lq_nc_kill,
+    input logic                        lq_nc_flush,
     input wd_commit_t                  core_nc_commit,
 
     output wd_start_req_t nc_core_start_req,
@@ -119,9 +120,14 @@ module wd_lq_nc
     end
   end
 
+  // The load was the oldest uncommitted uop when it was taken, and a
+  // recovery squashes only uops younger than a branch that was uncommitted at
+  // the start of its cycle, so no recovery can squash the load while its
+  // request is up. Only the flush gates the port. The kill mask, which needs
+  // the checkpoint row, reaches the state flops alone.
   always_comb begin
     nc_core_start_req         = '0;
-    nc_core_start_req.valid   = nc_state_q == NC_START && !lq_nc_kill[entry_of(nc_idx_q)];
+    nc_core_start_req.valid   = nc_state_q == NC_START && !lq_nc_flush;
     nc_core_start_req.rob_tag = lq_nc_static[entry_of(nc_idx_q)].rob_tag;
 
     nc_mhu_req                = '0;

@@ -87,13 +87,16 @@ module wd_lq_order
                     && lq_order_data[entry].line_b == mhu_order_inval[port].line));
       end
 
-      // older store resolved over it; the second part starts at line offset 0
+      // Older store resolved over it; the second part starts at line offset 0.
+      // The resolution is taken before its own kill, because a squashed store
+      // meets only younger loads, which are squashed in the same cycle and
+      // lose the mark at the pending flops and at the picks.
       overlap_a = line_a == store_line && store_low < load_high && load_low < store_high;
       overlap_b = lq_order_ctrl[entry].line_b_valid
                && lq_order_data[entry].line_b == store_line
                && store_low + 7'(LINE_BYTES) < load_high;
       resolve_hit[entry] = performed && !lq_order_ctrl[entry].claimed
-                        && sq_order_resolve.valid
+                        && sq_order_resolve.order_valid
                         && sq_older(sq_order_resolve.sq_ptr, lq_order_static[entry].sq_tail) &&
           (overlap_a || overlap_b);
     end

@@ -111,7 +111,8 @@ module wd_lq_pipe
     store_high = store_low + {3'b0, resolve.bytes};
     older = sq_older(resolve.sq_ptr, sq_tail);
     same_line = resolve.paddr[PALEN-1:LINE_OFF_W] == paddr[PALEN-1:LINE_OFF_W];
-    hit |= resolve.valid && !early && older && same_line
+    // A squashed store squashes this younger load too, so its kill is not needed
+    hit |= resolve.order_valid && !early && older && same_line
         && store_low < load_high && load_low < store_high;
     return hit;
   endfunction
@@ -217,10 +218,13 @@ module wd_lq_pipe
     e2.free_seen = mhu_pipe_mshr_free;
   end
 
+  // An early load fills only an empty E2 and is already translated, so the
+  // translation request is read from the E2 flops. The EIQ offer, which
+  // carries this cycle's kill, then stays off the DTLB lookup.
   always_comb begin
     pipe_dtlb_req              = '0;
-    pipe_dtlb_req.valid        = e2.valid && !e2.xlated && !e2.finish;
-    pipe_dtlb_req.vaddr        = e2.vaddr;
+    pipe_dtlb_req.valid        = e2_q.valid && !e2_q.xlated && !e2_q.finish;
+    pipe_dtlb_req.vaddr        = e2_q.vaddr;
     pipe_dtlb_req.is_store     = 1'b0;
 
     pipe_dc_index_e2           = '0;

@@ -324,8 +324,8 @@ module wd_sq
   assign head_idx = head_q[SQ_IDX_W-1:0];
 
   // Kill of the sequencer's uop, compared for its own index rather than
-  // selected from the kill mask, so the tails reach the start request and
-  // the completion through one range compare
+  // selected from the kill mask, so the tails reach the completion through
+  // one range compare
   assign atom_done_kill = kill_any & ~kill_survives(
       atom_done.idx, head_q, cmt_q, core_sq_commit.st_count, rvt_sq_kill.flush, rvt_sq_kill.tails.sq
   );
@@ -364,10 +364,12 @@ module wd_sq
       .ent_atom_data_wake_accept(atom_data_wake_accept)
   );
 
-  // The start request leaves through one gate after the kill compare
+  // The request is only raised for the oldest uncommitted uop, which no
+  // recovery can squash, so the flush input alone drops it. This keeps the
+  // checkpoint row and the range compare off the port.
   always_comb begin
     sq_core_start_req       = atom_start_req;
-    sq_core_start_req.valid = atom_start_req.valid & ~atom_done_kill;
+    sq_core_start_req.valid = atom_start_req.valid & ~rvt_sq_kill.flush;
   end
 
   // ==========================================================================
@@ -497,6 +499,7 @@ module wd_sq
   always_comb begin
     sq_all_resolve = '0;
     sq_all_resolve.valid = res_ok & ~res_kill & (res_entry.kind != SQ_LR);
+    sq_all_resolve.order_valid = res_ok & (res_entry.kind != SQ_LR);
     sq_all_resolve.sq_idx = res_e3.idx;
     sq_all_resolve.sq_ptr = {
       (res_e3.idx >= head_idx) ? head_q[SQ_IDX_W] : ~head_q[SQ_IDX_W], res_e3.idx
