@@ -693,8 +693,8 @@ M13  lq    ``rtl/lq/wd_lq.sv:136``          killed           ``store_load_replay
 M14  lq    ``rtl/lq/wd_lq_order.sv``        left, line gone  none
 M15  lq    ``rtl/lq/wd_lq_order.sv:77``     killed           ``store_load_replay``                4
 M16  sq    ``rtl/sq/wd_sq.sv:307``          killed           ``forward_bytes``, watchdog          5
-M17  sq    ``rtl/sq/wd_sq.sv:729``          killed           ``forward_bytes``, assertion         1
-M18  sq    ``rtl/sq/wd_sq.sv:793``          killed           ``forward_bytes``, assertion         1
+M17  sq    ``rtl/sq/wd_sq.sv:732``          killed           ``forward_bytes``, assertion         1
+M18  sq    ``rtl/sq/wd_sq.sv:796``          killed           ``forward_bytes``, assertion         1
 M19  cb    ``rtl/sq/wd_cb.sv:485``          killed           ``forward_bytes``                    10
 M20  cb    ``rtl/sq/wd_cb.sv:484``          killed           ``forward_bytes``                    10
 M21  sc    ``rtl/sc/wd_sc_rd.sv:169``       killed           ``lrsc_migration``, assertion        2
@@ -707,7 +707,7 @@ M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:390``      killed           ``page_faults``    
 M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:431``   killed           ``snoop_migrating_early``            14
 M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``  killed           ``snoop_migrating_early``            13
 M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``     killed           ``evict_then_miss``, watchdog        7
-M31  lq    ``rtl/lq/wd_lq.sv:759``          killed           ``kill_lq_dropped_miss``, watchdog   23
+M31  lq    ``rtl/lq/wd_lq.sv:763``          killed           ``kill_lq_dropped_miss``, watchdog   23
 M32  dc    ``rtl/dc/wd_dc.sv:216``          killed           ``throughput``                       12
 ===  ====  ===============================  ===============  ===================================  ======
 

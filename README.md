@@ -117,7 +117,7 @@ they are for the full build and come from the last clean-clone run of
 | alternating sp and non-sp accesses to one line, worst round | at most 400 cycles | 170 cycles | `make test` (`migration_progress`) |
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 790 and 510, GetM 1,029 and 1,672, PutM 849 and 1,814, clean evictions 455 and 188 | `make test` (`programs`) |
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | on older RTL, before the latest load-queue, store-queue and atomic changes: first run `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; the 13 failing top-level seeds pass in `make test` and all 400 unit seeds pass; the other 387 top-level seeds have not been rerun | `make regress` |
-| clock, whole block (full build), before placement | 2.5 ns | WC setup slack -418.1 ps (TNS -52,915 ps), BC setup slack +318.2 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,330,902 cells | `make synth` (see below) |
+| clock, whole block (full build), before placement | 2.5 ns | on the RTL before the kill-path rework (see the known issues): WC setup slack -418.1 ps (TNS -52,915 ps), BC setup slack +318.2 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,330,902 cells; not timed on the current RTL | `make synth` (see below) |
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
 | mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 195 s and 361 CPU s | `make mutants` (in `make ci`) |
 | layout, unit by unit | routed, 0 DRC, no negative slack at WC and BC | no unit has finished a layout with the current SDC (see the layout table below) | `make pnr` |
@@ -158,13 +158,12 @@ joins the unit netlists under the block, and times the block before
 placement at the slow (WC) and fast (BC) corners, data pins only. Every port
 has a maximum delay of 30 % of the period and separate minimum delays (35 ps
 at inputs, -25 ps at outputs), each measured from the clock arrival at a flop
-of the unit. The block figure above joins unit netlists of the current RTL:
-`wd_lq`, `wd_sq` and `wd_dc` were synthesized on it, and the other six units
-come from a `make synth` run of the RTL before the latest load-queue,
-store-queue and data-cache changes, in which their RTL is unchanged
-(`SYNTH_KEEP=1`). In that earlier run the load
-queue's synthesis was killed when the machine ran out of memory. Every
-failing block path starts at the recovery or flush input and runs through the
+of the unit. The block figure above joins unit netlists of the RTL before
+the kill-path rework: `wd_lq`, `wd_sq` and `wd_dc` were synthesized on it,
+and the other six units come from a `make synth` run of earlier RTL, in which
+their RTL is unchanged (`SYNTH_KEEP=1`). In that earlier run the load queue's
+synthesis was killed when the machine ran out of memory. On that RTL every
+failing block path started at the recovery or flush input and ran through the
 checkpoint row and each unit's kill logic: to the ordered-start request
 `lsu_core_start_req` (-418.1 ps, 35 levels), into the load queue's near
 ordering slots (-401.4 ps) and into the DTLB's load response (-121.7 ps). The
@@ -217,17 +216,20 @@ Each line gives the issue and its reason. Tests listed in
 `dv/tests/known_failures.txt` fail and are reported by `make test` without
 failing it. The list is empty at present.
 
-- The whole block fails 2.5 ns before placement by 418.1 ps at the slow
-  corner (`make synth`). Every failing path starts at `core_lsu_recover` or
-  `core_lsu_flush`, which arrive at 30 % of the period, and runs through the
-  checkpoint row that gives the restored tails into the kill logic of the
-  units: to `lsu_core_start_req` (-418.1 ps), into the load queue's near
-  ordering slots (-401.4 ps), and from the flush into the DTLB's load
-  response (-121.7 ps). The ordered-start request, results and learns check
-  the kill of their own cycle, as the Interface Specification requires, so
-  the fix changes what the core sees (for example a start request that may
-  stay up for the cycle after its uop is squashed). It has not been made.
-  Every unit alone meets 2.5 ns with its own port budgets.
+- The whole block has not been timed on the current RTL. On the RTL before
+  the kill paths were reworked it failed 2.5 ns before placement by 418.1 ps
+  at the slow corner (`make synth`). Every failing path started at
+  `core_lsu_recover` or `core_lsu_flush`, which arrive at 30 % of the period:
+  through the checkpoint row that gives the restored tails to
+  `lsu_core_start_req` (-418.1 ps) and into the load queue's near ordering
+  slots (-401.4 ps), and from the flush into the DTLB's load response
+  (-121.7 ps). The ordered-start requests are now dropped for a flush alone,
+  the replay marks take the store resolution before its kill
+  (Wodonga-LSU Microarchitecture, sections 3.2 and 3.7), and the load
+  pipes' DTLB requests are read from the E2 flops, so that the early-issue
+  offer, which carries the kill, no longer selects them. Nothing changes at
+  the ports. Whether the block now meets 2.5 ns is not known until
+  `make synth` is run again.
 - The block figure joins unit netlists from two runs of `make synth`: the load
   queue, store queue and data cache on the current RTL, and the other six
   units from a run of older RTL in which those units are unchanged.
