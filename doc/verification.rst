@@ -1036,25 +1036,25 @@ Netlist                Cells      Control fields  Result  Wall time   Memory
 =====================  =========  ==============  ======  ==========  =======
 
 The load queue, store queue and data cache were changed after that run and
-were checked again on netlists of their current RTL, synthesized at full size
-with ``syn/run.sh unit``. The results are listed below.
+were checked again on netlists synthesized at full size with
+``syn/run.sh unit``, the load queue on its current RTL and the store queue
+and data cache on the RTL before the kill-path rework. The results are listed
+below.
 
 =====================  =========  ==============  ======
 Netlist                Cells      Control fields  Result
 =====================  =========  ==============  ======
-``wd_lq``              296,719    36              fail
+``wd_lq``              295,899    36              pass
 ``wd_sq``              198,491    30              pass
 ``wd_dc``              43,064     14              pass
 =====================  =========  ==============  ======
 
-At full size the load queue fails on the bits of ``lq_mhu_miss_idx`` that are
-passed through from the stack-cache response tags, which the bench drives as
-payload. The reduced load queue fails on one port. ``lq_mhu_miss_idx`` is a plain
-vector of load-queue indices, taken from the load pipeline registers and the
-stack-cache response tags, which are not reset, so it is X after reset. The
-rule treats every plain port as control. Whether the miss-handling unit reads
-it only together with a valid miss request was not checked. The failure
-stands and is not waived.
+The load queue failed on ``lq_mhu_miss_idx``, a plain vector of load-queue
+indices taken from the load pipeline registers and the stack-cache response
+tags, which are not reset. Each index is now 0 in a cycle with no cache
+response on its port (Wodonga-LSU Microarchitecture, section 3.9), and the
+full-size netlist of that RTL passes, as listed above. The reduced load queue
+(8 entries) has not been checked again on that RTL.
 
 The top-level tests on a netlist are listed below. Each ran on the full
 build with the netlist from the same ``make synth`` run.

@@ -121,7 +121,7 @@ they are for the full build and come from the last clean-clone run of
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
 | mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 195 s and 361 CPU s | `make mutants` (in `make ci`) |
 | layout, unit by unit | routed, 0 DRC, no negative slack at WC and BC | no unit has finished a layout with the current SDC (see the layout table below) | `make pnr` |
-| gate-level reset check from X, control outputs known | every unit | every full-size unit netlist passes except `wd_lq` (see the known issues); the block netlist is not checked | `syn/run.sh gate` |
+| gate-level reset check from X, control outputs known | every unit | every full-size unit netlist passes (`wd_lq` on the current RTL); the 8-entry `wd_lq` and the block netlist are not checked | `syn/run.sh gate` |
 | one top-level test on a netlist | passes | `wd_sc` netlist passes `early_stack_d6`, `programs` and `snoop_stress` | `syn/run.sh gate-test` |
 | line and branch coverage of `rtl/`, every unit | 90 % each | all eight builds merged (496 runs): 100 % of lines and branches in every unit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage` after `make test` |
 | cover points hit | every point | 93 of 93 | `make coverage` (same run) |
@@ -170,13 +170,16 @@ ordering slots (-401.4 ps) and into the DTLB's load response (-121.7 ps). The
 worst path of each unit alone is listed below, with the unit's own port
 budgets. The figures of `wd_rvt`, `wd_mhu`, `wd_eau`, `wd_sc`, `wd_dtlb` and
 `wd_regs` come from `syn/run.sh unit` runs on their current RTL made before
-the SDC gained its minimum delays, which do not change setup slack.
+the SDC gained its minimum delays, which do not change setup slack. The
+`wd_lq` figure is from `syn/run.sh unit wd_lq` on the current RTL (hold
++14.8 ps at WC, BC setup +631.5 ps and hold +12.8 ps). The store queue has not
+been synthesized again since the kill-path rework.
 
 | Unit | Cells | Area (um2) | WC setup alone | Worst path alone |
 |---|---|---|---|---|
 | wd_rvt (tracker) | 387,886 | 46,815 | +198.1 ps | learn flop through the T2 add to `rvt_core_elim_t2`, 32 levels |
-| wd_lq | 296,719 | 34,596 | +130.6 ps | `rvt_lq_kill` to `lq_core_start_req`, 22 levels (was -103.0 ps through the E4 forwarding response) |
-| wd_sq | 198,491 | 24,272 | +288.6 ps | `eau_cb_probe_d4` to `cb_eau_probe_hit_d4`, 16 levels |
+| wd_lq | 295,899 | 34,458 | +205.6 ps | `sq_lq_fwd_rsp_e4` to the near ordering slots (`near_tag_q`), 36 levels; the kill's worst path, `rvt_lq_kill` to the entry valid flops, has +394.6 ps |
+| wd_sq | 198,491 | 24,272 | +288.6 ps | `eau_cb_probe_d4` to `cb_eau_probe_hit_d4`, 16 levels, on the RTL before the kill-path rework |
 | wd_mhu | 185,569 | 22,505 | +174.1 ps | |
 | wd_eau | 84,933 | 10,896 | +319.8 ps | |
 | wd_sc | 68,267 | 12,073 | +706.5 ps | |
@@ -249,14 +252,11 @@ failing it. The list is empty at present.
 - `wd_regs` was laid out before the SDC gained its minimum delays (setup
   slack +887 ps slow and +1340 ps fast, hold met, 0 DRC) and has not been
   laid out again.
-- The gate-level reset check (`syn/run.sh gate`) fails on the load queue, at
-  full size and at 8 entries: `lq_mhu_miss_idx`, a plain vector of load-queue
-  indices, is X after reset. At full size the unknown bits are those passed
-  through from the stack-cache response tags, which the bench drives as
-  payload, and at 8 entries also those taken from pipeline registers that are
-  not reset. The check counts every plain port as control. Whether the
-  miss-handling unit reads the vector only with a valid miss request was not
-  checked. Every other full-size unit netlist passes.
+- The gate-level reset check (`syn/run.sh gate`) failed on the load queue,
+  at full size and at 8 entries, because `lq_mhu_miss_idx` was X after reset.
+  Each index is now 0 without a cache response on its port, and the
+  full-size netlist of the current RTL passes. The 8-entry netlist has not
+  been checked again.
 - The joined block netlist has no gate-level check, because Icarus Verilog
   passed 14 GB building it. The top-level test on a netlist has run with the
   stack-cache netlist only. With the PDK's Verilog cell models in Verilator
