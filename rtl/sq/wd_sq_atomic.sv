@@ -127,8 +127,9 @@ module wd_sq_atomic
 
   // The kill of this cycle ends the sequence. It stays off the start,
   // perform and completion strobes, which the store queue gates on its own,
-  // so that the late kill meets its ports through one gate. The perform and completion strobes update the entry array and see
-  // the entry no longer live in the next cycle.
+  // so that the late kill meets its ports through one gate. The perform and
+  // completion strobes update the entry array and see the entry no longer
+  // live in the next cycle.
   logic op_live;
   logic op_keep;
 
