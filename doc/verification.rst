@@ -695,8 +695,8 @@ M13  lq    ``rtl/lq/wd_lq.sv:136``          killed           ``store_load_replay
 M14  lq    ``rtl/lq/wd_lq_order.sv``        left, line gone  none
 M15  lq    ``rtl/lq/wd_lq_order.sv:77``     killed           ``store_load_replay``                4
 M16  sq    ``rtl/sq/wd_sq.sv:307``          killed           ``forward_bytes``, watchdog          5
-M17  sq    ``rtl/sq/wd_sq.sv:729``          killed           ``forward_bytes``, assertion         1
-M18  sq    ``rtl/sq/wd_sq.sv:793``          killed           ``forward_bytes``, assertion         1
+M17  sq    ``rtl/sq/wd_sq.sv:732``          killed           ``forward_bytes``, assertion         1
+M18  sq    ``rtl/sq/wd_sq.sv:796``          killed           ``forward_bytes``, assertion         1
 M19  cb    ``rtl/sq/wd_cb.sv:485``          killed           ``forward_bytes``                    10
 M20  cb    ``rtl/sq/wd_cb.sv:484``          killed           ``forward_bytes``                    10
 M21  sc    ``rtl/sc/wd_sc_rd.sv:169``       killed           ``lrsc_migration``, assertion        2
@@ -709,7 +709,7 @@ M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:390``      killed           ``page_faults``    
 M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:431``   killed           ``snoop_migrating_early``            14
 M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``  killed           ``snoop_migrating_early``            13
 M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``     killed           ``evict_then_miss``, watchdog        7
-M31  lq    ``rtl/lq/wd_lq.sv:759``          killed           ``kill_lq_dropped_miss``, watchdog   23
+M31  lq    ``rtl/lq/wd_lq.sv:763``          killed           ``kill_lq_dropped_miss``, watchdog   23
 M32  dc    ``rtl/dc/wd_dc.sv:216``          killed           ``throughput``                       12
 ===  ====  ===============================  ===============  ===================================  ======
 
@@ -1038,25 +1038,25 @@ Netlist                Cells      Control fields  Result  Wall time   Memory
 =====================  =========  ==============  ======  ==========  =======
 
 The load queue, store queue and data cache were changed after that run and
-were checked again on netlists of their current RTL, synthesized at full size
-with ``syn/run.sh unit``. The results are listed below.
+were checked again on netlists synthesized at full size with
+``syn/run.sh unit``, the load queue on its current RTL and the store queue
+and data cache on the RTL before the kill-path rework. The results are listed
+below.
 
 =====================  =========  ==============  ======
 Netlist                Cells      Control fields  Result
 =====================  =========  ==============  ======
-``wd_lq``              296,719    36              fail
+``wd_lq``              295,899    36              pass
 ``wd_sq``              198,491    30              pass
 ``wd_dc``              43,064     14              pass
 =====================  =========  ==============  ======
 
-At full size the load queue fails on the bits of ``lq_mhu_miss_idx`` that are
-passed through from the stack-cache response tags, which the bench drives as
-payload. The reduced load queue fails on one port. ``lq_mhu_miss_idx`` is a plain
-vector of load-queue indices, taken from the load pipeline registers and the
-stack-cache response tags, which are not reset, so it is X after reset. The
-rule treats every plain port as control. Whether the miss-handling unit reads
-it only together with a valid miss request was not checked. The failure
-stands and is not waived.
+The load queue failed on ``lq_mhu_miss_idx``, a plain vector of load-queue
+indices taken from the load pipeline registers and the stack-cache response
+tags, which are not reset. Each index is now 0 in a cycle with no cache
+response on its port (Wodonga-LSU Microarchitecture, section 3.9), and the
+full-size netlist of that RTL passes, as listed above. The reduced load queue
+(8 entries) has not been checked again on that RTL.
 
 The top-level tests on a netlist are listed below. Each ran on the full
 build with the netlist from the same ``make synth`` run.
