@@ -159,7 +159,50 @@ Test                               Stimulus
                                    SC on the upgrade after a snoop downgrade),
                                    then loads of the line and SCs of a line
                                    reserved before the error
+``killmeet_start_recover``         AMO, LR, SC and non-cacheable load and
+                                   store with a recovery from a younger
+                                   branch one cycle before the start request
+                                   rises, in the rise cycle, one and two
+                                   cycles after it, in the grant cycle and
+                                   after it, and the same uops on the wrong
+                                   path of an older branch that commits in
+                                   its own recovery cycle, 0 to 3 cycles
+                                   after the uop before it commits
+``killmeet_start_flush``           the same uops flushed by an interrupt when
+                                   they become the oldest, in the rise cycle
+                                   and one and two cycles after it, and by a
+                                   flush at the commit of the uop before them
+``killmeet_store_resolve``         a store with a late base issued in the
+                                   cycle of a recovery that squashes it (the
+                                   issue presented in the squash cycle) and 1
+                                   to 4 cycles before it, and a store that the
+                                   recovery keeps, with older and younger
+                                   performed loads of its bytes
+``killmeet_claim_snoop``           recovery at D+3 to D+6 of squashed claimed
+                                   loads, an invalidation of their line
+                                   accepted one cycle before, in or after the
+                                   recovery cycle, and an older claimed load
+                                   of the line that the recovery keeps
+``killmeet_dtlb_miss``             loads to cold and fault pages missing the
+                                   DTLB, with a recovery or flush 1 to 4
+                                   cycles after the squashed load's issue,
+                                   and older and later loads of the same pages
 =================================  ===========================================
+
+The ``killmeet`` tests hold each round's branch and place the recovery, the
+flush and the grant from the cycle the request rises, the anchor commit or
+the issue seen at the ports, and fail when a planned position is never
+reached. Every cycle they check that the start request names the oldest
+live uop that needs an ordered start, is held until its grant, is gone
+from the cycle after the grant and is never shown in the cycle its uop is
+squashed (Interface Specification, section 3.6). A replay once shown stays
+shown, or an older load is shown, until its load is squashed, and a load
+that no event meets is never shown (section 3.5). A younger load that
+performed before a kept store issued is shown before any younger one, and
+a claimed load whose early stack-cache read returned data and whose line
+is invalidated from its claim on is shown by the cycle the snoop answer is
+offered. Results, values and faults are checked at commit by the core
+model.
 
 In ``atomic_l2_error`` younger accesses to the failed line take their base
 from the atomic's result, so that no load can reach the L2 ahead of the

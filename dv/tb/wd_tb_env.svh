@@ -69,6 +69,10 @@ class wd_tb_env;
   virtual function void adjust_l2_response(longint cycle);
   endfunction
 
+  // Tests may alter what the core model drives in this cycle
+  virtual function void adjust_core_drive(longint cycle);
+  endfunction
+
   // Every ready and valid output is low during reset
   function void check_reset_outputs();
     string high = "";
@@ -100,6 +104,7 @@ class wd_tb_env;
     if (in_reset) drive_idle();
     else begin
       core.drive(cycle);
+      adjust_core_drive(cycle);
       for (int i = core.snoop_due.size() - 1; i >= 0; i--) begin
         if (core.snoop_due[i] > cycle) continue;
         l2.inject_snoop(core.snoop_due_line[i], core.snoop_due_down[i] ? SNP_DOWN : SNP_INV);
