@@ -281,6 +281,22 @@ failing it. The list is empty at present.
 - `sustained_throughput` uses one fixed stimulus. Its store-queue use peaks at
   23 of 28 entries, so the disambiguator overflow rule of the Interface
   Specification is not reached in that test.
+- The core model counts an LR as a store when it checks the claim rules, and
+  the block claims a load of the word of an older LR still in flight. The
+  claim conditions of the Interface Specification (section 5.2) name stores
+  only, so it is not settled which one is right. The `killmeet` tests give
+  the loads after an LR or SC a late base, so that they are not claimed.
+- The `killmeet` tests do not check the first cycle in which a store
+  resolution's replay is shown, because the Interface Specification gives
+  no cycle for the resolution event relative to the store's issue. They
+  check that the oldest overlapping younger load is shown first, stays shown
+  and never commits with its old data.
+- No test raises a flush in the cycle of a start grant. The Interface
+  Specification (section 3.6) forbids a flush after the grant but does not
+  say whether the grant cycle counts.
+- The `killmeet` tests read the start request as low in the cycle its uop is
+  squashed. Section 3.6 says the request is held until the uop is squashed,
+  and unlike claims and replays gives no allowance for the squash cycle.
 - No test checks three rules the Interface Specification states: a counter
   clear against a counter event in the same cycle, a `BUSERR_STATUS` clear in
   the cycle of a dropped entry, and the exact cycle at which `EARLY_EN` and
