@@ -190,9 +190,9 @@ Test                               Stimulus
 =================================  ===========================================
 
 The ``killmeet`` tests hold each round's branch and place the recovery, the
-flush and the grant from the cycle the request rises, the anchor commit or
-the issue seen at the ports, and fail when a planned position is never
-reached. Every cycle they check that the start request names the oldest
+flush and the grant from what the ports show (the cycle the start request
+rises, the commit of the uop before the ordered one, or the issue of the
+store or load), and fail when a planned position is never reached. Every cycle they check that the start request names the oldest
 live uop that needs an ordered start, is held until its grant, is gone
 from the cycle after the grant and is never shown in the cycle its uop is
 squashed (Interface Specification, section 3.6). A replay once shown stays
@@ -202,7 +202,9 @@ performed before a kept store issued is shown before any younger one, and
 a claimed load whose early stack-cache read returned data and whose line
 is invalidated from its claim on is shown by the cycle the snoop answer is
 offered. Results, values and faults are checked at commit by the core
-model.
+model. On the current RTL all five passed in each of the eight builds, run
+alone with ``dv/tb/run.sh``. ``make test`` and ``make ci`` have not been
+run with them.
 
 In ``atomic_l2_error`` younger accesses to the failed line take their base
 from the atomic's result, so that no load can reach the L2 ahead of the
