@@ -48,7 +48,9 @@ closure_tests="amo_kinds base_restore base_flush sc_paths and_idioms ctrl_writes
 kill_tests="kill_walk_across_sfence kill_sc_other_line kill_sc_fill_snoops kill_lq_dropped_miss"
 recovery_tests="recovery_positions recovery_full_queues recovery_sequences"
 atomic_tests="atomic_l2_error"
-full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests"
+rules_tests="counter_clear_event buserr_clear_drop ctrl_enable_timing load_error_before_atomic
+  fed_overflow_rule"
+full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests $rules_tests"
 # Seeds that failed in make regress, run on the full build only
 seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)
 all_combos="111 110 101 100 011 010 001 000"

@@ -107,6 +107,11 @@ class wd_tb_core;
   bit              reg_read_done;
   wd_reg_req_t     reg_request;
 
+  // CTRL writes, each in force from the cycle after its request
+  longint          ctrl_from[$];
+  bit              ctrl_early[$];
+  bit              ctrl_elim[$];
+
   // Model event log, processed two cycles behind
   wd_model_learn_t learn_log[$];
   longint          recover_log[longint];
@@ -207,6 +212,9 @@ class wd_tb_core;
     tracker.reset();
     reg_read_pending = 0;
     reg_request = '0;
+    ctrl_from.delete();
+    ctrl_early.delete();
+    ctrl_elim.delete();
     foreach (load_port[i]) load_port[i] = null;
     store_port = null;
   endfunction
@@ -593,6 +601,20 @@ class wd_tb_core;
     return sfence_open;
   endfunction
 
+  // EARLY_EN for a claim decided in a cycle, and ELIM_EN for a group with its
+  // T2 in a cycle; before any CTRL write the flags set by the test apply
+  function bit early_at(longint at);
+    bit value = early_enabled;
+    foreach (ctrl_from[i]) if (ctrl_from[i] <= at) value = ctrl_early[i];
+    return value;
+  endfunction
+
+  function bit elim_at(longint at);
+    bit value = elim_enabled;
+    foreach (ctrl_from[i]) if (ctrl_from[i] <= at) value = ctrl_elim[i];
+    return value;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Drive, at the start of a cycle
   // --------------------------------------------------------------------------
@@ -696,6 +718,11 @@ class wd_tb_core;
       sfence_open = 1;
     end
     vif.core_lsu_reg_req = reg_request;
+    if (reg_request.valid && reg_request.write && reg_request.addr == 8'h00) begin
+      ctrl_from.push_back(cycle + 1);
+      ctrl_early.push_back(reg_request.wdata[0]);
+      ctrl_elim.push_back(reg_request.wdata[1]);
+    end
     reg_request = '0;
   endfunction
 
@@ -1242,7 +1269,7 @@ class wd_tb_core;
       end
       if (!uop.trackable) log.error("elim", $sformatf("eliminated an untrackable uop %s", uop.describe()));
       if (elim[i].rd != uop.dec.rd) log.error("elim", $sformatf("rd %0d for %s", elim[i].rd, uop.describe()));
-      if (!elim_enabled) log.error("elim", "elimination while ELIM_EN is clear");
+      if (!elim_at(cycle)) log.error("elim", $sformatf("elimination while ELIM_EN is clear: %s", uop.describe()));
       uop.eliminated = 1;
       uop.elim_value = elim[i].value;
       uop.value = elim[i].value;
@@ -1293,7 +1320,7 @@ class wd_tb_core;
       uop.claim_seen = 1;
       uop.claimed = claim[i].claimed;
       if (!uop.wrong_path && trace.must_claim_from >= 0 && uop.index >= trace.must_claim_from &&
-          early_enabled) begin
+          early_at(cycle)) begin
         must_claim_checked++;
         if (!uop.claimed) log.error("claim", $sformatf("load not claimed: %s", uop.describe()));
       end
@@ -1315,7 +1342,7 @@ class wd_tb_core;
 
   // Necessary conditions of a claim that the testbench can see
   function void check_claim(wd_tb_uop uop);
-    if (!early_enabled) log.error("claim", $sformatf("claim with EARLY_EN clear: %s", uop.describe()));
+    if (!early_at(cycle)) log.error("claim", $sformatf("claim with EARLY_EN clear: %s", uop.describe()));
     if (holdoff_seq >= 0 && cycle > holdoff_start)
       log.error("claim", $sformatf("claim during TLB hold-off: %s", uop.describe()));
     foreach (rob[i]) begin
@@ -1567,7 +1594,7 @@ class wd_tb_core;
     string          base = base_name(uop.insn.rs1);
 
     // Elimination
-    if (uop.trackable && elim_enabled) begin
+    if (uop.trackable && elim_at(uop.d_cycle + 2)) begin
       if (pred.elim_certain && !uop.eliminated)
         log.error("model", $sformatf("not eliminated, model has %h: %s", pred.elim_value, uop.describe()));
       if (uop.eliminated && !pred.elim_possible)

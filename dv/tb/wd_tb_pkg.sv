@@ -28,5 +28,6 @@ package wd_tb_pkg;
 `include "wd_tb_recovery.svh"
 `include "wd_tb_mutants.svh"
 `include "wd_tb_atomic.svh"
+`include "wd_tb_rules.svh"
 
 endpackage
