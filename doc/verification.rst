@@ -159,6 +159,25 @@ Test                               Stimulus
                                    SC on the upgrade after a snoop downgrade),
                                    then loads of the line and SCs of a line
                                    reserved before the error
+``counter_clear_event``            ``CNT_CLEAR`` written inside bursts of one
+                                   decode group a cycle, so that counter
+                                   events fall in the cycle before, the cycle
+                                   of and the cycle after the write, for every
+                                   counter
+``buserr_clear_drop``              ``BUSERR_STATUS`` cleared from 3 cycles
+                                   before to 3 cycles after the drop of a
+                                   commit-buffer entry whose GetM fails, with
+                                   an earlier drop pending
+``ctrl_enable_timing``             ``EARLY_EN`` and ``ELIM_EN`` cleared and set
+                                   inside bursts of one group a cycle
+``load_error_before_atomic``       a younger load takes the L2 error of its
+                                   line ahead of an older AMO, LR or SC, on
+                                   the atomic's line and on another line, with
+                                   the atomic held until the error is back or
+                                   merged into the load's miss
+``fed_overflow_rule``              disambiguator overflow on a wrong path,
+                                   ended by the recovery, and on the correct
+                                   path, ended by the drain of the store queue
 =================================  ===========================================
 
 In ``atomic_l2_error`` younger accesses to the failed line take their base
@@ -189,6 +208,54 @@ builds print the figures without a pass mark. Every build also fails when its
 stimulus goes wrong: a pool uop claimed or issued outside the window, or an L2
 request in the window. The full build also fails when two loads are offered on
 one bank or a back-end load goes to a stack line, which section 5.4 excludes.
+
+The five rule tests check meeting points and enable cycles that the Interface
+Specification states in sections 5.2, 6.2 and 9. They decode their bursts
+with no decode bubble, so that each rule is met in the cycle before, in and
+after its event.
+
+``counter_clear_event`` holds commit behind a long uop during each burst and
+reads all 20 counters before anything else is decoded. It fails when a burst
+is not decoded in consecutive cycles or when a counter of the burst has no
+event in one of the three cycles around the write. Each counter must lie
+between its events after the write and those events plus the events of the
+write cycle, with T2 events at D+2 and claim events at D+4. Loads are counted
+from the reference model's resolution at T2 and from the claim port, and each
+burst is built so that its unclaimed loads have one drop cause. The
+specification does not say whether the micro-TLB keeps a translation that
+faults or a non-cacheable one, so ``DROP_FAULT`` and ``DROP_NONCACHE`` are
+each checked as a sum with ``DROP_UTLB_MISS``. In builds without the
+disambiguator a store in flight fails claim condition 7, which is counted in
+``DROP_UNRESOLVED``.
+
+``buserr_clear_drop`` takes the drop cycle from rounds without an earlier
+drop, as the cycle before the interrupt rises, since the interrupt follows
+``PENDING`` and a register changes in the cycle after its event. With a fixed
+L2 latency the drop follows the failing GetM by a fixed delay, which every
+such round rechecks. The interrupt is then checked in every cycle around the
+drop and the clear, and ``PENDING`` and ``BUSERR_ADDR`` at the end of each
+round.
+
+``ctrl_enable_timing`` checks every load's claim against the ``EARLY_EN``
+value for its D+4 and every addi's elimination against the ``ELIM_EN`` value
+for its T2, and ``DROP_DISABLED`` against the loads decided with ``EARLY_EN``
+clear. The core model takes both values from the CTRL writes it presents, in
+every test.
+
+``load_error_before_atomic`` runs 16 rounds with the L2 answering after a
+fixed 60 cycles. The core model checks the fault and tval of the load or the
+atomic, the atomic's rd value, and the SC results that show the reservation
+kept across the load's trap or cleared by the failed LR.
+
+``fed_overflow_rule`` expects no claim while a store-queue uop without an
+entry is uncommitted, claims from the first group after the recovery that
+squashed every such uop, and claims after 100 cycles with no uop in flight.
+It checks ``DROP_OVERFLOW`` against the loads dropped while overflowed.
+
+Section 5.4 gives the claim rate for the full build only, so in the other
+builds ``ctrl_enable_timing`` and ``fed_overflow_rule`` accept a load that is
+dropped with the EIQ full where a claim is due, and check that
+``DROP_EIQ_FULL`` counts exactly those loads.
 
 2.2 Cover points
 ----------------

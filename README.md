@@ -215,7 +215,7 @@ listed below.
 
 Each line gives the issue and its reason. Tests listed in
 `dv/tests/known_failures.txt` fail and are reported by `make test` without
-failing it. The list is empty at present.
+failing it.
 
 - The whole block fails 2.5 ns before placement by 418.1 ps at the slow
   corner (`make synth`). Every failing path starts at `core_lsu_recover` or
@@ -276,15 +276,23 @@ failing it. The list is empty at present.
   the E3 request, which the data-cache and stack-cache checkers assert.
 - `atomic_l2_error` checks AMOs, LR and SC failed by the L2, but an LR fetches
   its line with GetM, so an SC meets an L2 error only after a snoop
-  downgrade, which the test forces. A younger load taking the L2 error ahead
-  of the atomic is not tested.
+  downgrade, which the test forces.
 - `sustained_throughput` uses one fixed stimulus. Its store-queue use peaks at
   23 of 28 entries, so the disambiguator overflow rule of the Interface
-  Specification is not reached in that test.
-- No test checks three rules the Interface Specification states: a counter
-  clear against a counter event in the same cycle, a `BUSERR_STATUS` clear in
-  the cycle of a dropped entry, and the exact cycle at which `EARLY_EN` and
-  `ELIM_EN` take effect.
+  Specification is not reached in that test. `fed_overflow_rule` reaches it.
+- `fed_overflow_rule` fails on the full build. A recovery squashes every
+  store-queue uop that overflowed the disambiguator, which ends the overflow
+  (Interface Specification, section 5.2), but the resolved sp and s0 loads
+  decoded in the first cycles after the recovery are still dropped and
+  counted in `DROP_OVERFLOW`, while the 32 older stores that hold every
+  disambiguator entry wait behind a long uop.
+- `counter_clear_event` checks `DROP_FAULT` and `DROP_NONCACHE` only as sums
+  with `DROP_UTLB_MISS`, because the Interface Specification does not say
+  whether the micro-TLB keeps a translation that faults or a non-cacheable
+  one. In builds without the disambiguator it takes a load dropped behind a
+  store in flight to count in `DROP_UNRESOLVED` (claim condition 7), which
+  the specification implies by the order of the conditions but does not
+  state.
 - The design review table has no rows for architecture changes made after
   the plan review (the kill taken off same-cycle picks, the registered DTLB
   miss), which have not had a review of their own.
