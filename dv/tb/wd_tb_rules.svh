@@ -345,7 +345,10 @@ class wd_tb_rules extends wd_tb_atomic;
       void'(gen.load(15, 8, -72 - 8 * (g % 8)));
     end
     segment.drops = '{"DROP_EIQ_FULL"};
-    segment.main = '{"LD_ALL", "LD_ALL_EARLY", "LD_SP", "LD_SP_EARLY", "CLAIM", "DROP_EIQ_FULL"};
+    segment.main = '{"LD_ALL", "LD_ALL_EARLY", "LD_SP", "LD_SP_EARLY", "DROP_EIQ_FULL"};
+    // Without the stack cache the EIQ is full before the clear, so claims
+    // around it are left to the sp_pending burst
+    if (stack_cache) segment.main.push_back("CLAIM");
     segment.burst_end = gen.trace.insns.size();
     segments.push_back(segment);
 
