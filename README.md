@@ -280,11 +280,12 @@ failing it.
 - `sustained_throughput` uses one fixed stimulus. Its store-queue use peaks at
   23 of 28 entries, so the disambiguator overflow rule of the Interface
   Specification is not reached in that test. `fed_overflow_rule` reaches it.
-- `fed_overflow_rule` fails on the full build. A recovery squashes every
-  store-queue uop that overflowed the disambiguator, which ends the overflow
-  (Interface Specification, section 5.2), but the resolved sp and s0 loads
-  decoded in the first cycles after the recovery are still dropped and
-  counted in `DROP_OVERFLOW`, while the 32 older stores that hold every
+- `fed_overflow_rule` fails on the four builds with the disambiguator. A
+  recovery squashes every store-queue uop that overflowed the
+  disambiguator, which ends the overflow (Interface Specification, section
+  5.2), but resolved sp and s0 loads decoded in the first cycles after the
+  recovery are still dropped and counted in `DROP_OVERFLOW` (6 to 8 of the 8
+  loads of the test), while the 32 older stores that hold every
   disambiguator entry wait behind a long uop.
 - `counter_clear_event` checks `DROP_FAULT` and `DROP_NONCACHE` only as sums
   with `DROP_UTLB_MISS`, because the Interface Specification does not say
