@@ -250,7 +250,11 @@ kept across the load's trap or cleared by the failed LR.
 ``fed_overflow_rule`` expects no claim while a store-queue uop without an
 entry is uncommitted, claims from the first group after the recovery that
 squashed every such uop, and claims after 100 cycles with no uop in flight.
-It checks ``DROP_OVERFLOW`` against the loads dropped while overflowed.
+It checks ``DROP_OVERFLOW`` against the loads dropped while overflowed. The
+overflow is a state of the disambiguator at D+4, so a younger store that
+overflows it before an older load's claim drops that load as well. The test
+therefore decodes the next overflowing stores only after the claims of the
+loads before them, and fails when they come earlier.
 
 Section 5.4 gives the claim rate for the full build only, so in the other
 builds ``ctrl_enable_timing`` and ``fed_overflow_rule`` accept a load that is

@@ -944,7 +944,7 @@ class wd_tb_rules extends wd_tb_atomic;
   // path. Those stores overflow the disambiguator, so the wrong-path loads
   // are dropped. The recovery squashes them and ends the overflow, so loads
   // of the first group after it are claimed while the 32 stores still wait.
-  // Four stores on the correct path overflow it again until they leave the
+  // Four later stores on the correct path overflow it again until they leave the
   // store queue, which they do only after the long uop: the loads behind
   // them are dropped, and loads after the queue has drained are claimed. A
   // build without the disambiguator claims no load while a store is in
@@ -954,6 +954,8 @@ class wd_tb_rules extends wd_tb_atomic;
     wd_tb_gen    wrong = new("wrong");
     int          hold;
     int          branch;
+    int          new_stores;
+    longint      new_stores_at;
     int          after_recovery[2];
     int          after_overflow[2];
     int          after_drain[2];
@@ -985,6 +987,15 @@ class wd_tb_rules extends wd_tb_atomic;
       void'(gen.load(13, 8, -520 - 8 * g));
     end
     after_recovery[1] = gen.trace.insns.size();
+    // The overflow is a state of the disambiguator at D+4, so a younger
+    // store that overflows it before an older load's claim also drops that
+    // load. Single-uop groups keep the new stores clear of those claims.
+    for (int g = 0; g < 6; g++) begin
+      group_from(gen, gen.trace.insns.size(), 1);
+      void'(gen.addi(16, 16, 1));
+    end
+    new_stores = gen.trace.insns.size();
+    group_from(gen, new_stores, 4);
     for (int i = 0; i < 4; i++) void'(gen.store(10 + i % 6, 2, -1792 - 8 * i));
     after_overflow[0] = gen.trace.insns.size();
     for (int g = 0; g < 4; g++) begin
@@ -1004,6 +1015,7 @@ class wd_tb_rules extends wd_tb_atomic;
     run_program(200000);
 
     if (rule_recoveries.size() > 0) recovery = rule_recoveries[0];
+    new_stores_at = decode_cycle(new_stores);
     foreach (rule_decoded[i]) if (rule_decoded[i].index == hold && !rule_decoded[i].wrong_path)
       hold_done = rule_decoded[i].done_cycle;
     if (recovery < 0) log.error("test", "the branch did not recover");
@@ -1031,6 +1043,9 @@ class wd_tb_rules extends wd_tb_atomic;
       if (set == 1 && uop.d_cycle <= recovery)
         log.error("stimulus", $sformatf("load after the branch decoded before the recovery in %0d: %s",
                                         recovery, uop.describe()));
+      if (set == 1 && (new_stores_at < 0 || uop.d_cycle + 4 >= new_stores_at))
+        log.error("stimulus", $sformatf("load after the recovery decided in or after the decode of the new stores in %0d: %s",
+                                        new_stores_at, uop.describe()));
       if (set == 2 && hold_done >= 0 && uop.d_cycle + 4 >= hold_done)
         log.error("stimulus", $sformatf("load decided after the long uop finished in %0d: %s", hold_done,
                                         uop.describe()));
@@ -1043,8 +1058,8 @@ class wd_tb_rules extends wd_tb_atomic;
       if (fed && !uop.claimed && set inside {0, 2}) overflow_drops++;
       counts[set]++;
     end
-    $display("measure: recovery in %0d, long uop done in %0d; loads checked: wrong path %0d, after the recovery %0d, behind the new overflow %0d, after the drain %0d",
-             recovery, hold_done, counts[0], counts[1], counts[2], counts[3]);
+    $display("measure: recovery in %0d, new stores decoded in %0d, long uop done in %0d; loads checked: wrong path %0d, after the recovery %0d, behind the new overflow %0d, after the drain %0d",
+             recovery, new_stores_at, hold_done, counts[0], counts[1], counts[2], counts[3]);
     expect_at_least("wrong-path loads decided", counts[0], 4);
     expect_at_least("loads after the recovery", counts[1], 8);
     expect_at_least("loads behind the new overflow", counts[2], 8);

@@ -215,7 +215,7 @@ listed below.
 
 Each line gives the issue and its reason. Tests listed in
 `dv/tests/known_failures.txt` fail and are reported by `make test` without
-failing it.
+failing it. The list is empty at present.
 
 - The whole block fails 2.5 ns before placement by 418.1 ps at the slow
   corner (`make synth`). Every failing path starts at `core_lsu_recover` or
@@ -280,13 +280,6 @@ failing it.
 - `sustained_throughput` uses one fixed stimulus. Its store-queue use peaks at
   23 of 28 entries, so the disambiguator overflow rule of the Interface
   Specification is not reached in that test. `fed_overflow_rule` reaches it.
-- `fed_overflow_rule` fails on the four builds with the disambiguator. A
-  recovery squashes every store-queue uop that overflowed the
-  disambiguator, which ends the overflow (Interface Specification, section
-  5.2), but resolved sp and s0 loads decoded in the first cycles after the
-  recovery are still dropped and counted in `DROP_OVERFLOW` (6 to 8 of the 8
-  loads of the test), while the 32 older stores that hold every
-  disambiguator entry wait behind a long uop.
 - `counter_clear_event` checks `DROP_FAULT` and `DROP_NONCACHE` only as sums
   with `DROP_UTLB_MISS`, because the Interface Specification does not say
   whether the micro-TLB keeps a translation that faults or a non-cacheable
