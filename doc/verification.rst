@@ -262,12 +262,13 @@ dropped with the EIQ full where a claim is due, and check that
 ``DROP_EIQ_FULL`` counts exactly those loads.
 
 On the current RTL the five tests in their present form pass on builds 111
-and 101. Builds 110, 100, 011, 010, 001 and 000 ran them before their last
-two changes (the claims around the EIQ burst required only with the stack
-cache, and the gap before the stores that overflow the disambiguator again),
-and there every test passed except ``counter_clear_event`` on 100, which
-those changes address, and ``fed_overflow_rule`` on 011 and 001, which failed
-as 111 and 101 did before the gap. The present form has not run on those six
+and 101. Builds 011, 010, 001 and 000 ran them before the gap that
+``fed_overflow_rule`` now leaves before the stores that overflow the
+disambiguator again, and 110 and 100 also before claims around the EIQ burst
+of ``counter_clear_event`` were required only with the stack cache. There
+every test passed except ``counter_clear_event`` on 100, for want of claims
+around that burst, and ``fed_overflow_rule`` on 011 and 001, which failed as
+111 and 101 did before the gap. The present form has not run on those six
 builds.
 
 2.2 Cover points
