@@ -50,7 +50,9 @@ recovery_tests="recovery_positions recovery_full_queues recovery_sequences"
 atomic_tests="atomic_l2_error"
 killmeet_tests="killmeet_start_recover killmeet_start_flush killmeet_store_resolve
   killmeet_claim_snoop killmeet_dtlb_miss"
-full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests $killmeet_tests"
+rules_tests="counter_clear_event buserr_clear_drop ctrl_enable_timing load_error_before_atomic
+  fed_overflow_rule"
+full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests $killmeet_tests $rules_tests"
 # Seeds that failed in make regress, run on the full build only
 seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)
 all_combos="111 110 101 100 011 010 001 000"

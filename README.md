@@ -278,11 +278,10 @@ failing it. The list is empty at present.
   the E3 request, which the data-cache and stack-cache checkers assert.
 - `atomic_l2_error` checks AMOs, LR and SC failed by the L2, but an LR fetches
   its line with GetM, so an SC meets an L2 error only after a snoop
-  downgrade, which the test forces. A younger load taking the L2 error ahead
-  of the atomic is not tested.
+  downgrade, which the test forces.
 - `sustained_throughput` uses one fixed stimulus. Its store-queue use peaks at
   23 of 28 entries, so the disambiguator overflow rule of the Interface
-  Specification is not reached in that test.
+  Specification is not reached in that test. `fed_overflow_rule` reaches it.
 - The core model counts an LR as a store when it checks the claim rules, and
   the block claims a load of the word of an older LR still in flight. The
   claim conditions of the Interface Specification (section 5.2) name stores
@@ -296,17 +295,17 @@ failing it. The list is empty at present.
 - No test raises a flush in the cycle of a start grant. The Interface
   Specification (section 3.6) forbids a flush after the grant but does not
   say whether the grant cycle counts.
-- The `killmeet` tests read the start request as low in the cycle its uop is
-  squashed. Section 3.6 says the request is held until the uop is squashed,
-  and unlike claims and replays gives no allowance for the squash cycle.
-- No test checks three rules the Interface Specification states: a counter
-  clear against a counter event in the same cycle, a `BUSERR_STATUS` clear in
-  the cycle of a dropped entry, and the exact cycle at which `EARLY_EN` and
-  `ELIM_EN` take effect.
 - The review of the architecture changes made after the plan review (Design
   Review, section 3) found three cases that followed from the documents as
   written (C2, C3, C5). The RTL already behaved as the fixes state, and the
   documents were corrected. None of the three cases has a directed test.
+- `counter_clear_event` checks `DROP_FAULT` and `DROP_NONCACHE` only as sums
+  with `DROP_UTLB_MISS`, because the Interface Specification does not say
+  whether the micro-TLB keeps a translation that faults or a non-cacheable
+  one. In builds without the disambiguator it takes a load dropped behind a
+  store in flight to count in `DROP_UNRESOLVED` (claim condition 7), which
+  the specification implies by the order of the conditions but does not
+  state.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded
   machine: `programs` ran past it once while the machine's load average was
   above 20.
