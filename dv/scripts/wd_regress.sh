@@ -4,6 +4,9 @@
 # ============================================================================
 # Usage: dv/scripts/wd_regress.sh [seeds] [first-seed]
 # BUILD selects the build folder and REGRESS_JOBS the number of runs at once.
+# REGRESS_BUILDS lists the builds in the order they run, as TRACK_ALL_GPRS,
+# STACK_CACHE and FED digits, with "unit" for the tracker unit bench in both
+# tracking builds. REGRESS_TESTS lists the top-level tests.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -12,77 +15,107 @@ cd "$root"
 seeds=${1:-200}
 first=${2:-1}
 build=${BUILD:-$root/build}/regress
-jobs=${REGRESS_JOBS:-$(nproc)}
+jobs=${REGRESS_JOBS:-3}
 test_timeout=${TEST_TIMEOUT:-900}
+builds=${REGRESS_BUILDS:-111 000 110 101 100 011 010 001 unit}
+tests=${REGRESS_TESTS:-random_stream random_quiet snoop_stress reset_traffic snoop_burst}
 mkdir -p "$build"
-
-# ----------------------------------------------------------------------------
-# Builds
-# ----------------------------------------------------------------------------
-
-# Each build script also runs its own default seed, which must pass
-if ! BUILD_DIR="$build/tb" JOBS=${JOBS:-2} BUILD_PARALLEL=1 bash dv/tb/run.sh random_quiet; then
-  echo "REGRESS FAIL top-level build or seed 1 of random_quiet"
-  exit 1
-fi
-if ! bash dv/unit/rvt/run.sh "$build/unit"; then
-  echo "REGRESS FAIL tracker unit bench build or seed 1"
-  exit 1
-fi
 
 # ----------------------------------------------------------------------------
 # One run
 # ----------------------------------------------------------------------------
 
+# Prints one SEED line with the verdict and the CPU seconds of the run
 run_one() {
-  local kind=$1 seed=$2 log binary status
-  mkdir -p "$build/logs/$kind"
-  log=$build/logs/$kind/$seed.log
-  case $kind in
-    random_stream | random_quiet)
-      binary=$build/tb/tb_111/tb
-      timeout "$test_timeout" "$binary" +TEST="$kind" +SEED="$seed" >"$log" 2>&1
-      status=$?
-      if [[ $status -eq 0 ]] && grep -q "^TEST $kind PASS" "$log" &&
-         ! grep -q "Assertion failed" "$log"; then
-        echo "SEED $kind $seed PASS"
-      else
-        echo "SEED $kind $seed FAIL exit $status (see $log)"
-      fi
-      ;;
-    unit_full | unit_reduced)
-      binary=$build/unit/${kind#unit_}/obj/wd_rvt_tb
-      timeout "$test_timeout" "$binary" +TEST=all +SEED="$seed" >"$log" 2>&1
-      status=$?
-      if [[ $status -eq 0 ]] && grep -q "^SUMMARY 0 errors" "$log" &&
-         ! grep -q "^TEST .* FAIL" "$log" && ! grep -q "Assertion failed" "$log"; then
-        echo "SEED $kind $seed PASS"
-      else
-        echo "SEED $kind $seed FAIL exit $status (see $log)"
-      fi
-      ;;
-  esac
+  local target=$1 kind=$2 seed=$3 log binary status cpu verdict reason=""
+  mkdir -p "$build/logs/$target/$kind"
+  log=$build/logs/$target/$kind/$seed.log
+  if [[ $target == unit ]]; then
+    binary=$build/unit/${kind#unit_}/obj/wd_rvt_tb
+    verdict="^SUMMARY 0 errors"
+  else
+    binary=$build/tb/tb_$target/tb
+    verdict="^TEST $kind PASS"
+  fi
+
+  TIMEFORMAT="%U %S"
+  { time timeout "$test_timeout" "$binary" +TEST="${kind/unit_*/all}" +SEED="$seed" >"$log" 2>&1; } 2>"$log.time"
+  status=$?
+  cpu=$(tail -1 "$log.time" | awk '{ printf "%.1f", $1 + $2 }')
+
+  if [[ $status -eq 124 ]]; then
+    reason="timed out after $test_timeout s"
+  elif [[ $status -ne 0 ]]; then
+    reason="exit $status"
+  elif ! grep -q "$verdict" "$log"; then
+    reason="no pass verdict"
+  elif grep -q "^TEST .* FAIL" "$log"; then
+    reason="a unit test failed"
+  elif grep -qE "Assertion failed|^%Error" "$log"; then
+    reason="assertion failed"
+  fi
+  if [[ -z $reason ]]; then
+    echo "SEED $kind $target $seed PASS $cpu"
+  else
+    echo "SEED $kind $target $seed FAIL $cpu $reason: $(grep -m1 -E 'Assertion failed|^%Error|ERROR|FAIL' "$log" | cut -c1-160) (see $log)"
+  fi
 }
 export -f run_one
 export build test_timeout
 
 # ----------------------------------------------------------------------------
-# All runs
+# Builds, one at a time
 # ----------------------------------------------------------------------------
 
-results=$build/results.txt
-for kind in random_stream random_quiet unit_full unit_reduced; do
-  for ((seed = first; seed < first + seeds; seed++)); do
-    echo "$kind $seed"
-  done
-done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' | tee "$results"
+# Each build script also runs its own default seed, which must pass
+build_target() {
+  local target=$1
+  if [[ $target == unit ]]; then
+    bash dv/unit/rvt/run.sh "$build/unit"
+  else
+    BUILD_DIR="$build/tb" JOBS=${JOBS:-2} BUILD_PARALLEL=1 TEST_TIMEOUT=$test_timeout \
+      bash dv/tb/run.sh "random_quiet@$target"
+  fi
+}
 
-total=$(grep -c "^SEED " "$results")
-failed=$(grep -c "^SEED .* FAIL" "$results")
-expected=$((4 * seeds))
-echo "REGRESS $((total - failed)) of $expected runs passed, $failed failed"
-grep "^SEED .* FAIL" "$results" | sort -k2,2 -k3,3n
-if [[ $failed -ne 0 || $total -ne $expected ]]; then
-  exit 1
+status=0
+for target in $builds; do
+  results=$build/results_$target.txt
+  if ! build_target "$target"; then
+    echo "REGRESS FAIL build or default seed of $target"
+    status=1
+  fi
+  if [[ $target == unit ]]; then
+    kinds="unit_full unit_reduced"
+  else
+    kinds=$tests
+  fi
+
+  for kind in $kinds; do
+    for ((seed = first; seed < first + seeds; seed++)); do
+      echo "$target $kind $seed"
+    done
+  done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' | tee "$results"
+
+  # Counts per test and build
+  for kind in $kinds; do
+    passed=$(grep -c "^SEED $kind $target .* PASS" "$results")
+    failed=$(grep -c "^SEED $kind $target .* FAIL" "$results")
+    cpu=$(awk -v kind="$kind" '$2 == kind { sum += $6 } END { printf "%.0f", sum }' "$results")
+    echo "COUNT $kind $target: $passed passed, $failed failed of $seeds, $cpu CPU s" | tee -a "$results"
+    if [[ $failed -ne 0 || $((passed + failed)) -ne $seeds ]]; then
+      echo "REGRESS FAIL $kind $target"
+      status=1
+    fi
+  done
+done
+
+for target in $builds; do
+  grep -h "^SEED .* FAIL" "$build/results_$target.txt"
+done
+if [[ $status -ne 0 ]]; then
+  echo "REGRESS FAIL"
+else
+  echo "REGRESS PASS"
 fi
-exit 0
+exit $status
