@@ -6,7 +6,8 @@
 # BUILD selects the build folder and REGRESS_JOBS the number of runs at once.
 # REGRESS_BUILDS lists the builds in the order they run, as TRACK_ALL_GPRS,
 # STACK_CACHE and FED digits, with "unit" for the tracker unit bench in both
-# tracking builds. REGRESS_TESTS lists the top-level tests.
+# tracking builds. REGRESS_TESTS lists the top-level tests. Each test and
+# build keeps its results in results_<test>_<build>.txt.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -18,7 +19,7 @@ build=${BUILD:-$root/build}/regress
 jobs=${REGRESS_JOBS:-3}
 test_timeout=${TEST_TIMEOUT:-900}
 builds=${REGRESS_BUILDS:-111 000 110 101 100 011 010 001 unit}
-tests=${REGRESS_TESTS:-random_stream random_quiet snoop_stress reset_traffic snoop_burst}
+tests=${REGRESS_TESTS:-random_stream random_quiet snoop_stress reset_traffic snoop_burst forward_bytes}
 mkdir -p "$build"
 
 # ----------------------------------------------------------------------------
@@ -80,28 +81,22 @@ build_target() {
 
 status=0
 for target in $builds; do
-  results=$build/results_$target.txt
   if ! build_target "$target"; then
     echo "REGRESS FAIL build or default seed of $target"
     status=1
   fi
-  if [[ $target == unit ]]; then
-    kinds="unit_full unit_reduced"
-  else
-    kinds=$tests
-  fi
+  kinds=$tests
+  [[ $target == unit ]] && kinds="unit_full unit_reduced"
 
+  # One results file per test and build, closed by its count
   for kind in $kinds; do
+    results=$build/results_${kind}_$target.txt
     for ((seed = first; seed < first + seeds; seed++)); do
       echo "$target $kind $seed"
-    done
-  done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' | tee "$results"
-
-  # Counts per test and build
-  for kind in $kinds; do
-    passed=$(grep -c "^SEED $kind $target .* PASS" "$results")
-    failed=$(grep -c "^SEED $kind $target .* FAIL" "$results")
-    cpu=$(awk -v kind="$kind" '$2 == kind { sum += $6 } END { printf "%.0f", sum }' "$results")
+    done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' | tee "$results"
+    passed=$(grep -cE "^SEED ([^ ]+ ){3}PASS" "$results")
+    failed=$(grep -cE "^SEED ([^ ]+ ){3}FAIL" "$results")
+    cpu=$(awk '{ sum += $6 } END { printf "%.0f", sum }' "$results")
     echo "COUNT $kind $target: $passed passed, $failed failed of $seeds, $cpu CPU s" | tee -a "$results"
     if [[ $failed -ne 0 || $((passed + failed)) -ne $seeds ]]; then
       echo "REGRESS FAIL $kind $target"
@@ -111,7 +106,7 @@ for target in $builds; do
 done
 
 for target in $builds; do
-  grep -h "^SEED .* FAIL" "$build/results_$target.txt"
+  cat "$build"/results_*_"$target".txt | grep "^SEED .* FAIL"
 done
 if [[ $status -ne 0 ]]; then
   echo "REGRESS FAIL"
