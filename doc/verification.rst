@@ -34,7 +34,8 @@ Target            Content
                   (section 4)
 ``formal``        the three proofs of section 3
 ``mutants``       every row of the mutant table (section 5)
-``regress``       random tests and the tracker unit testbench over 200 seeds
+``regress``       random tests on the eight builds and the tracker unit
+                  testbench over 200 seeds
 ================  ============================================================
 
 The eight builds are the combinations of ``TRACK_ALL_GPRS``, ``STACK_CACHE``
@@ -229,11 +230,60 @@ reported with the same rule.
 2.3 Seed regression
 -------------------
 
-``make regress`` builds the full build once and runs ``random_stream``,
-``random_quiet`` and the tracker unit testbench in both tracking builds on
-seeds 1 to 200 each, three runs at a time, with every bound checker on. A
-run passes when it prints its pass verdict and no assertion fails. The first
-complete run gave the results below.
+``make regress`` runs every top-level test whose stimulus is drawn from the
+seed on all eight builds, and the tracker unit testbench in both tracking
+builds, on seeds 1 to 200 each. The top-level tests are ``random_stream``,
+``random_quiet``, ``snoop_stress``, ``reset_traffic``, ``snoop_burst`` and
+``forward_bytes``. The other top-level tests take only data values and core
+timing from the seed. The builds are compiled one at a time, in the order
+111, 000, 110, 101, 100, 011, 010, 001 (``REGRESS_BUILDS``), and the runs of
+a build go three at a time (``REGRESS_JOBS``), with every bound checker on.
+A run passes when it exits cleanly within ``TEST_TIMEOUT`` (900 s by
+default), prints its pass verdict and reports no failed assertion. A failed
+build or a missing run also fails the regression. The verdict of every seed
+and a count line with the CPU seconds of each test and build are kept in
+``results_<test>_<build>.txt`` in the build folder.
+
+The CPU time of one seed, measured on seed 1 of the full and the smallest
+build, is listed below. From it the whole regression takes about 88,000 CPU
+seconds (about 10,500 a build, 1,000 for the unit testbench and about 500 for
+each testbench build), or about eight hours with three runs at a time on free
+cores.
+
+==================  ==========  ==========
+Test                Build 111   Build 000
+==================  ==========  ==========
+``random_stream``   9.5 s       5.5 s
+``random_quiet``    4.9 s       2.8 s
+``snoop_stress``    26.6 s      30.7 s
+``reset_traffic``   5.2 s       4.7 s
+``snoop_burst``     7.4 s       7.2 s
+``forward_bytes``   4.0 s       3.1 s
+==================  ==========  ==========
+
+The run on the current RTL gave the results below. CPU seconds are summed
+over the seeds run. The builds and tests not listed were not run.
+
+==========================  =====  ======  ======  ======
+Run                         Build  Passed  Failed  CPU s
+==========================  =====  ======  ======  ======
+``random_stream``           111    200     0       1,645
+``random_quiet``            111    200     0       759
+``snoop_stress``            111    200     0       4,699
+``reset_traffic``           111    200     0       1,114
+``snoop_burst``             111    200     0       1,543
+``forward_bytes``           111    200     0       690
+unit testbench, full        unit   200     0       532
+unit testbench, reduced     unit   200     0       506
+``random_stream``           000    3       0       19
+==========================  =====  ======  ======  ======
+
+The run was stopped after seed 3 of ``random_stream`` on build 000. Builds
+110, 101, 100, 011, 010 and 001 and the rest of build 000 have not run.
+
+The first complete run, on older RTL, ran ``random_stream`` and
+``random_quiet`` on the full build only, and the unit testbench. It gave the
+results below.
 
 ==========================  ======  ======  ============================================
 Run                         Passed  Failed  Failing seeds

@@ -83,10 +83,10 @@ the mutant table). Parallel jobs are sized from `nproc`, and each stage
 prints its wall and CPU time.
 
 Outside CI, `make formal-pair` runs the tracker soundness proof with two uops
-a group, `make regress` runs the random tests and the tracker unit testbench
-over 200 seeds, `make model` runs the Rumur protocol models, and `make synth`
-and `make pnr` run the ASAP7 flow. `syn/run.sh gate` and `syn/run.sh
-gate-test` run the gate-level checks of a synthesized unit. The verification
+a group, `make regress` runs the random tests on the eight builds and the
+tracker unit testbench over 200 seeds, `make model` runs the Rumur protocol
+models, and `make synth` and `make pnr` run the ASAP7 flow. `syn/run.sh
+gate` and `syn/run.sh gate-test` run the gate-level checks of a synthesized unit. The verification
 plan, cover points, proofs, mutants and gate-level checks are described in
 `doc/verification.rst`.
 
@@ -116,7 +116,7 @@ they are for the full build and come from the last clean-clone run of
 | worst snoop answer under bursts, misses, migrations | at most 8 cycles | 6 cycles over 1,048 snoops | `make test` (`snoop_burst`) |
 | alternating sp and non-sp accesses to one line, worst round | at most 400 cycles | 170 cycles | `make test` (`migration_progress`) |
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 790 and 510, GetM 1,029 and 1,672, PutM 849 and 1,814, clean evictions 455 and 188 | `make test` (`programs`) |
-| random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes | on older RTL, before the latest load-queue, store-queue and atomic changes: first run `random_stream` 194, `random_quiet` 193, unit testbench 162 with full and 176 with reduced tracking, of 200 each; the 13 failing top-level seeds pass in `make test` and all 400 unit seeds pass; the other 387 top-level seeds have not been rerun | `make regress` |
+| random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes, on every build | current RTL, full build: `random_stream`, `random_quiet`, `snoop_stress`, `reset_traffic`, `snoop_burst` and `forward_bytes` 200 of 200 each (10,450 CPU s); unit testbench 200 of 200 with full and with reduced tracking; build 000 stopped after 3 seeds of `random_stream`, and the other six builds not run (about 10,500 CPU s a build); on older RTL the first run failed 13 top-level seeds, which run in `make test` | `make regress` |
 | clock, whole block (full build), before placement | 2.5 ns | WC setup slack -418.1 ps (TNS -52,915 ps), BC setup slack +318.2 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,330,902 cells | `make synth` (see below) |
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
 | mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 195 s and 361 CPU s | `make mutants` (in `make ci`) |
@@ -150,8 +150,10 @@ formal-pair` proves tracker soundness with two uops a group (4 tags) bounded
 at depth 8 in 264 s, the depth abc bmc3 reached within ten minutes (depth 6
 with 8 tags). k-induction does not go through for the tracker and
 disambiguator proofs, and the verification document gives the reason for
-each depth. `make model` passed every cut of the protocol models on earlier
-RTL and was not run again.
+each depth. `make model` passes all six configurations of the protocol
+models (1,681,235 states at most, and 281 s at most on a loaded machine
+against the 300 s limit) with Debian's `rumur` package, and `dv/protocol/run.sh <dir> faults` finds an error in each of its
+six reverted protocol switches.
 
 `make synth` synthesizes each unit as its own top with the block's SDC,
 joins the unit netlists under the block, and times the block before
@@ -304,6 +306,10 @@ failing it. The list is empty at present.
   first replay of a load of that line, skipping loads that an older
   overlapping store could replay. A store-load replay that the model cannot
   attribute to a store could still date an invalidation too early.
+- `make regress` has run on the current RTL for the full build and the
+  tracker unit testbench only, where every seed passed. Build 000 stopped
+  after 3 seeds and the other six builds have not run, because a build takes
+  about 10,500 CPU s.
 - The tracker unit testbench gives no verdict line for a run stopped by an
   assertion, so a seed that fails that way cannot be listed in the suite.
 - The second agent of the L2 model writes data only into doublewords the
