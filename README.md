@@ -152,8 +152,9 @@ with 8 tags). k-induction does not go through for the tracker and
 disambiguator proofs, and the verification document gives the reason for
 each depth. `make model` passes all six configurations of the protocol
 models (1,681,235 states at most, and 281 s at most on a loaded machine
-against the 300 s limit) with Debian's `rumur` package, and `dv/protocol/run.sh <dir> faults` finds an error in each of its
-six reverted protocol switches.
+against the 300 s limit) with Debian's `rumur` package, and
+`dv/protocol/run.sh <dir> faults` finds an error in each of its six reverted
+protocol switches.
 
 `make synth` synthesizes each unit as its own top with the block's SDC,
 joins the unit netlists under the block, and times the block before
