@@ -320,6 +320,19 @@ gate() {
   fi
 }
 
+# Port parameters of one elaborated instance, a line each as name and value
+instance_params() {
+  local rtl=$1 scope=$2
+  shift 2
+  (cd "$rtl" && slang --quiet -f wd_lsu.f "$root/syn/wd_macros_bb.sv" -DSYNTHESIS \
+    --ast-json - --ast-json-scope "$scope" "$@") |
+    python3 -c '
+import json, sys
+for member in json.load(sys.stdin)["body"]["members"]:
+    if member["kind"] == "Parameter" and member["isPort"]:
+        print(member["name"], member["value"])'
+}
+
 # One top-level test on the full build with a unit's netlist in place of its
 # RTL. The unit's source file in a copy of the RTL is replaced by the netlist,
 # so the file list is unchanged. Binds into the unit, and checkers that read
@@ -328,9 +341,13 @@ gate() {
 gate_test() {
   local top=${1:?usage: run.sh gate-test top test...}
   [ $# -ge 2 ] || { echo "usage: run.sh gate-test top test..."; exit 2; }
+  local test
+  for test in "${@:2}"; do
+    [[ $test != *@* ]] || { echo "gate-test $top: $test, only the full build takes a netlist"; exit 2; }
+  done
   local run=$out/gate-test-$top
   local libs=$FLOW_HOME/platforms/asap7/lib/NLDM
-  local netlist rtl source readers
+  local netlist rtl source readers built given
   netlist=$(gate_netlist "$top")
   [ -f "$netlist" ] || { echo "gate-test $top: FAILED, no netlist $netlist"; exit 1; }
   rtl=${GATE_RTL:-$(gate_rtl "$netlist")}
@@ -362,6 +379,36 @@ gate_test() {
     exit 1
   fi
   echo "$root/syn/wd_macros_sim.v" >>"$run/rtl/wd_lsu.f"
+
+  # Build options
+  # The netlist has no parameters left, but the top passes its build options
+  # to most units. The values that the full build gives the unit must be the
+  # ones its netlist was synthesized with, and they are declared again in the
+  # converted module so that the top's overrides still resolve.
+  built=$(instance_params "$rtl" "$top" --top "$top" ${GATE_SLANG:-}) &&
+    given=$(instance_params "$rtl" "wd_lsu.u_${top#wd_}" --top wd_lsu \
+      -G TRACK_ALL_GPRS=1 -G STACK_CACHE=1 -G FED=1) ||
+    { echo "gate-test $top: FAILED, no parameters of $top from slang"; exit 1; }
+  if [ "$built" != "$given" ]; then
+    echo "gate-test $top: FAILED, the full build gives $top other parameters than its netlist has"
+    diff <(echo "$built") <(echo "$given") || true
+    exit 1
+  fi
+  if [ -n "$built" ]; then
+    echo "gate-test $top: parameters of the netlist:" $built
+    awk -v top="$top" -v params="$built" '
+      { print }
+      $0 ~ "^module \\\\?" top "\\(" { header = 1 }
+      header && /\);$/ {
+        count = split(params, words, " ")
+        for (word = 1; word < count; word += 2) printf "  parameter %s = %s;\n", words[word], words[word + 1]
+        header = 0
+        declared = 1
+      }
+      END { if (!declared) exit 1 }
+    ' "$run/rtl/$source" >"$run/unit.v" && mv "$run/unit.v" "$run/rtl/$source" ||
+      { echo "gate-test $top: FAILED, no module header of $top in the converted netlist"; exit 1; }
+  fi
 
   # Checkers
   readers=$({ grep -lE "\bu_${top#wd_}\." "$run"/checkers/*.sv || true; } |
