@@ -999,6 +999,20 @@ are left out, and so is any bound checker that reads inside the unit's
 instance by name (``wd_lsu_checker`` for the two caches). Line coverage is
 not collected.
 
+The netlist keeps no parameters, but the top passes its build options to most
+units. slang elaborates the unit alone (with ``GATE_SLANG``) and the unit's
+instance in the full build, and the run stops if any port parameter differs
+between the two. The parameters are then declared again in the converted
+module with the values the netlist was built with, so that the top's
+overrides resolve. A test at another combination is refused, because the
+unit netlists of ``make synth`` are built for the full one.
+
+The test was run on copies of the stack-cache netlist with bit 0 of the data
+of read port 0's response tied to a constant. Tied to 1, ``early_stack_d6``
+failed on 300 loads. Tied to 0, it passed, because every value that test
+stores has its three low bits clear, so that test alone does not show a
+stuck-at-0 fault in those bits.
+
 The PDK's Verilog cell models are not used in Verilator. With them, the
 stack-cache netlist raised its snoop response valid one cycle before the RTL
 did, seen when both were run side by side in ``programs``, and ``programs``
@@ -1012,56 +1026,55 @@ Liberty-derived netlist passes them (section 7.3).
 7.3 Results
 -----------
 
-All but the load queue were taken from one ``make synth`` run of the
-full-size RTL. That run did not produce a load-queue netlist, because its
-synthesis was killed (signal 9) at 2.5 GB, so the load queue
-was checked on the netlist of the reduced-size layout (8 entries, parameter
-``ENTRIES``, passed to the bench with ``GATE_SLANG="-G ENTRIES=8"``). The
-joined block netlist was not checked, because Icarus passed 14 GB building
-it. The reset checks are listed below, with wall time and peak memory on a
-shared machine.
+The netlists below come from one ``make synth`` run of the full-size RTL. In
+that run the load-queue synthesis was stopped by signal 15 after 74 minutes,
+before it wrote a netlist, so the load queue has no result here. On the
+netlists of earlier runs it failed the reset check (see below). The joined
+block netlist was not checked, because Icarus passed 14 GB building it. The
+reset checks are listed below, with wall time and peak memory on a shared
+machine.
 
 =====================  =========  ==============  ======  ==========  =======
 Netlist                Cells      Control fields  Result  Wall time   Memory
 =====================  =========  ==============  ======  ==========  =======
-``wd_regs``            10,308     4               pass    8 s         0.2 GB
-``wd_dc``              42,986     14              pass    26 s        0.5 GB
-``wd_dtlb``            55,639     9               pass    21 s        0.7 GB
-``wd_sc``              68,267     12              pass    55 s        0.7 GB
-``wd_eau``             84,933     29              pass    51 s        1.0 GB
-``wd_mhu``             185,569    22              pass    99 s        1.9 GB
-``wd_sq``              199,216    29              pass    115 s       2.1 GB
-``wd_rvt``             387,886    19              pass    174 s       4.1 GB
-``wd_lq``, 8 entries   50,195     36              fail    13 s        0.5 GB
+``wd_regs``            10,308     4               pass    6 s         0.2 GB
+``wd_dc``              43,064     14              pass    17 s        0.5 GB
+``wd_dtlb``            55,639     9               pass    69 s        0.7 GB
+``wd_sc``              68,267     12              pass    51 s        0.7 GB
+``wd_eau``             84,933     29              pass    72 s        1.0 GB
+``wd_mhu``             185,569    22              pass    65 s        2.0 GB
+``wd_sq``              198,491    30              pass    67 s        2.2 GB
+``wd_rvt``             387,886    19              pass    193 s       4.2 GB
+``wd_lq``              none       none            fail    none        none
 =====================  =========  ==============  ======  ==========  =======
 
-The load queue, store queue and data cache were changed after that run and
-were checked again on netlists of their current RTL, synthesized at full size
-with ``syn/run.sh unit``. The results are listed below.
-
-=====================  =========  ==============  ======
-Netlist                Cells      Control fields  Result
-=====================  =========  ==============  ======
-``wd_lq``              296,719    36              fail
-``wd_sq``              198,491    30              pass
-``wd_dc``              43,064     14              pass
-=====================  =========  ==============  ======
-
-At full size the load queue fails on the bits of ``lq_mhu_miss_idx`` that are
+On earlier netlists the load queue failed at full size (296,719 cells) and
+at 8 entries. At full size the failing bits are those of ``lq_mhu_miss_idx``
 passed through from the stack-cache response tags, which the bench drives as
-payload. The reduced load queue fails on one port. ``lq_mhu_miss_idx`` is a plain
-vector of load-queue indices, taken from the load pipeline registers and the
-stack-cache response tags, which are not reset, so it is X after reset. The
-rule treats every plain port as control. Whether the miss-handling unit reads
-it only together with a valid miss request was not checked. The failure
-stands and is not waived.
+payload. ``lq_mhu_miss_idx`` is a plain vector of load-queue indices, taken
+from the load pipeline registers and the stack-cache response tags, which are
+not reset, so it is X after reset. The rule treats every plain port as
+control. Whether the miss-handling unit reads it only together with a valid
+miss request was not checked. The failure stands and is not waived.
 
 The top-level tests on a netlist are listed below. Each ran on the full
-build with the netlist from the same ``make synth`` run.
+build with the netlist from the same ``make synth`` run, one build at a time
+with two compile jobs. Wall time and peak memory are those of the whole
+command, build included, on a machine shared with a layout and other builds.
 
-=============  =======================================  ======
-Netlist        Tests                                    Result
-=============  =======================================  ======
-``wd_sc``      ``early_stack_d6``, ``programs``,        pass
-               ``snoop_stress``
-=============  =======================================  ======
+=============  ===========================================  ===========  ==========  =======
+Netlist        Tests                                        Result       Wall time   Memory
+=============  ===========================================  ===========  ==========  =======
+``wd_regs``    ``ctrl_writes``, ``early_stack_d6``          pass         8.5 min     1.2 GB
+``wd_dc``      ``dcache_hit_latency``, ``evict_then_miss``  pass         12.1 min    1.4 GB
+``wd_dtlb``    ``tlb_regimes``, ``sfence_remap``            pass         31.6 min    1.7 GB
+``wd_sc``      ``early_stack_d6``                           pass         11.1 min    1.8 GB
+``wd_sq``      ``forward_bytes``, ``misaligned_cross``,     not built    22.5 min    5.0 GB
+               ``amo_after_store``
+=============  ===========================================  ===========  ==========  =======
+
+The kernel's out-of-memory handler killed Verilator in the store-queue build
+at 4.6 GB, while the machine had about 5 GB free, so its tests did not run. The early address
+unit, miss-handling unit, tracker and load queue have not been run with their
+netlists from this synthesis. On an earlier netlist the stack cache also
+passed ``programs`` and ``snoop_stress``.
