@@ -1069,12 +1069,14 @@ Netlist        Tests                                        Result       Wall ti
 ``wd_dc``      ``dcache_hit_latency``, ``evict_then_miss``  pass         12.1 min    1.4 GB
 ``wd_dtlb``    ``tlb_regimes``, ``sfence_remap``            pass         31.6 min    1.7 GB
 ``wd_sc``      ``early_stack_d6``                           pass         11.1 min    1.8 GB
+``wd_eau``     ``early_stack_d6``,                          pass         14.9 min    2.6 GB
+               ``fed_overflow_recover``
 ``wd_sq``      ``forward_bytes``, ``misaligned_cross``,     not built    22.5 min    5.0 GB
                ``amo_after_store``
 =============  ===========================================  ===========  ==========  =======
 
 The kernel's out-of-memory handler killed Verilator in the store-queue build
-at 4.6 GB, while the machine had about 5 GB free, so its tests did not run. The early address
-unit, miss-handling unit, tracker and load queue have not been run with their
-netlists from this synthesis. On an earlier netlist the stack cache also
+at about 5 GB, while the machine had about 5 GB free, so its tests did not run. The miss-handling
+unit, tracker and load queue have not been run with their netlists from this
+synthesis. On an earlier netlist the stack cache also
 passed ``programs`` and ``snoop_stress``.
