@@ -1076,7 +1076,7 @@ Netlist        Tests                                        Result       Wall ti
 =============  ===========================================  ===========  ==========  =======
 
 The kernel's out-of-memory handler killed Verilator in the store-queue build
-at about 5 GB, while the machine had about 5 GB free, so its tests did not run. The miss-handling
-unit, tracker and load queue have not been run with their netlists from this
-synthesis. On an earlier netlist the stack cache also
+at about 5 GB, while the machine had about 5 GB free, so its tests did not
+run. The miss-handling unit, tracker and load queue have not been run with
+their netlists from this synthesis. On an earlier netlist the stack cache also
 passed ``programs`` and ``snoop_stress``.
