@@ -228,12 +228,10 @@ run with them.
 
 In ``atomic_l2_error`` younger accesses to the failed line take their base
 from the atomic's result, so that no load can reach the L2 ahead of the
-atomic and take its error response. On the current RTL each of its 36
-failed atomics takes the expected fault and tval, and the load after it
-returns the old value, in every build it ran on (all but 010). An AMO or LR
-failed by the L2 leaves the reservation of another line held, however, and
-a failed SC leaves its own, so the SCs after them succeed. These 36 checks
-fail in each of those builds, and the test is listed as a known failure.
+atomic and take its error response. Each failed atomic must take the
+expected fault and tval, the load after it must return the old value, and an
+AMO, LR or SC failed by the L2 must clear the reservation, so that the SCs
+after it fail. The test passes on all eight builds in ``make test``.
 
 The core model checks that a replay never names a load already committed.
 The check was seen to fire in ``lq_order_four`` and ``lq_order_eight`` on a
