@@ -121,8 +121,8 @@ they are for the full build and come from the last clean-clone run of
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
 | mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 195 s and 361 CPU s | `make mutants` (in `make ci`) |
 | layout, unit by unit | routed, 0 DRC, no negative slack at WC and BC | no unit has finished a layout with the current SDC (see the layout table below) | `make pnr` |
-| gate-level reset check from X, control outputs known | every unit | every full-size unit netlist passes (`wd_lq` on the current RTL); the 8-entry `wd_lq` and the block netlist are not checked | `syn/run.sh gate` |
-| one top-level test on a netlist | passes | `wd_sc` netlist passes `early_stack_d6`, `programs` and `snoop_stress` | `syn/run.sh gate-test` |
+| gate-level reset check from X, control outputs known | every unit | every full-size unit netlist passes: eight from the `make synth` run of the RTL before the kill-path rework, `wd_lq` from `syn/run.sh unit` on the current RTL; the reduced-size netlists and the block netlist are not checked | `syn/run.sh gate` |
+| one top-level test on a netlist | passes | `wd_regs`, `wd_dc`, `wd_dtlb`, `wd_sc` and `wd_eau` netlists pass their tests (listed in the verification document, section 7); `wd_sq`, `wd_mhu`, `wd_rvt` and `wd_lq` not run | `syn/run.sh gate-test` |
 | line and branch coverage of `rtl/`, every unit | 90 % each | all eight builds merged (496 runs): 100 % of lines and branches in every unit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage` after `make test` |
 | cover points hit | every point | 93 of 93 | `make coverage` (same run) |
 | make ci, CPU time | under about 11,000 CPU s | 5,809 CPU s on a clean clone on 8 cores (1,976 s wall, with two layouts running beside it): lint 119, elab 1,315, test 3,950, coverage 8, formal 57, mutants 361 | `make ci` |
@@ -205,16 +205,27 @@ flow, from one `syn/config.mk` and one `syn/constraint.sdc`. A unit past
 40,000 cells at full size is laid out at the reduced size that
 `syn/config.mk` gives as build parameters of the unit, and `make synth` keeps
 every unit at full size. `syn/layout_report.sh` reads each run's reports and
-prints one row a unit. The reduced-size parameters are `ENTRIES` of `wd_lq`
-(a power of two from 8 to 64), `ENTRIES` and `CB_DEPTH` of `wd_sq`, and
-`TRACK_ALL_GPRS` and `NUM_CKPT` of `wd_rvt`. The layout runs so far are
-listed below.
+prints one row a unit. The reduced sizes set in `syn/config.mk` are listed
+below with the layout runs so far. The tracker's reduced build also narrows
+its own ports to two decode slots and three learn ports, so its layout
+checks a narrower chain and learn select than the full size has. The stack
+cache and the data cache have no reduced size and are not yet in
+`PNR_UNITS`.
 
 | Unit | Build parameters | Cells after synthesis | Result |
 |---|---|---|---|
-| wd_lq | `ENTRIES 8` | 50,195 | not finished: the first run ran out of hold buffers in clock-tree synthesis (-232.1 ps left) while port delays were taken from the ideal clock edge; the second reached the end of clock-tree synthesis with no negative slack (setup +185.3 ps after placement) and was stopped there; a third was running when this was written |
-| wd_sq | `ENTRIES 4 CB_DEPTH 1` | 27,657 | not finished: after clock-tree synthesis WC setup +307.6 ps and hold +23.5 ps, then stopped in global routing; a second run was running when this was written |
+| wd_rvt | `TRACK_ALL_GPRS 0 NUM_CKPT 1 DECODE_SLOTS 2 LEARN_PORTS 3` | 29,491 | not finished: after clock-tree synthesis WC setup +68.0 ps and after global routing +28.7 ps, with no setup or hold violation; stopped in detailed routing to free memory |
+| wd_lq | `ENTRIES 8` | 50,195 | not finished: the second of two runs reached the end of clock-tree synthesis with no negative slack (setup +185.3 ps after placement) and was stopped there; the third was stopped in detailed routing |
+| wd_sq | `ENTRIES 4 CB_DEPTH 1` | 27,657 | not finished: after clock-tree synthesis WC setup +307.6 ps and hold +23.5 ps; the latest run was killed by the out-of-memory handler at 70 % of the second detailed-routing pass (4,983 violations left, 9.1 GB peak, 2 h 22 min of routing) |
+| wd_mhu | `MSHR_DEPTH 1 WB_DEPTH 2` | 33,009 | not run |
+| wd_eau | `UTLB_DEPTH 4 EIQ_DEPTH 8 FED_DEPTH 8` | 30,516 | not run |
+| wd_dtlb | `ENTRIES 24` | 29,996 | not run |
 | wd_regs | full size | 10,308 | routed before the SDC gained its minimum delays: setup +887 ps (WC), +1340 ps (BC), hold met, 0 DRC |
+
+The reduced sizes were timed alone before placement with
+`WD_REDUCED=1 syn/run.sh unit`: `wd_rvt` WC setup +301.8 ps, `wd_mhu`
++551.6 ps, `wd_eau` +342.1 ps and `wd_dtlb` +808.8 ps, with hold met at WC
+and BC.
 
 ## Known issues
 
@@ -241,34 +252,42 @@ failing it. The list is empty at present.
   units from a run of older RTL in which those units are unchanged.
 - No layout has finished with the current SDC, so no unit has yet met the
   layout targets (every net routed, no router DRC violation, no negative
-  slack at WC and BC). The load-queue and store-queue runs were stopped before
-  routing finished (see the layout table).
-- The tracker cannot be laid out at a reduced size under 40,000 cells with
-  the parameters it has. Its smallest build (sp and s0 only, one checkpoint)
-  is 116,813 cells (`WD_REDUCED=1 syn/run.sh unit wd_rvt`). It meets timing
-  there before placement: WC setup +172.7 ps, hold +23.9 ps; BC setup
-  +895.1 ps, hold +13.5 ps. A further reduced-size parameter is needed.
+  slack at WC and BC). Detailed routing of a 28,000-cell unit took more than
+  2 hours 20 minutes and 9 GB on a shared machine without finishing (see the
+  layout table). `wd_mhu`, `wd_eau` and `wd_dtlb` have reduced sizes but no
+  layout run.
+- The tracker's reduced layout build narrows its ports (two decode slots,
+  three learn ports) besides sp and s0 tracking and one checkpoint, because
+  no entry count brings it under 40,000 cells. The in-group chain and the
+  learn select it lays out are narrower than at full size. The miss-handling
+  unit's reduced build has one MSHR, so the selects across MSHRs are not laid
+  out.
 - The load queue at its smallest size (8 entries, parameter `ENTRIES`) is
   50,195 cells, above 40,000, and was laid out at that size.
-- The miss-handling unit, early address unit, stack cache, DTLB and data cache
-  have no reduced-size parameters yet, so `make pnr` does not take them.
+- The stack cache (68,267 cells) and the data cache (43,064 cells) have no
+  reduced-size parameters, so `make pnr` does not take them. The stack
+  cache's set count is a package constant in the ports of six modules, and a
+  smaller data RAM needs a macro that is not in the flow's list. The data
+  cache's set count fixes its tag width and RAM shapes.
 - `wd_regs` was laid out before the SDC gained its minimum delays (setup
   slack +887 ps slow and +1340 ps fast, hold met, 0 DRC) and has not been
   laid out again.
-- The gate-level reset check (`syn/run.sh gate`) failed on the load queue,
-  at full size and at 8 entries, because `lq_mhu_miss_idx` was X after reset.
-  Each index is now 0 without a cache response on its port, and the
-  full-size netlist of the current RTL passes. The 8-entry netlist has not
-  been checked again.
-- The joined block netlist has no gate-level check, because Icarus Verilog
-  passed 14 GB building it. The top-level test on a netlist has run with the
-  stack-cache netlist only. With the PDK's Verilog cell models in Verilator
-  that netlist raised its snoop-response valid one cycle early, and the cause
-  was not isolated; the check uses cells built from the Liberty files.
-- Load-queue and store-queue sizes below the defaults are built only for
-  layout. They pass lint and elaboration, but no simulation has run at those
-  sizes, because the testbench and the block checker assume the default
-  sizes.
+- The gate-level reset check has run on full-size netlists only. The
+  8-entry load queue and the other reduced sizes have not been checked, and
+  the joined block netlist has no gate-level check, because Icarus Verilog
+  passed 14 GB building it. Eight of the nine netlists checked come from RTL
+  before the kill-path rework and the reduced-size parameters.
+- The top-level test on a netlist has passed with the `wd_regs`, `wd_dc`,
+  `wd_dtlb`, `wd_sc` and `wd_eau` netlists. The `wd_sq` build was killed by
+  the out-of-memory handler at about 5 GB, and `wd_mhu`, `wd_rvt` and `wd_lq`
+  have not been run. `early_stack_d6` stores only multiples of 8, so on its
+  own it cannot see a stack-cache data bit 0 to 2 stuck at 0. With the PDK's
+  Verilog cell models in Verilator the stack-cache netlist raised its
+  snoop-response valid one cycle early, and the cause was not isolated; the
+  check uses cells built from the Liberty files.
+- Sizes below the defaults are built only for layout. They pass lint and
+  synthesis, but no simulation has run at those sizes, because the testbench
+  and the block checker assume the default sizes.
 - A claimed load waiting in the early-issue queue counts as performed from
   its claim, so an invalidation before its read marks it and it may be
   replayed when it did not need to be. No loop was seen.
@@ -319,8 +338,15 @@ failing it. The list is empty at present.
   invariants, which are not written for the tracker. For the disambiguator
   they were written, but no solver finished the induction step within 4
   minutes.
-- Rows M12 and M17 of the mutant table carry the loop bound renamed to the
-  unit parameter `ENTRIES`, with the same line and fault as drawn.
+- Rows M10, M12 and M17 of the mutant table carry an identifier renamed to a
+  unit parameter (`ENTRY_W`, `ENTRIES`), with the same line and fault as
+  drawn.
+- Claim condition 9 of the Interface Specification (section 5.2) is read as
+  a state of the D+4 cycle, so a younger store that overflows the
+  disambiguator also drops an older load claimed in that cycle. The RTL and
+  `fed_overflow_rule` agree on it, but the section does not say so.
+- `make model` ran its largest configuration in 281 s of its 300 s limit on
+  a loaded machine, so it may time out under load.
 - The core model dates when the load queue saw a snoop invalidation from the
   first replay of a load of that line, skipping loads that an older
   overlapping store could replay. A store-load replay that the model cannot
