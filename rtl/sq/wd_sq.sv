@@ -508,9 +508,12 @@ module wd_sq
     sq_all_resolve.bytes = res_e3.bytes;
   end
 
+  // The data wake is sent without this cycle's kill. Only loads younger than
+  // the store wait for its data, and a kill of the store squashes them in the
+  // same cycle, so the checkpoint row stays off the load pipes' E4 outcome.
   always_comb begin
     if (res_first_data) begin
-      sq_lq_data.valid  = ~res_kill;
+      sq_lq_data.valid  = 1'b1;
       sq_lq_data.sq_idx = res_e3.idx;
     end else begin
       sq_lq_data = atom_data_wake;
