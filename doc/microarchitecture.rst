@@ -181,7 +181,9 @@ are older. ``sq_lq_fwd_rsp_e4`` is valid in E4. Byte i of ``byte_valid`` and
 ``paddr``. Each byte takes the youngest older store in the store queue or the
 commit buffer that writes it. ``wait_data`` is set when a needed byte belongs to
 a store whose data has not arrived, and the load then waits for
-``sq_lq_data`` with that index.
+``sq_lq_data`` with that index. A store's first ``sq_lq_data`` pulse is sent
+even in the cycle the store is squashed, because only younger loads wait for
+its data and the same kill squashes them.
 
 ``sq_all_resolve`` is valid in the cycle the store pipe writes a store's
 physical address (one part of a split store per pulse, ``bytes`` bytes from
