@@ -320,7 +320,7 @@ The changes, the cases worked and the outcome are listed below.
        squashed in that cycle, as the RTL already raised it. Section 4.2 of
        the Microarchitecture document states that allocation clears the
        performed bit and the mark.
-     - ``amo_start_grant`` and ``recovery_sequences`` (branches that commit
-       in their own recovery cycle), neither with an atomic right behind
-       such a branch: no test. The core model ignores a start request for a
-       uop squashed in its cycle, so the case would not fail there.
+     - ``killmeet_start_recover`` (AMO, LR, SC and non-cacheable uops on the
+       wrong path of a branch that commits in its own recovery cycle, whose
+       start request must never appear), ``killmeet_start_flush``,
+       ``amo_start_grant`` and ``recovery_sequences``

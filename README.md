@@ -117,7 +117,7 @@ they are for the full build and come from the last clean-clone run of
 | alternating sp and non-sp accesses to one line, worst round | at most 400 cycles | 170 cycles | `make test` (`migration_progress`) |
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 790 and 510, GetM 1,029 and 1,672, PutM 849 and 1,814, clean evictions 455 and 188 | `make test` (`programs`) |
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes, on every build | RTL before the kill-path rework and the reduced-size parameters, full build: `random_stream`, `random_quiet`, `snoop_stress`, `reset_traffic`, `snoop_burst` and `forward_bytes` 200 of 200 each (10,450 CPU s); unit testbench 200 of 200 with full and with reduced tracking; build 000 stopped after 3 seeds of `random_stream`, and the other six builds not run (about 10,500 CPU s a build); on older RTL the first run failed 13 top-level seeds, which run in `make test` | `make regress` |
-| clock, whole block (full build), before placement | 2.5 ns | on the RTL before the kill-path rework (see the known issues): WC setup slack -418.1 ps (TNS -52,915 ps), BC setup slack +318.2 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,330,902 cells; not timed on the current RTL | `make synth` (see below) |
+| clock, whole block (full build), before placement | 2.5 ns | WC setup slack -38.8 ps (TNS -74.6 ps, 3 failing endpoints), BC setup slack +527.8 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,330,877 cells | `make synth` (see below) |
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
 | mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 195 s and 361 CPU s | `make mutants` (in `make ci`) |
 | layout, unit by unit | routed, 0 DRC, no negative slack at WC and BC | no unit has finished a layout with the current SDC (see the layout table below) | `make pnr` |
@@ -161,33 +161,29 @@ joins the unit netlists under the block, and times the block before
 placement at the slow (WC) and fast (BC) corners, data pins only. Every port
 has a maximum delay of 30 % of the period and separate minimum delays (35 ps
 at inputs, -25 ps at outputs), each measured from the clock arrival at a flop
-of the unit. The block figure above joins unit netlists of the RTL before
-the kill-path rework: `wd_lq`, `wd_sq` and `wd_dc` were synthesized on it,
-and the other six units come from a `make synth` run of earlier RTL, in which
-their RTL is unchanged (`SYNTH_KEEP=1`). In that earlier run the load queue's
-synthesis was killed when the machine ran out of memory. On that RTL every
-failing block path started at the recovery or flush input and ran through the
-checkpoint row and each unit's kill logic: to the ordered-start request
-`lsu_core_start_req` (-418.1 ps, 35 levels), into the load queue's near
-ordering slots (-401.4 ps) and into the DTLB's load response (-121.7 ps). The
-worst path of each unit alone is listed below, with the unit's own port
-budgets. The figures of `wd_rvt`, `wd_mhu`, `wd_eau`, `wd_sc`, `wd_dtlb` and
-`wd_regs` come from `syn/run.sh unit` runs on their current RTL made before
-the SDC gained its minimum delays, which do not change setup slack. The
-`wd_lq` figure is from `syn/run.sh unit wd_lq` on the current RTL (hold
-+14.8 ps at WC, BC setup +631.5 ps and hold +12.8 ps). The store queue has not
-been synthesized again since the kill-path rework.
+of the unit. The block figure above joins unit netlists kept with
+`SYNTH_KEEP=1`: `wd_lq`, `wd_sq`, `wd_eau`, `wd_sc`, `wd_dc` and `wd_regs`
+synthesized on the current RTL, and `wd_rvt`, `wd_mhu` and `wd_dtlb` on the
+RTL before their reduced-size parameters, whose defaults select the same
+logic but were not synthesized again. The three failing endpoints are
+entry-control flops of the load queue, on a path from `core_lsu_recover`
+through the checkpoint row and the load queue's kill mask into the
+non-cacheable unit's finish and back to the entry flops (45 levels). The
+next worst block path, from the recovery input to `lsu_core_result`, has
++25.4 ps. The worst path of each unit alone is listed below, with the
+unit's own port budgets, from `syn/run.sh unit` or from `syn/run.sh sta` on
+the netlists of the same runs.
 
 | Unit | Cells | Area (um2) | WC setup alone | Worst path alone |
 |---|---|---|---|---|
 | wd_rvt (tracker) | 387,886 | 46,815 | +198.1 ps | learn flop through the T2 add to `rvt_core_elim_t2`, 32 levels |
-| wd_lq | 295,899 | 34,458 | +205.6 ps | `sq_lq_fwd_rsp_e4` to the near ordering slots (`near_tag_q`), 36 levels; the kill's worst path, `rvt_lq_kill` to the entry valid flops, has +394.6 ps |
-| wd_sq | 198,491 | 24,272 | +288.6 ps | `eau_cb_probe_d4` to `cb_eau_probe_hit_d4`, 16 levels, on the RTL before the kill-path rework |
+| wd_lq | 295,899 | 34,458 | +205.6 ps | `sq_lq_fwd_rsp_e4` to the near ordering slots (`near_tag_q`), 36 levels |
+| wd_sq | 198,990 | 24,341 | +301.0 ps | `eau_cb_probe_d4` to `cb_eau_probe_hit_d4` |
 | wd_mhu | 185,569 | 22,505 | +174.1 ps | |
-| wd_eau | 84,933 | 10,896 | +319.8 ps | |
+| wd_eau | 85,229 | 10,923 | +300.0 ps | `core_eau_dec_uop_d` to `eau_top_fed_tail_d`, 18 levels |
 | wd_sc | 68,267 | 12,073 | +706.5 ps | |
-| wd_dtlb | 55,639 | 7,685 | +800.5 ps | |
-| wd_dc | 43,064 | 20,534 | +770.5 ps | `mhu_dc_coh_req` to `dc_cb_wr_ready`, 6 levels |
+| wd_dtlb | 55,639 | 7,685 | +770.6 ps | |
+| wd_dc | 43,064 | 20,534 | +770.5 ps | |
 | wd_regs | 10,308 | 1,376 | +1295.3 ps | |
 
 The RAM macros in the joined netlist of `make synth` are listed below. It
@@ -233,23 +229,23 @@ Each line gives the issue and its reason. Tests listed in
 `dv/tests/known_failures.txt` fail and are reported by `make test` without
 failing it. The list is empty at present.
 
-- The whole block has not been timed on the current RTL. On the RTL before
-  the kill paths were reworked it failed 2.5 ns before placement by 418.1 ps
-  at the slow corner (`make synth`). Every failing path started at
-  `core_lsu_recover` or `core_lsu_flush`, which arrive at 30 % of the period:
-  through the checkpoint row that gives the restored tails to
-  `lsu_core_start_req` (-418.1 ps) and into the load queue's near ordering
-  slots (-401.4 ps), and from the flush into the DTLB's load response
-  (-121.7 ps). The ordered-start requests are now dropped for a flush alone,
-  the replay marks take the store resolution before its kill
-  (Wodonga-LSU Microarchitecture, sections 3.2 and 3.7), and the load
-  pipes' DTLB requests are read from the E2 flops, so that the early-issue
-  offer, which carries the kill, no longer selects them. Nothing changes at
-  the ports. Whether the block now meets 2.5 ns is not known until
-  `make synth` is run again.
-- The block figure joins unit netlists from two runs of `make synth`: the load
-  queue, store queue and data cache on the current RTL, and the other six
-  units from a run of older RTL in which those units are unchanged.
+- The whole block fails 2.5 ns before placement by 38.8 ps at the slow
+  corner (`make synth`, TNS -74.6 ps over 3 endpoints). The path runs from
+  `core_lsu_recover`, which arrives at 30 % of the period, through the
+  checkpoint row and the load queue's kill mask into the non-cacheable
+  unit's finish and on to the load queue's entry-control flops. Two rounds
+  of rework took the other recovery paths off the checkpoint row without a
+  change at the ports (the ordered-start requests drop for a flush alone,
+  the replay marks take the store resolution before its kill, the DTLB
+  requests come from the E2 flops, and the store data wake is sent in its
+  squash cycle), which moved the block from -418.1 ps to -337.7 ps and then
+  to -38.8 ps. A non-cacheable load is never squashed while its request is
+  in flight, so the finish could drop the kill in the same way. That change
+  has not been made or timed.
+- `wd_rvt`, `wd_mhu` and `wd_dtlb` in the block figure were synthesized on
+  the RTL before their reduced-size parameters. The defaults select the same
+  logic, but the tracker's untracked registers are now read as a constant
+  rather than through the table's ports, so its netlist may differ.
 - No layout has finished with the current SDC, so no unit has yet met the
   layout targets (every net routed, no router DRC violation, no negative
   slack at WC and BC). Detailed routing of a 28,000-cell unit took more than
@@ -320,7 +316,8 @@ failing it. The list is empty at present.
 - The review of the architecture changes made after the plan review (Design
   Review, section 3) found three cases that followed from the documents as
   written (C2, C3, C5). The RTL already behaved as the fixes state, and the
-  documents were corrected. None of the three cases has a directed test.
+  documents were corrected. C5 is tested by `killmeet_start_recover`, and C2
+  and C3 have no directed test.
 - `counter_clear_event` checks `DROP_FAULT` and `DROP_NONCACHE` only as sums
   with `DROP_UTLB_MISS`, because the Interface Specification does not say
   whether the micro-TLB keeps a translation that faults or a non-cacheable
