@@ -102,7 +102,10 @@ simulator.
 The figures below were measured in this tree by the make target named.
 `make test` prints each one as a `MEASURE` line. Unless a row says otherwise,
 they are for the full build and come from the last clean-clone run of
-`.ci/run`.
+`.ci/run`. That run was made before the last store-queue change (the store
+data wake sent in its squash cycle, one line) and the moved coverage
+exclusions; that change has run in 29 affected tests on builds 111 and 000,
+all passing.
 
 | Figure | Target | Measured | Target of the measurement |
 |---|---|---|---|
@@ -119,13 +122,13 @@ they are for the full build and come from the last clean-clone run of
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes, on every build | RTL before the kill-path rework and the reduced-size parameters, full build: `random_stream`, `random_quiet`, `snoop_stress`, `reset_traffic`, `snoop_burst` and `forward_bytes` 200 of 200 each (10,450 CPU s); unit testbench 200 of 200 with full and with reduced tracking; build 000 stopped after 3 seeds of `random_stream`, and the other six builds not run (about 10,500 CPU s a build); on older RTL the first run failed 13 top-level seeds, which run in `make test` | `make regress` |
 | clock, whole block (full build), before placement | 2.5 ns | WC setup slack -38.8 ps (TNS -74.6 ps, 3 failing endpoints), BC setup slack +527.8 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,330,877 cells | `make synth` (see below) |
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
-| mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 195 s and 361 CPU s | `make mutants` (in `make ci`) |
+| mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 318 s and 828 CPU s | `make mutants` (in `make ci`) |
 | layout, unit by unit | routed, 0 DRC, no negative slack at WC and BC | no unit has finished a layout with the current SDC (see the layout table below) | `make pnr` |
 | gate-level reset check from X, control outputs known | every unit | every full-size unit netlist passes: eight from the `make synth` run of the RTL before the kill-path rework, `wd_lq` from `syn/run.sh unit` on the current RTL; the reduced-size netlists and the block netlist are not checked | `syn/run.sh gate` |
 | one top-level test on a netlist | passes | `wd_regs`, `wd_dc`, `wd_dtlb`, `wd_sc` and `wd_eau` netlists pass their tests (listed in the verification document, section 7); `wd_sq`, `wd_mhu`, `wd_rvt` and `wd_lq` not run | `syn/run.sh gate-test` |
-| line and branch coverage of `rtl/`, every unit | 90 % each | all eight builds merged (496 runs): 100 % of lines and branches in every unit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage` after `make test` |
+| line and branch coverage of `rtl/`, every unit | 90 % each | all eight builds merged (496 runs): 100 % of lines and branches in every unit, with the exclusions of `dv/coverage/exclusions.tsv` (in the clean-clone run the stage first stopped on seven exclusions whose lines had moved; with them moved to their lines it passed on the same databases) | `make coverage` after `make test` |
 | cover points hit | every point | 93 of 93 | `make coverage` (same run) |
-| make ci, CPU time | under about 11,000 CPU s | 5,809 CPU s on a clean clone on 8 cores (1,976 s wall, with two layouts running beside it): lint 119, elab 1,315, test 3,950, coverage 8, formal 57, mutants 361 | `make ci` |
+| make ci, CPU time | under about 11,000 CPU s | about 10,050 CPU s on a clean clone on 8 cores (3,160 s wall, beside a layout and other builds, with two elaborations at once): lint 141, elab 2,389, test 6,522 (679 tests passed, 0 failed), coverage 26, formal 149, mutants 828 | `make ci` |
 
 The target of 2 back-end loads, 1 store and 2 early loads a cycle without
 stalling decode is judged port by port (Interface Specification, section
