@@ -104,7 +104,7 @@ The figures below were measured in this tree by the make target named.
 they are for the full build and come from the last clean-clone run of
 `.ci/run`. That run was made before the last store-queue change (the store
 data wake sent in its squash cycle, one line) and the moved coverage
-exclusions; that change has run in 29 affected tests on builds 111 and 000,
+exclusions. That change has run in 29 affected tests on builds 111 and 000,
 all passing.
 
 | Figure | Target | Measured | Target of the measurement |
