@@ -394,6 +394,24 @@ module wd_lq_checker
     |-> entry_ctrl_q[entry_of(nc_idx)].valid && entry_ctrl_q[entry_of(nc_idx)].state == ST_NC
         && !kill_mask[entry_of(nc_idx)]);
 
+  // A granted load stays the oldest uncommitted uop until its response, so a
+  // kill of its entry in that time comes from a flush. The finish relies on it.
+  logic granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= 1'b0;
+    end else if (lq_core_start_req.valid && core_lq_start_grant) begin
+      granted_q <= 1'b1;
+    end else if (kill_mask[entry_of(nc_idx)] || (mhu_lq_nc_rsp.valid && mhu_lq_nc_rsp.to_lq)) begin
+      granted_q <= 1'b0;
+    end
+  end
+
+  granted_killed_by_flush_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    granted_q && kill_mask[entry_of(nc_idx)] |-> rvt_lq_kill.flush);
+
   nc_held_until_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lq_mhu_nc_req.valid && !mhu_lq_nc_ready

@@ -90,10 +90,10 @@ module wd_lq_nc
         end
       end
       NC_WAIT: begin
-        // a squashed load's response is still taken, and dropped
+        // a flushed load's response is still taken, and dropped (no recovery)
         if (mhu_nc_rsp.valid && mhu_nc_rsp.to_lq) begin
           nc_state_d   = NC_IDLE;
-          nc_lq_finish = nc_live_q && !lq_nc_kill[entry_of(nc_idx_q)];
+          nc_lq_finish = nc_live_q && !lq_nc_flush;
         end
       end
       default: nc_state_d = NC_IDLE;
@@ -120,10 +120,10 @@ module wd_lq_nc
     end
   end
 
-  // The load was the oldest uncommitted uop when it was taken, and a
-  // recovery squashes only uops younger than a branch that was uncommitted at
-  // the start of its cycle, so no recovery can squash the load while its
-  // request is up. Only the flush gates the port. The kill mask, which needs
+  // The load was the oldest uncommitted uop when it was taken, and a recovery
+  // squashes only uops younger than a branch uncommitted at the start of its
+  // cycle, so no recovery squashes the load from its request to its response.
+  // Only the flush gates the port and the finish. The kill mask, which needs
   // the checkpoint row, reaches the state flops alone.
   always_comb begin
     nc_core_start_req         = '0;
