@@ -443,6 +443,14 @@ forwards the entry through the response cycle. An SC with no valid
 reservation fails at once. An MSHR that brings a line back is woken only
 after any ``mhu_all_inval`` for its earlier loss has been reported.
 
+The number of ways is the parameter ``WAYS`` of ``wd_dc``, 8 at the block.
+The unit alone can also be built with 2 or 4 ways for layout at reduced size.
+The set count, the tag width and the ports do not change. Each tag copy stays
+one 64x256 macro with the unused columns tied off, and each data bank holds
+256 rows of 64 bits for every 2 ways. The pseudo-LRU tree, the victim choice
+and the coherence rules are those of the full size, applied to the ways
+present.
+
 4.5 DTLB
 --------
 

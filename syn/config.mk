@@ -45,16 +45,21 @@ endif
 #   wd_mhu       33,009     185,569
 #   wd_eau       30,516      84,933
 #   wd_dtlb      29,996      55,639
+#   wd_dc        27,842      43,064
 #
 # The tracker keeps sp and s0, one checkpoint, two decode slots and the first
 # three learn ports. The load queue is at its smallest build. The miss
-# handling unit has 40,912 cells with two MSHRs, so it keeps one.
+# handling unit has 40,912 cells with two MSHRs, so it keeps one. The data
+# cache keeps 4 of its 8 ways, which leaves less than half of its flop-held
+# MESI, pin and pseudo-LRU state and half of its data macros, and every RAM
+# keeps the macro shape of the full size.
 WD_REDUCED_wd_rvt        ?= TRACK_ALL_GPRS 0 NUM_CKPT 1 DECODE_SLOTS 2 LEARN_PORTS 3
 WD_REDUCED_wd_lq         ?= ENTRIES 8
 WD_REDUCED_wd_sq         ?= ENTRIES 4 CB_DEPTH 1
 WD_REDUCED_wd_mhu        ?= MSHR_DEPTH 1 WB_DEPTH 2
 WD_REDUCED_wd_eau        ?= UTLB_DEPTH 4 EIQ_DEPTH 8 FED_DEPTH 8
 WD_REDUCED_wd_dtlb       ?= ENTRIES 24
+WD_REDUCED_wd_dc         ?= WAYS 4
 
 ifeq ($(WD_REDUCED),1)
 ifneq ($(WD_REDUCED_$(WD_TOP)),)

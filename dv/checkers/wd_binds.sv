@@ -26,7 +26,9 @@ module wd_binds;
     .CB_DEPTH (CB_DEPTH)
   ) u_checker (.*);
   bind wd_sc wd_sc_checker u_checker (.*);
-  bind wd_dc wd_dc_checker u_checker (.*);
+  bind wd_dc wd_dc_checker #(
+    .WAYS (WAYS)
+  ) u_checker (.*);
   bind wd_dtlb wd_dtlb_checker u_checker (.*);
   bind wd_mhu wd_mhu_checker #(
     .STACK_CACHE (STACK_CACHE)

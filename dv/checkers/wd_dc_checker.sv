@@ -10,7 +10,10 @@
 module wd_dc_checker
   import wd_pkg::*;
   import wd_dc_pkg::*;
-(
+#(
+    parameter  int unsigned WAYS  = DC_WAYS,
+    localparam int unsigned ROW_W = SET_W + $clog2(WAYS) + 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -32,16 +35,16 @@ module wd_dc_checker
     input wd_victim_t                          dc_mhu_victim,
 
     // internal
-    input logic                                        live_q,
-    input bank_mask_t                                  bank_sh_busy,
-    input bank_mask_t                                  bank_sh_en,
-    input bank_mask_t [NUM_LD_PIPES-1:0]               ld_use_e3,
-    input logic       [NUM_LD_PIPES-1:0]               ld_hit_e3,
-    input logic       [NUM_LD_PIPES-1:0]               ld_conflict_e3,
-    input row_t       [NUM_LD_PIPES-1:0][DC_BANKS-1:0] ld_row_e3,
-    input logic                                        tag_write,
-    input wd_mesi_e   [     DC_SETS-1:0][ DC_WAYS-1:0] state_q,
-    input way_mask_t  [     DC_SETS-1:0]               pin_q
+    input logic                                                   live_q,
+    input bank_mask_t                                             bank_sh_busy,
+    input bank_mask_t                                             bank_sh_en,
+    input bank_mask_t [NUM_LD_PIPES-1:0]                          ld_use_e3,
+    input logic       [NUM_LD_PIPES-1:0]                          ld_hit_e3,
+    input logic       [NUM_LD_PIPES-1:0]                          ld_conflict_e3,
+    input logic       [NUM_LD_PIPES-1:0][DC_BANKS-1:0][ROW_W-1:0] ld_row_e3,
+    input logic                                                   tag_write,
+    input wd_mesi_e   [     DC_SETS-1:0][    WAYS-1:0]            state_q,
+    input logic       [     DC_SETS-1:0][    WAYS-1:0]            pin_q
 );
 
   logic cb_fire;
@@ -217,7 +220,7 @@ module wd_dc_checker
   always_comb begin
     pin_bad = 1'b0;
     for (int set = 0; set < DC_SETS; set++) begin
-      for (int way = 0; way < DC_WAYS; way++) begin
+      for (int way = 0; way < WAYS; way++) begin
         if (pin_q[set][way] && (state_q[set][way] != MESI_S)) begin
           pin_bad = 1'b1;
         end

@@ -5,7 +5,9 @@
 module wd_dc
   import wd_pkg::*;
   import wd_dc_pkg::*;
-(
+#(
+    parameter int unsigned WAYS = DC_WAYS
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -45,6 +47,48 @@ module wd_dc
   localparam int unsigned ST_PORT = 2;
 
   // ==========================================================================
+  // Way geometry
+  // ==========================================================================
+
+  localparam int unsigned WAY_W = $clog2(WAYS);
+  localparam int unsigned ROW_W = SET_W + WAY_W + 1;
+  localparam int unsigned ROWS = 1 << ROW_W;
+  localparam int unsigned TAG_ROW_W = TAG_W * WAYS;
+  localparam int unsigned PLRU_W = WAYS - 1;
+
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [WAYS-1:0] way_mask_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [TAG_ROW_W-1:0] tag_row_t;
+  typedef logic [PLRU_W-1:0] plru_t;
+
+  // The tree pseudo-LRU needs a power of two, and more ways than the
+  // package's would widen the tag row past one macro.
+  if (WAYS < 2 || WAYS > DC_WAYS || (WAYS & (WAYS - 1)) != 0) begin : g_ways_check
+    $error("wd_dc: WAYS must be a power of two from 2 to %0d", DC_WAYS);
+  end
+
+  function automatic row_t bank_row(set_t set, way_t way, logic half);
+    return {set, way, half};
+  endfunction
+
+  // Tree pseudo-LRU: node 0 is the root, the children of node n are 2n+1 and
+  // 2n+2, and a set bit points the victim upward. The nodes of one level are
+  // numbered by the way bits above that level.
+  function automatic plru_t plru_touch(plru_t bits, way_t way);
+    plru_t next;
+    next = bits;
+    for (int level = 0; level < WAY_W; level++) begin
+      for (int node = 0; node < (1 << level); node++) begin
+        if ((way >> (WAY_W - level)) == WAY_W'(node)) begin
+          next[(1<<level)-1+node] = ~way[WAY_W-1-level];
+        end
+      end
+    end
+    return next;
+  endfunction
+
+  // ==========================================================================
   // Reset release
   // ==========================================================================
 
@@ -62,55 +106,55 @@ module wd_dc
   // Nets
   // ==========================================================================
 
-  wd_mesi_e       [   DC_SETS-1:0][DC_WAYS-1:0] state_q;
-  plru_t          [   DC_SETS-1:0]              plru_q;
-  way_mask_t      [   DC_SETS-1:0]              pin_q;
+  wd_mesi_e       [   DC_SETS-1:0][WAYS-1:0] state_q;
+  plru_t          [   DC_SETS-1:0]           plru_q;
+  way_mask_t      [   DC_SETS-1:0]           pin_q;
 
-  logic                                         state_wr_a_valid;
-  set_t                                         state_wr_a_set;
-  way_t                                         state_wr_a_way;
-  wd_mesi_e                                     state_wr_a_state;
-  logic                                         state_wr_b_valid;
-  set_t                                         state_wr_b_set;
-  way_t                                         state_wr_b_way;
-  wd_mesi_e                                     state_wr_b_state;
-  logic                                         plru_touch_a_valid;
-  set_t                                         plru_touch_a_set;
-  way_t                                         plru_touch_a_way;
-  logic                                         plru_touch_b_valid;
-  set_t                                         plru_touch_b_set;
-  way_t                                         plru_touch_b_way;
-  logic                                         pin_set_valid;
-  set_t                                         pin_set_set;
-  way_t                                         pin_set_way;
+  logic                                      state_wr_a_valid;
+  set_t                                      state_wr_a_set;
+  way_t                                      state_wr_a_way;
+  wd_mesi_e                                  state_wr_a_state;
+  logic                                      state_wr_b_valid;
+  set_t                                      state_wr_b_set;
+  way_t                                      state_wr_b_way;
+  wd_mesi_e                                  state_wr_b_state;
+  logic                                      plru_touch_a_valid;
+  set_t                                      plru_touch_a_set;
+  way_t                                      plru_touch_a_way;
+  logic                                      plru_touch_b_valid;
+  set_t                                      plru_touch_b_set;
+  way_t                                      plru_touch_b_way;
+  logic                                      pin_set_valid;
+  set_t                                      pin_set_set;
+  way_t                                      pin_set_way;
 
-  logic                                         tag_sh_en;
-  logic                                         tag_sh_we;
-  set_t                                         tag_sh_set;
-  logic                                         tag_write;
-  tag_row_t                                     tag_write_row;
-  tag_row_t       [TAG_COPIES-1:0]              tag_rdata;
+  logic                                      tag_sh_en;
+  logic                                      tag_sh_we;
+  set_t                                      tag_sh_set;
+  logic                                      tag_write;
+  tag_row_t                                  tag_write_row;
+  tag_row_t       [TAG_COPIES-1:0]           tag_rdata;
 
-  bank_mask_t                                   bank_sh_busy;
-  bank_mask_t                                   bank_sh_en;
-  bank_mask_t                                   bank_sh_we;
-  row_t           [  DC_BANKS-1:0]              bank_sh_row;
-  xlen_t          [  DC_BANKS-1:0]              bank_sh_wdata;
-  xlen_t          [  DC_BANKS-1:0]              bank_rdata;
-  logic           [  DC_BANKS-1:0]              bank_en;
-  logic           [  DC_BANKS-1:0]              bank_we;
-  row_t           [  DC_BANKS-1:0]              bank_addr;
-  xlen_t          [  DC_BANKS-1:0]              bank_wdata;
+  bank_mask_t                                bank_sh_busy;
+  bank_mask_t                                bank_sh_en;
+  bank_mask_t                                bank_sh_we;
+  row_t           [  DC_BANKS-1:0]           bank_sh_row;
+  xlen_t          [  DC_BANKS-1:0]           bank_sh_wdata;
+  xlen_t          [  DC_BANKS-1:0]           bank_rdata;
+  logic           [  DC_BANKS-1:0]           bank_en;
+  logic           [  DC_BANKS-1:0]           bank_we;
+  row_t           [  DC_BANKS-1:0]           bank_addr;
+  xlen_t          [  DC_BANKS-1:0]           bank_wdata;
 
-  sh_op_t                                       amo_sh_op;
-  logic                                         sh_amo_op_ready;
-  sh_result_t                                   sh_amo_result;
-  logic                                         amo_sh_res_valid;
-  line_addr_t                                   amo_sh_res_line;
-  logic                                         amo_sh_lost;
-  wd_line_inval_t                               sh_amo_snoop_inv;
-  wd_line_inval_t                               sh_amo_line_change;
-  wd_line_inval_t                               sh_amo_evict;
+  sh_op_t                                    amo_sh_op;
+  logic                                      sh_amo_op_ready;
+  sh_result_t                                sh_amo_result;
+  logic                                      amo_sh_res_valid;
+  line_addr_t                                amo_sh_res_line;
+  logic                                      amo_sh_lost;
+  wd_line_inval_t                            sh_amo_snoop_inv;
+  wd_line_inval_t                            sh_amo_line_change;
+  wd_line_inval_t                            sh_amo_evict;
 
   // ==========================================================================
   // Load pipes
@@ -182,14 +226,14 @@ module wd_dc
 
     // E3 compare
     always_comb begin
-      for (int way = 0; way < DC_WAYS; way++) begin
+      for (int way = 0; way < WAYS; way++) begin
         hit_mask[way] = (state_q[set][way] != MESI_I) && (tag_rdata[pipe][way*TAG_W+:TAG_W] == tag);
       end
     end
 
     assign index_ok        = ld_e3_q[pipe].index_valid && !ld_e3_q[pipe].blocked;
     assign ld_hit_e3[pipe] = index_ok && |hit_mask;
-    assign ld_way_e3[pipe] = way_encode(hit_mask);
+    assign ld_way_e3[pipe] = WAY_W'(way_encode(DC_WAYS'(hit_mask)));
 
     // Banks of the addressed doubleword and, when the access crosses, the next
     assign dw_lo           = req.paddr[5:3];
@@ -332,7 +376,7 @@ module wd_dc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int set = 0; set < DC_SETS; set++) begin
-        for (int way = 0; way < DC_WAYS; way++) begin
+        for (int way = 0; way < WAYS; way++) begin
           state_q[set][way] <= MESI_I;
         end
       end
@@ -402,7 +446,9 @@ module wd_dc
   // Shared pipe and fills
   // ==========================================================================
 
-  wd_dc_shared u_shared (
+  wd_dc_shared #(
+      .WAYS(WAYS)
+  ) u_shared (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .live_i            (live_q),

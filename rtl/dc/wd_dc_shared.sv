@@ -5,7 +5,13 @@
 module wd_dc_shared
   import wd_pkg::*;
   import wd_dc_pkg::*;
-(
+#(
+    parameter  int unsigned WAYS      = DC_WAYS,
+    localparam int unsigned WAY_W     = $clog2(WAYS),
+    localparam int unsigned ROW_W     = SET_W + WAY_W + 1,
+    localparam int unsigned TAG_ROW_W = TAG_W * WAYS,
+    localparam int unsigned PLRU_W    = WAYS - 1
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic live_i,
@@ -40,43 +46,96 @@ module wd_dc_shared
     input  wd_miss_rsp_t mhu_dc_miss_rsp_st,
 
     // Metadata
-    input  wd_mesi_e  [DC_SETS-1:0][DC_WAYS-1:0] state_i,
-    input  plru_t     [DC_SETS-1:0]              plru_i,
-    input  way_mask_t [DC_SETS-1:0]              pin_i,
-    output logic                                 state_wr_a_valid,
-    output set_t                                 state_wr_a_set,
-    output way_t                                 state_wr_a_way,
-    output wd_mesi_e                             state_wr_a_state,
-    output logic                                 state_wr_b_valid,
-    output set_t                                 state_wr_b_set,
-    output way_t                                 state_wr_b_way,
-    output wd_mesi_e                             state_wr_b_state,
-    output logic                                 plru_touch_a_valid,
-    output set_t                                 plru_touch_a_set,
-    output way_t                                 plru_touch_a_way,
-    output logic                                 plru_touch_b_valid,
-    output set_t                                 plru_touch_b_set,
-    output way_t                                 plru_touch_b_way,
-    output logic                                 pin_set_valid,
-    output set_t                                 pin_set_set,
-    output way_t                                 pin_set_way,
+    input  wd_mesi_e [DC_SETS-1:0][  WAYS-1:0] state_i,
+    input  logic     [DC_SETS-1:0][PLRU_W-1:0] plru_i,
+    input  logic     [DC_SETS-1:0][  WAYS-1:0] pin_i,
+    output logic                               state_wr_a_valid,
+    output set_t                               state_wr_a_set,
+    output logic     [  WAY_W-1:0]             state_wr_a_way,
+    output wd_mesi_e                           state_wr_a_state,
+    output logic                               state_wr_b_valid,
+    output set_t                               state_wr_b_set,
+    output logic     [  WAY_W-1:0]             state_wr_b_way,
+    output wd_mesi_e                           state_wr_b_state,
+    output logic                               plru_touch_a_valid,
+    output set_t                               plru_touch_a_set,
+    output logic     [  WAY_W-1:0]             plru_touch_a_way,
+    output logic                               plru_touch_b_valid,
+    output set_t                               plru_touch_b_set,
+    output logic     [  WAY_W-1:0]             plru_touch_b_way,
+    output logic                               pin_set_valid,
+    output set_t                               pin_set_set,
+    output logic     [  WAY_W-1:0]             pin_set_way,
 
     // Shared tag copy and tag writes
-    output logic     tag_sh_en,
-    output logic     tag_sh_we,
-    output set_t     tag_sh_set,
-    input  tag_row_t tag_sh_rdata,
-    output logic     tag_write,
-    output tag_row_t tag_write_row,
+    output logic                 tag_sh_en,
+    output logic                 tag_sh_we,
+    output set_t                 tag_sh_set,
+    input  logic [TAG_ROW_W-1:0] tag_sh_rdata,
+    output logic                 tag_write,
+    output logic [TAG_ROW_W-1:0] tag_write_row,
 
     // Banks
-    output bank_mask_t                bank_sh_busy,
-    output bank_mask_t                bank_sh_en,
-    output bank_mask_t                bank_sh_we,
-    output row_t       [DC_BANKS-1:0] bank_sh_row,
-    output xlen_t      [DC_BANKS-1:0] bank_sh_wdata,
-    input  xlen_t      [DC_BANKS-1:0] bank_rdata
+    output bank_mask_t                           bank_sh_busy,
+    output bank_mask_t                           bank_sh_en,
+    output bank_mask_t                           bank_sh_we,
+    output logic       [DC_BANKS-1:0][ROW_W-1:0] bank_sh_row,
+    output xlen_t      [DC_BANKS-1:0]            bank_sh_wdata,
+    input  xlen_t      [DC_BANKS-1:0]            bank_rdata
 );
+
+  // ==========================================================================
+  // Way geometry
+  // ==========================================================================
+
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [WAYS-1:0] way_mask_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [TAG_ROW_W-1:0] tag_row_t;
+  typedef logic [PLRU_W-1:0] plru_t;
+
+  // Fill lookup result handed to the fill engine
+  typedef struct packed {
+    logic       valid;
+    way_t       way;
+    logic       present;
+    wd_mesi_e   victim_state;
+    line_addr_t victim_line;
+    tag_row_t   tag_row;
+  } fill_look_t;
+
+  function automatic row_t bank_row(set_t set, way_t way, logic half);
+    return {set, way, half};
+  endfunction
+
+  function automatic way_t first_way(way_mask_t mask);
+    way_t way;
+    way = '0;
+    for (int idx = WAYS - 1; idx >= 0; idx--) begin
+      if (mask[idx]) begin
+        way = WAY_W'(idx);
+      end
+    end
+    return way;
+  endfunction
+
+  // Tree pseudo-LRU walked from the root, with the node numbering of wd_dc
+  function automatic way_t plru_victim(plru_t bits);
+    way_t way;
+    way = '0;
+    for (int level = 0; level < WAY_W; level++) begin
+      for (int node = 0; node < (1 << level); node++) begin
+        if ((way >> (WAY_W - level)) == WAY_W'(node)) begin
+          way[WAY_W-1-level] = bits[(1<<level)-1+node];
+        end
+      end
+    end
+    return way;
+  endfunction
+
+  // ==========================================================================
+  // Fill states
+  // ==========================================================================
 
   typedef enum logic [2:0] {
     FILL_IDLE = 3'd0,
@@ -226,14 +285,14 @@ module wd_dc_shared
   assign s2_tag = line_tag(s2_q.line);
 
   always_comb begin
-    for (int way = 0; way < DC_WAYS; way++) begin
+    for (int way = 0; way < WAYS; way++) begin
       s2_valid_ways[way] = (state_i[s2_set][way] != MESI_I);
       s2_hit_mask[way]   = s2_valid_ways[way] && (tag_sh_rdata[way*TAG_W+:TAG_W] == s2_tag);
     end
   end
 
   assign s2_hit       = |s2_hit_mask;
-  assign s2_hit_way   = way_encode(s2_hit_mask);
+  assign s2_hit_way   = WAY_W'(way_encode(DC_WAYS'(s2_hit_mask)));
   assign s2_hit_state = s2_hit ? state_i[s2_set][s2_hit_way] : MESI_I;
   assign s2_me        = (s2_hit_state == MESI_M) || (s2_hit_state == MESI_E);
   assign s2_full      = (s2_q.byte_en == 8'hff);
