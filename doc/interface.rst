@@ -31,12 +31,22 @@ store is accepted on an issue port.
 The block has one clock, ``clk_i``, with a 2.5 ns target at the ASAP7 slow
 corner, and one active-low asynchronous reset, ``rst_ni``, which must be
 released synchronously to ``clk_i``. There is a single clock and reset domain.
+The two signals are listed below.
+
+==========  ===  =====  ==============================================================
+Signal      Dir  Width  Meaning
+==========  ===  =====  ==============================================================
+clk_i       in   1      block clock, every port is sampled on its rising edge
+rst_ni      in   1      asynchronous reset, active low, released synchronously
+==========  ===  =====  ==============================================================
 
 While ``rst_ni`` is low every ready and valid output is low and no port accepts
 a transfer. This includes the ``valid`` field of every output struct,
-``lsu_core_sfence_done`` and ``lsu_core_buserr_irq``. Inputs without a
-handshake (writeback, commit, flush, recovery, L2 responses) are ignored. Reset
-has the following effect on each unit.
+``lsu_core_sfence_done`` and ``lsu_core_buserr_irq``. Inputs that no ready
+guards (writeback, commit, flush, recovery, start grant, system state, sfence
+request, register requests and walk responses) are ignored. The value of each
+port in reset is given in section 3. Reset has the following effect on each
+unit.
 
 ===================  ==========================================================
 Unit                 State after reset
@@ -60,7 +70,10 @@ outputs are driven from reset flops and rise in the first cycle after
 is high, so an access in the first cycle after reset is legal and completes
 normally. Because no state survives reset, the L2 must treat a reset of the
 block as the loss of every line it holds, and the core must not reset the
-block while it expects a result.
+block while it expects a result. The L2 and the walker must also drop every
+transaction they have open with the block when it is reset. No response or
+walk response to a request made before the reset, and no snoop offered before
+it, is offered after it.
 
 2.2 Build options
 -----------------
@@ -86,6 +99,38 @@ All ports are synchronous to ``clk_i``. Port types are the packed structs of
 A valid, once raised, must be held with stable content until the transfer.
 Ports without a ready are always accepted.
 
+The handshake of each port and its value while ``rst_ni`` is low are listed
+below. Data fields not named in the last column carry no meaning in reset.
+
+===============================================  ======================================  ==========================
+Ports                                            Handshake                               In reset
+===============================================  ======================================  ==========================
+core_lsu_dec_valid_d, lsu_core_dec_ready_d       valid and ready                         ready low
+core_lsu_dec_uop_d                               qualified by the decode transfer        ignored
+lsu_core_alloc_d                                 meaningful only in a decode transfer    no meaning, ready is low
+lsu_core_elim_t2, lsu_core_claim_d4              ``valid`` field, no ready               ``valid`` low
+core_lsu_ld_issue, lsu_core_ld_issue_ready       ``valid`` field and ready, per pipe     ready low
+core_lsu_st_issue, lsu_core_st_issue_ready       ``valid`` field and ready               ready low
+lsu_core_result, lsu_core_st_done                ``valid`` field, no ready               ``valid`` low
+core_lsu_wb, core_lsu_recover, core_lsu_flush    ``valid`` field, no ready               ignored
+core_lsu_commit                                  counts sampled every cycle              ignored
+lsu_core_replay                                  level, shown every cycle                ``valid`` low
+lsu_core_start_req, core_lsu_start_grant         request held until a one-cycle grant    request low, grant ignored
+core_lsu_sys                                     level, sampled every cycle              ignored
+core_lsu_sfence, lsu_core_sfence_done            request held until the cycle after      done low, request ignored
+                                                 a one-cycle done
+core_lsu_reg_req                                 ``valid`` field, no ready               ignored
+lsu_core_reg_rsp                                 ``valid`` the cycle after a read        ``valid`` low
+lsu_core_buserr_irq                              level                                   low
+lsu_ptw_req, ptw_lsu_req_ready                   ``valid`` field and ready               ``valid`` low
+ptw_lsu_rsp                                      ``valid`` for one cycle, no ready       ignored
+lsu_l2_req, l2_lsu_req_ready                     ``valid`` field and ready               ``valid`` low
+l2_lsu_snp, lsu_l2_snp_ready                     ``valid`` field and ready               ready low
+lsu_l2_srsp, l2_lsu_srsp_ready                   ``valid`` field and ready               ``valid`` low
+l2_lsu_rsp, lsu_l2_rsp_ready                     ``valid`` field and ready               ready low
+lsu_l2_ack, l2_lsu_ack_ready                     ``valid`` field and ready               ``valid`` low
+===============================================  ======================================  ==========================
+
 3.1 Decode and allocation
 -------------------------
 
@@ -100,25 +145,28 @@ core_lsu_dec_uop_d[4]    in   wd_dec_uop_t  slots in program order, slot 0 oldes
 lsu_core_alloc_d[4]      out  wd_alloc_t    LQ and SQ index of each slot, valid in D
 =======================  ===  ============  ================================================
 
-The fields of ``wd_dec_uop_t`` are listed below.
+The fields of ``wd_dec_uop_t`` are listed below, in the order of the struct
+(section 3.10).
 
-============  ===================================================================
-Field         Meaning
-============  ===================================================================
-valid         the slot holds a uop, valid slots are contiguous from slot 0
-op            class of the uop, section 4.1
-branch        the uop takes a checkpoint (``ckpt_id``)
-ckpt_id       checkpoint the branch writes (0 to 23), free among live checkpoints
-rd rs1 rs2    integer register numbers (rd of an FP load is ignored)
-imm           sign-extended immediate: the I or S immediate, or the U immediate
-              already shifted (lui, auipc)
-pc            the uop's PC
-rob_tag       ROB tag, 8 bits, unique among uncommitted uops
-size          access size of a memory uop
-mem_unsigned  zero-extend the loaded value
-fp            FP load or store: rd or the store data is an FP register
-amo_op aq rl  AMO function and ordering bits
-============  ===================================================================
+============  =====  ==============================================================
+Field         Width  Meaning
+============  =====  ==============================================================
+valid         1      the slot holds a uop, valid slots are contiguous from slot 0
+op            5      class of the uop (``wd_op_e``), section 4.1
+branch        1      the uop takes a checkpoint (``ckpt_id``)
+ckpt_id       5      checkpoint the branch writes (0 to 23), free among live
+                     checkpoints
+rd rs1 rs2    5      integer register numbers (rd of an FP load is ignored)
+imm           32     sign-extended immediate: the I or S immediate, or the U
+                     immediate already shifted (lui, auipc), zero for AMO, LR and SC
+pc            64     the uop's PC
+rob_tag       8      ROB tag, unique among uncommitted uops
+size          2      access size of a memory uop (``wd_size_e``)
+mem_unsigned  1      zero-extend the loaded value
+fp            1      FP load or store: rd or the store data is an FP register
+amo_op        4      AMO function (``wd_amo_e``)
+aq rl         1      ordering bits of an AMO, LR or SC
+============  =====  ==============================================================
 
 ``lsu_core_dec_ready_d`` is low when the group's loads do not fit in the load
 queue or its store-queue uops (stores, AMOs, LR, SC, fences) do not fit in the
@@ -150,12 +198,13 @@ lsu_core_claim_d4[4]  out  wd_claim_t  cycle D+4: for each load of the group, wh
 ====================  ===  ==========  ===========================================================
 
 An eliminated uop is written by the core with the given value and is never
-executed. No uop is eliminated while ``CTRL.ELIM_EN`` is clear. An elimination
-or claim that names a uop squashed in the same cycle is ignored by the core. In
-the reduced tracking build an addi whose rd is not tracked may still be
-eliminated. A claimed load is never scheduled by the core, and its result
-arrives on a result port. An unclaimed load is issued by the core on a load
-issue port.
+executed. No uop is eliminated while ``CTRL.ELIM_EN`` is clear, and a uop
+whose rd is x0 is never eliminated. An elimination or claim that names a uop
+squashed in the same cycle is ignored by the core. In the reduced tracking
+build a trackable uop (section 4.1) whose rd is not tracked may still be
+eliminated when its result is known. A claimed load is never scheduled by the
+core, and its result arrives on a result port. An unclaimed load is issued by
+the core on a load issue port.
 
 3.3 Issue
 ---------
@@ -176,7 +225,9 @@ The store port carries every store-queue uop that has an address (stores,
 AMOs, LR, SC), each once, with rs2 data (zero for LR). Fences are never issued.
 A load port's ready is low in a cycle in which the load queue reissues a
 waiting load on that pipe. The core may drop an issue valid, without a
-transfer, for a uop squashed in that cycle.
+transfer, for a uop squashed in that cycle. A uop that is offered and
+accepted in the cycle it is squashed is discarded with the rest of the
+squashed path.
 
 3.4 Results and store completion
 --------------------------------
@@ -330,6 +381,10 @@ that started before the flush is not installed. Early issue and early store
 resolution are held off from the decode of an ``OP_TLBSYS`` uop until done, or
 until that uop is squashed.
 
+Accesses are translated when ``satp`` selects Sv39 or Sv48 and the effective
+privilege is U or S. In Bare mode, and with effective privilege M, the
+physical address is the virtual address and no walk is requested.
+
 3.8 Page walk
 -------------
 
@@ -343,7 +398,10 @@ ptw_lsu_req_ready   in   logic         walker accepts
 ptw_lsu_rsp         in   wd_ptw_rsp_t  leaf PTE and level, or page or access fault
 ==================  ===  ============  ====================================================
 
-At most one walk is outstanding. The walker reads memory through its own path,
+At most one walk is outstanding, and the walker gives exactly one response for
+each request it accepts. A walk is never cancelled. When the load that needed
+it is squashed, or the DTLB is flushed while it is in flight, the response is
+still taken. The walker reads memory through its own path,
 so it never sees the store queue or the commit buffer, and section 3.7 makes the
 sfence.vma wait for both.
 
@@ -590,7 +648,8 @@ Event                      Result
 copy or addi of KNOWN v    rd KNOWN v+imm, and the uop is eliminated at D+2
 copy or addi of PENDING    rd PENDING(t, d+imm)
 copy or addi of UNKNOWN    rd PENDING(own tag, 0), so its own writeback teaches rd
-lui, auipc                 rd KNOWN
+lui, auipc                 rd KNOWN, and the uop is eliminated at D+2
+and with x0                rd KNOWN zero, and the uop is eliminated at D+2
 other write of rd          rd PENDING(own tag, 0)
 learn (t, v)               every register PENDING(t, d) becomes KNOWN v+d
 full flush                 sp, s0, gp, tp KNOWN from the flush; others UNKNOWN
@@ -716,7 +775,10 @@ reissued by the LSU, which then holds that port's ready low for one cycle.
 
 Each byte of a load takes the youngest older store in the store queue or the
 commit buffer that writes it, and the cache supplies the rest. A load that
-needs a byte of a store whose data has not arrived waits for it. Misaligned
+needs a byte of a store whose data has not arrived waits for it. The data of
+an AMO or SC is the value it writes to memory, so a load that overlaps an
+older AMO or SC waits until the atomic has completed and then reads what it
+left (an SC that fails writes nothing). An LR writes no byte. Misaligned
 loads and stores are done in hardware. A load that crosses a line is split and
 merged, and a part in another page is translated separately. Misaligned AMO,
 LR and SC raise an address-misaligned exception.
@@ -768,7 +830,9 @@ AMOs, LR, SC and non-cacheable accesses start only when the uop is the oldest
 uncommitted one, every older store has left the store queue and the commit
 buffer and has been written to a cache, and the core has granted the start
 (section 3.6). AMOs run in the data cache with the line held in M. The LR
-reservation is kept by physical address in the data cache. It is cleared by
+reservation is kept by physical address in the data cache and covers the
+64-byte line of the LR. A later LR replaces it, and an SC succeeds only when
+the reservation is set and the SC is to the reserved line. It is cleared by
 SC, by a snoop invalidation of its line, by an eviction of its line to the
 L2 and by an atomic whose fill returns an L2 error (section 7). Migration of
 the line between the two caches does not clear it, so an LR/SC loop whose
@@ -826,6 +890,11 @@ LR and invalidation of its line in one       the reservation is not set
 cycle
 atomic and snoop or eviction between its     the atomic's write is dropped and the atomic starts
 read and its write                           again
+LR and a reservation already set             the LR's line replaces the reservation
+sfence.vma or satp write and a walk in       the walk's response is taken and its entry is not
+flight                                       installed (sections 3.7 and 3.8)
+issue transfer and squash of its uop in one  the uop is discarded with the squashed path (section 3.3)
+cycle
 ===========================================  ===========================================================
 
 7. L2 protocol
@@ -888,8 +957,9 @@ GetS of the line is legal.
 
 Page faults and access faults are returned with their cause and tval on the
 result or store-completion port, and the core traps at commit. A PTE whose PPN
-does not fit in 44 bits, an L2 error on the fill of a load or an atomic and an
-AMO to non-cacheable memory raise an access fault. The cause of an access
+does not fit in 44 bits, an L2 error on the fill of a load or an atomic, an
+error response to a non-cacheable read or write, and the non-cacheable
+accesses named in section 3.4 raise an access fault. The cause of an access
 fault depends on the uop, as listed below, and tval is always the virtual
 address of the access.
 
@@ -901,25 +971,31 @@ store, AMO, SC      7      store/AMO access fault
 ==================  =====  ======================
 
 The DTLB never sets A or D: A clear, or D clear on a store, raises a page
-fault. Translation faults never reach a claimed load, because a load that
-would fault is dropped to the normal path.
+fault. Under Sv39 a virtual address whose bits 63:39 are not all equal to bit
+38 raises a page fault, and so does one under Sv48 whose bits 63:48 are not
+all equal to bit 47. The walk request carries only VA bits 47:12, so the fault
+on bits 63:48 is raised by the block and not by the walker. Translation faults
+never reach a claimed load, because a load that would fault is dropped to the
+normal path.
 
 9. Registers
 ============
 
 The registers are 64 bits wide at 8-byte offsets and are read and written
 through ``core_lsu_reg_req``. A read returns its data on ``lsu_core_reg_rsp`` in
-the next cycle. Writes to read-only registers and to undefined offsets are
-ignored, and undefined offsets read as zero. A write takes effect in the next
-cycle, so a read in that cycle returns the written value. The table is
-generated from the register list with the register header and the register
-constants.
+the next cycle, and a write gives no response. Writes to read-only registers
+and to undefined offsets are ignored, and undefined offsets read as zero. A
+write takes effect in the next cycle, so a read in that cycle returns the
+written value. The table is generated from the register list with the
+register header and the register constants.
 
 .. include:: registers.rst
 
 The counters count loads at T2 by cause of resolution, and resolved loads at D+4
 by cause of claim or drop. They wrap at 2^64 and are cleared by reset and by
-writing 1 to ``CTRL.CNT_CLEAR``.
+writing 1 to ``CTRL.CNT_CLEAR``. A write of ``CTRL`` with ``CNT_CLEAR`` set
+also writes the other ``CTRL`` fields. A read has no side effect on any
+register.
 
 ``CONFIG`` has no reset value because it reads the build options of the
 instance. ``lsu_core_buserr_irq`` is high while ``BUSERR_STATUS.PENDING`` and
