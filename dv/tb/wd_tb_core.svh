@@ -106,6 +106,7 @@ class wd_tb_core;
   logic [63:0]     reg_read_data;
   bit              reg_read_done;
   wd_reg_req_t     reg_request;
+  bit              reg_read_sampled;
 
   // CTRL writes, each in force from the cycle after its request
   longint          ctrl_from[$];
@@ -211,6 +212,7 @@ class wd_tb_core;
     flush_log.delete();
     tracker.reset();
     reg_read_pending = 0;
+    reg_read_sampled = 0;
     reg_request = '0;
     ctrl_from.delete();
     ctrl_early.delete();
@@ -1250,6 +1252,12 @@ class wd_tb_core;
       reg_read_done = 1;
       reg_read_pending = 0;
     end
+
+    // Read data in exactly the cycle after each read, and never after a write
+    if (vif.lsu_core_reg_rsp.valid !== reg_read_sampled)
+      log.error("regs", $sformatf("register response valid %0d, read in the cycle before %0d",
+                                  vif.lsu_core_reg_rsp.valid, reg_read_sampled));
+    reg_read_sampled = vif.core_lsu_reg_req.valid && !vif.core_lsu_reg_req.write;
 
     model_step(cycle);
     by_cycle.delete(cycle - 40);

@@ -84,6 +84,7 @@ class wd_tb_env;
     if (vif.lsu_core_start_req.valid) high = {high, " start_req"};
     if (vif.lsu_core_sfence_done) high = {high, " sfence_done"};
     if (vif.lsu_core_reg_rsp.valid) high = {high, " reg_rsp"};
+    if (vif.lsu_core_buserr_irq) high = {high, " buserr_irq"};
     if (vif.lsu_ptw_req.valid) high = {high, " ptw_req"};
     if (vif.lsu_l2_req.valid) high = {high, " l2_req"};
     if (vif.lsu_l2_snp_ready) high = {high, " l2_snp_ready"};
