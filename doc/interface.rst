@@ -986,7 +986,10 @@ through ``core_lsu_reg_req``. A read returns its data on ``lsu_core_reg_rsp`` in
 the next cycle, and a write gives no response. Writes to read-only registers
 and to undefined offsets are ignored, and undefined offsets read as zero. A
 write takes effect in the next cycle, so a read in that cycle returns the
-written value. The table is generated from the register list with the
+written value. Bits that the table does not define read as zero and are
+ignored on a write. A read returns the register as it stood at the start of
+the request cycle, so a counter event or a bus error of that cycle is seen
+only by a later read. The table is generated from the register list with the
 register header and the register constants.
 
 .. include:: registers.rst
