@@ -253,7 +253,9 @@ performed early is replayed by a snoop until it commits.
 AMOs, LR and SC return their rd value in ``data`` with ``has_data`` set (SC
 returns 0 on success and 1 on failure). A store to non-cacheable memory that is
 not naturally aligned, and an AMO or SC to non-cacheable memory, raise a store
-access fault, and an LR to non-cacheable memory a load access fault. Results have no ready. A result is
+access fault, and an LR to non-cacheable memory a load access fault. A load
+from non-cacheable memory that crosses a line also raises a load access fault,
+because device memory is never read in two parts. Results have no ready. A result is
 never given for a uop in or after the cycle in which it is squashed.
 
 3.5 Writeback, commit, recovery and flush
