@@ -425,6 +425,12 @@ coherence request for a line whose fill is accepted and not done, sends fills
 only in a state other than I, and refills a present line only while it is in
 S, which rewrites the line in place with no victim.
 
+The number of sets is the parameter ``SETS`` of ``wd_sc``, 32 at the block.
+The unit alone can be built with any power of two from 2 to 32 sets for
+layout at reduced size. Set, row and tag widths follow the set count, and the
+ports, the four ways and the coherence and migration behaviour are the same
+at every size.
+
 4.4 Data cache
 --------------
 

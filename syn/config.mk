@@ -44,16 +44,20 @@ endif
 #   wd_sq        27,657     198,491
 #   wd_mhu       33,009     185,569
 #   wd_eau       30,516      84,933
+#   wd_sc        27,496      68,267
 #   wd_dtlb      29,996      55,639
 #
 # The tracker keeps sp and s0, one checkpoint, two decode slots and the first
 # three learn ports. The load queue is at its smallest build. The miss
-# handling unit has 40,912 cells with two MSHRs, so it keeps one.
+# handling unit has 40,912 cells with two MSHRs, so it keeps one. The stack
+# cache keeps its four ways and both read ports with 8 of its 32 sets, and
+# its data banks move to the 64-row register file.
 WD_REDUCED_wd_rvt        ?= TRACK_ALL_GPRS 0 NUM_CKPT 1 DECODE_SLOTS 2 LEARN_PORTS 3
 WD_REDUCED_wd_lq         ?= ENTRIES 8
 WD_REDUCED_wd_sq         ?= ENTRIES 4 CB_DEPTH 1
 WD_REDUCED_wd_mhu        ?= MSHR_DEPTH 1 WB_DEPTH 2
 WD_REDUCED_wd_eau        ?= UTLB_DEPTH 4 EIQ_DEPTH 8 FED_DEPTH 8
+WD_REDUCED_wd_sc         ?= SETS 8
 WD_REDUCED_wd_dtlb       ?= ENTRIES 24
 
 ifeq ($(WD_REDUCED),1)
@@ -92,7 +96,8 @@ export CORNERS            = WC BC
 # RAM macros
 # ----------------------------------------------------------------------------
 
-WD_MACROS                 = fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
+WD_MACROS                 = fakeram_256x64 fakeram7_64x256 fakeregfile_128x64 \
+                            fakeregfile_64x64
 export ADDITIONAL_LEFS    = $(foreach m,$(WD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS    = $(foreach m,$(WD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -23,9 +23,9 @@ export NUM_CORES=${NUM_CORES:-3}
 
 # Units laid out one by one, since the full block is far past 40,000 cells.
 # A unit past 40,000 cells is laid out at the reduced size that syn/config.mk
-# gives it. The largest timing risk goes first. The stack cache and the data
-# cache have no reduced size yet and are left out.
-PNR_UNITS=(wd_rvt wd_lq wd_sq wd_mhu wd_eau wd_dtlb wd_regs)
+# gives it. The largest timing risk goes first. The data cache has no reduced
+# size yet and is left out.
+PNR_UNITS=(wd_rvt wd_lq wd_sq wd_mhu wd_eau wd_dtlb wd_sc wd_regs)
 
 # ----------------------------------------------------------------------------
 # Snapshot

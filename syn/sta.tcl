@@ -5,7 +5,7 @@
 set top      $::env(WD_TOP)
 set netlist  $::env(WD_NETLIST)
 set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-set macros   {fakeram_256x64 fakeram7_64x256 fakeregfile_128x64}
+set macros   {fakeram_256x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64}
 set corners  {WC SS BC FF}
 
 # Same library versions as the platform configuration

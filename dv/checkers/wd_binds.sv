@@ -25,7 +25,9 @@ module wd_binds;
   bind wd_cb wd_cb_checker #(
     .CB_DEPTH (CB_DEPTH)
   ) u_checker (.*);
-  bind wd_sc wd_sc_checker u_checker (.*);
+  bind wd_sc wd_sc_checker #(
+    .SETS (SETS)
+  ) u_checker (.*);
   bind wd_dc wd_dc_checker u_checker (.*);
   bind wd_dtlb wd_dtlb_checker u_checker (.*);
   bind wd_mhu wd_mhu_checker #(

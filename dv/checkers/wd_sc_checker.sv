@@ -7,7 +7,9 @@
 module wd_sc_checker
   import wd_pkg::*;
   import wd_sc_pkg::*;
-(
+#(
+    parameter int unsigned SETS = SC_SETS
+) (
     // The checker looks at some fields of each port only
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk_i,
@@ -33,28 +35,41 @@ module wd_sc_checker
     input wd_victim_t                           sc_mhu_victim,
 
     // Internal
-    input sc_tag_t       [     SC_SETS-1:0][SC_WAYS-1:0] tags_all_tag,
-    input wd_mesi_e      [     SC_SETS-1:0][SC_WAYS-1:0] tags_all_state,
-    input line_addr_t    [NUM_SC_PORTS-1:0]              port_lookup_line,
-    input sc_lookup_t    [NUM_SC_PORTS-1:0]              port_lookup,
-    input sc_banks_t     [NUM_SC_PORTS-1:0]              port_data_banks,
-    input line_addr_t                                    maint_lookup_line,
-    input sc_lookup_t                                    maint_lookup,
-    input sc_state_upd_t                                 coh_tags_upd,
-    input sc_state_upd_t                                 fill_tags_inv,
-    input sc_install_t                                   fill_tags_install,
-    input sc_steal_t                                     coh_top_steal,
-    input logic                                          fill_all_busy,
-    input line_addr_t                                    fill_all_line
+    input sc_types#(SETS)::sc_tag_t       [        SETS-1:0][SC_WAYS-1:0] tags_all_tag,
+    input wd_mesi_e                       [        SETS-1:0][SC_WAYS-1:0] tags_all_state,
+    input line_addr_t                     [NUM_SC_PORTS-1:0]              port_lookup_line,
+    input sc_lookup_t                     [NUM_SC_PORTS-1:0]              port_lookup,
+    input sc_banks_t                      [NUM_SC_PORTS-1:0]              port_data_banks,
+    input line_addr_t                                                     maint_lookup_line,
+    input sc_lookup_t                                                     maint_lookup,
+    input sc_types#(SETS)::sc_state_upd_t                                 coh_tags_upd,
+    input sc_types#(SETS)::sc_state_upd_t                                 fill_tags_inv,
+    input sc_types#(SETS)::sc_install_t                                   fill_tags_install,
+    input sc_types#(SETS)::sc_steal_t                                     coh_top_steal,
+    input logic                                                           fill_all_busy,
+    input line_addr_t                                                     fill_all_line
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Properties named env_ check what the stack cache requires of its
   // requesters; those named a_ check the stack cache itself.
 
+  localparam int unsigned SET_W = $clog2(SETS);
+
+  typedef sc_types#(SETS)::sc_set_t sc_set_t;
+  typedef sc_types#(SETS)::sc_tag_t sc_tag_t;
+
   // ==========================================================================
   // Reference tag compare
   // ==========================================================================
+
+  function automatic sc_set_t sc_line_set(line_addr_t line);
+    return line[SET_W-1:0];
+  endfunction
+
+  function automatic sc_tag_t sc_line_tag(line_addr_t line);
+    return line[LINE_ADDR_W-1:SET_W];
+  endfunction
 
   function automatic sc_ways_t ref_hit_ways(line_addr_t line);
     sc_ways_t ways;
@@ -92,7 +107,7 @@ module wd_sc_checker
   // Tag array invariants
   // ==========================================================================
 
-  for (genvar set = 0; set < SC_SETS; set++) begin : g_set
+  for (genvar set = 0; set < SETS; set++) begin : g_set
     for (genvar way_a = 0; way_a < SC_WAYS; way_a++) begin : g_way_a
       for (genvar way_b = way_a + 1; way_b < SC_WAYS; way_b++) begin : g_way_b
         a_unique_tag :

@@ -5,7 +5,9 @@
 module wd_sc
   import wd_pkg::*;
   import wd_sc_pkg::*;
-(
+#(
+    parameter int unsigned SETS = SC_SETS
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -38,13 +40,31 @@ module wd_sc
 );
 
   // ==========================================================================
+  // Geometry
+  // ==========================================================================
+
+  if ((SETS < 2) || (SETS > SC_SETS) || ((SETS & (SETS - 1)) != 0)) begin : g_size_check
+    $error("wd_sc: SETS must be a power of two from 2 to %0d", SC_SETS);
+  end
+
+  typedef sc_types#(SETS)::sc_set_t sc_set_t;
+  typedef sc_types#(SETS)::sc_row_t sc_row_t;
+  typedef sc_types#(SETS)::sc_tag_t sc_tag_t;
+  typedef sc_types#(SETS)::sc_state_upd_t sc_state_upd_t;
+  typedef sc_types#(SETS)::sc_install_t sc_install_t;
+  typedef sc_types#(SETS)::sc_touch_t sc_touch_t;
+  typedef sc_types#(SETS)::sc_victim_t sc_victim_t;
+  typedef sc_types#(SETS)::sc_steal_t sc_steal_t;
+  typedef sc_types#(SETS)::sc_word_wr_t sc_word_wr_t;
+
+  // ==========================================================================
   // Nets
   // ==========================================================================
 
   logic                                           active_q;
 
-  sc_tag_t       [     SC_SETS-1:0][ SC_WAYS-1:0] tags_all_tag;
-  wd_mesi_e      [     SC_SETS-1:0][ SC_WAYS-1:0] tags_all_state;
+  sc_tag_t       [        SETS-1:0][ SC_WAYS-1:0] tags_all_tag;
+  wd_mesi_e      [        SETS-1:0][ SC_WAYS-1:0] tags_all_state;
   sc_touch_t     [  SC_TOUCHES-1:0]               all_tags_touch;
   sc_touch_t                                      fill_tags_touch;
   sc_state_upd_t                                  coh_tags_upd;
@@ -112,7 +132,9 @@ module wd_sc
   // Tags, state and recency
   // ==========================================================================
 
-  wd_sc_tags u_tags (
+  wd_sc_tags #(
+      .SETS(SETS)
+  ) u_tags (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .coh_tags_upd        (coh_tags_upd),
@@ -132,14 +154,18 @@ module wd_sc
   // ==========================================================================
 
   for (genvar port = 0; port < NUM_SC_PORTS; port++) begin : g_port
-    wd_sc_lookup u_lookup (
+    wd_sc_lookup #(
+        .SETS(SETS)
+    ) u_lookup (
         .req_lookup_line  (port_lookup_line[port]),
         .tags_lookup_tag  (tags_all_tag),
         .tags_lookup_state(tags_all_state),
         .lookup_req_result(port_lookup[port])
     );
 
-    wd_sc_rd u_rd (
+    wd_sc_rd #(
+        .SETS(SETS)
+    ) u_rd (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .eau_rd_req        (eau_sc_rd_req[port]),
@@ -178,14 +204,18 @@ module wd_sc
     end
   end
 
-  wd_sc_lookup u_maint_lookup (
+  wd_sc_lookup #(
+      .SETS(SETS)
+  ) u_maint_lookup (
       .req_lookup_line  (maint_lookup_line),
       .tags_lookup_tag  (tags_all_tag),
       .tags_lookup_state(tags_all_state),
       .lookup_req_result(maint_lookup)
   );
 
-  wd_sc_coh u_coh (
+  wd_sc_coh #(
+      .SETS(SETS)
+  ) u_coh (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .top_coh_active   (active_q),
@@ -200,7 +230,9 @@ module wd_sc
       .coh_tags_upd     (coh_tags_upd)
   );
 
-  wd_sc_fill u_fill (
+  wd_sc_fill #(
+      .SETS(SETS)
+  ) u_fill (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .top_fill_active     (active_q),
@@ -226,7 +258,9 @@ module wd_sc
       .fill_tags_touch     (fill_tags_touch)
   );
 
-  wd_sc_wr u_wr (
+  wd_sc_wr #(
+      .SETS(SETS)
+  ) u_wr (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .top_wr_active   (active_q),
@@ -343,7 +377,9 @@ module wd_sc
 
   assign top_data_wr_row = fill_data_valid ? fill_data_row : wr_data_word.row;
 
-  wd_sc_data u_data (
+  wd_sc_data #(
+      .SETS(SETS)
+  ) u_data (
       .clk_i           (clk_i),
       .top_data_rd_en  (top_data_rd_en),
       .top_data_rd_row (top_data_rd_row),

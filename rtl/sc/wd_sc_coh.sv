@@ -5,7 +5,9 @@
 module wd_sc_coh
   import wd_pkg::*;
   import wd_sc_pkg::*;
-(
+#(
+    parameter int unsigned SETS = SC_SETS
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic top_coh_active,
@@ -24,10 +26,12 @@ module wd_sc_coh
     input  sc_lookup_t lookup_coh_result,
 
     // Line read and state change
-    output sc_steal_t                    coh_top_steal,
-    input  xlen_t         [SC_BANKS-1:0] top_coh_word,
-    output sc_state_upd_t                coh_tags_upd
+    output sc_types#(SETS)::sc_steal_t                    coh_top_steal,
+    input  xlen_t                          [SC_BANKS-1:0] top_coh_word,
+    output sc_types#(SETS)::sc_state_upd_t                coh_tags_upd
 );
+
+  localparam int unsigned SET_W = $clog2(SETS);
 
   line_addr_t line_q;
   logic       read_q;
@@ -85,11 +89,11 @@ module wd_sc_coh
   // The banks are taken in every lookup cycle, hit or not, so that the
   // conflict seen by a read port never waits for this compare.
   assign coh_top_steal.valid = lookup_valid_q;
-  assign coh_top_steal.row = sc_make_row(sc_line_set(line_q), lookup_coh_result.way);
+  assign coh_top_steal.row = {line_q[SET_W-1:0], lookup_coh_result.way};
   assign coh_top_steal.banks = '1;
 
   assign coh_tags_upd.valid = lookup_valid_q && lookup_coh_result.hit && (inv_q || down_q);
-  assign coh_tags_upd.set = sc_line_set(line_q);
+  assign coh_tags_upd.set = line_q[SET_W-1:0];
   assign coh_tags_upd.way = lookup_coh_result.way;
   assign coh_tags_upd.state = inv_q ? MESI_I : MESI_S;
 

@@ -5,24 +5,28 @@
 module wd_sc_data
   import wd_pkg::*;
   import wd_sc_pkg::*;
-(
+#(
+    parameter int unsigned SETS = SC_SETS
+) (
     input logic clk_i,
 
     // Reads, one row per bank of each copy
-    input  logic    [SC_COPIES-1:0][SC_BANKS-1:0] top_data_rd_en,
-    input  sc_row_t [SC_COPIES-1:0][SC_BANKS-1:0] top_data_rd_row,
-    output xlen_t   [SC_COPIES-1:0][SC_BANKS-1:0] data_top_rd_word,
+    input  logic                     [SC_COPIES-1:0][SC_BANKS-1:0] top_data_rd_en,
+    input  sc_types#(SETS)::sc_row_t [SC_COPIES-1:0][SC_BANKS-1:0] top_data_rd_row,
+    output xlen_t                    [SC_COPIES-1:0][SC_BANKS-1:0] data_top_rd_word,
 
     // Writes, one row into both copies
-    input logic    [SC_BANKS-1:0] top_data_wr_en,
-    input sc_row_t                top_data_wr_row,
-    input xlen_t   [SC_BANKS-1:0] top_data_wr_word
+    input logic                     [SC_BANKS-1:0] top_data_wr_en,
+    input sc_types#(SETS)::sc_row_t                top_data_wr_row,
+    input xlen_t                    [SC_BANKS-1:0] top_data_wr_word
 );
+
+  localparam int unsigned ROWS = SETS * SC_WAYS;
 
   for (genvar copy = 0; copy < SC_COPIES; copy++) begin : g_copy
     for (genvar bank = 0; bank < SC_BANKS; bank++) begin : g_bank
       wd_ram_1r1w #(
-          .DEPTH(SC_ROWS),
+          .DEPTH(ROWS),
           .WIDTH(XLEN)
       ) u_ram (
           .clk_i    (clk_i),

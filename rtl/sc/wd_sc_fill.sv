@@ -5,7 +5,9 @@
 module wd_sc_fill
   import wd_pkg::*;
   import wd_sc_pkg::*;
-(
+#(
+    parameter int unsigned SETS = SC_SETS
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic top_fill_active,
@@ -28,21 +30,25 @@ module wd_sc_fill
     /* verilator lint_off UNUSEDSIGNAL */
     input  sc_lookup_t lookup_fill_result,
     /* verilator lint_on UNUSEDSIGNAL */
-    output sc_set_t    fill_tags_victim_set,
-    input  sc_victim_t tags_fill_victim,
+    output sc_types#(SETS)::sc_set_t    fill_tags_victim_set,
+    input  sc_types#(SETS)::sc_victim_t tags_fill_victim,
 
     // Victim read
-    output sc_steal_t                fill_top_steal,
-    input  xlen_t     [SC_BANKS-1:0] top_fill_word,
+    output sc_types#(SETS)::sc_steal_t                fill_top_steal,
+    input  xlen_t                      [SC_BANKS-1:0] top_fill_word,
 
     // Line write, state and recency
-    output logic          fill_data_valid,
-    output sc_row_t       fill_data_row,
-    output line_data_t    fill_data_line,
-    output sc_state_upd_t fill_tags_inv,
-    output sc_install_t   fill_tags_install,
-    output sc_touch_t     fill_tags_touch
+    output logic                           fill_data_valid,
+    output sc_types#(SETS)::sc_row_t       fill_data_row,
+    output line_data_t                     fill_data_line,
+    output sc_types#(SETS)::sc_state_upd_t fill_tags_inv,
+    output sc_types#(SETS)::sc_install_t   fill_tags_install,
+    output sc_types#(SETS)::sc_touch_t     fill_tags_touch
 );
+
+  localparam int unsigned SET_W = $clog2(SETS);
+
+  typedef sc_types#(SETS)::sc_set_t sc_set_t;
 
   typedef enum logic {
     FILL_VICTIM = 1'b0,
@@ -69,7 +75,7 @@ module wd_sc_fill
   sc_way_t     way;
   logic        victim_valid;
 
-  assign set = sc_line_set(line_q);
+  assign set = line_q[SET_W-1:0];
 
   // ==========================================================================
   // Acceptance
@@ -136,7 +142,7 @@ module wd_sc_fill
   // The banks are taken in every pick cycle, victim or not, to keep the
   // compare off the read ports' conflict path.
   assign fill_top_steal.valid = pick;
-  assign fill_top_steal.row   = sc_make_row(set, way);
+  assign fill_top_steal.row   = {set, way};
   assign fill_top_steal.banks = '1;
 
   assign fill_tags_inv.valid  = pick && victim_valid;
@@ -165,13 +171,13 @@ module wd_sc_fill
   // ==========================================================================
 
   assign fill_data_valid = write;
-  assign fill_data_row = sc_make_row(set, way_q);
+  assign fill_data_row = {set, way_q};
   assign fill_data_line = data_q;
 
   assign fill_tags_install.valid = write;
   assign fill_tags_install.set = set;
   assign fill_tags_install.way = way_q;
-  assign fill_tags_install.tag = sc_line_tag(line_q);
+  assign fill_tags_install.tag = line_q[LINE_ADDR_W-1:SET_W];
   assign fill_tags_install.state = state_q;
 
   assign fill_tags_touch.valid = write;

@@ -5,20 +5,27 @@
 module wd_sc_lookup
   import wd_pkg::*;
   import wd_sc_pkg::*;
-(
-    input  line_addr_t                            req_lookup_line,
-    input  sc_tag_t    [SC_SETS-1:0][SC_WAYS-1:0] tags_lookup_tag,
-    input  wd_mesi_e   [SC_SETS-1:0][SC_WAYS-1:0] tags_lookup_state,
-    output sc_lookup_t                            lookup_req_result
+#(
+    parameter int unsigned SETS = SC_SETS
+) (
+    input  line_addr_t                                       req_lookup_line,
+    input  sc_types#(SETS)::sc_tag_t [SETS-1:0][SC_WAYS-1:0] tags_lookup_tag,
+    input  wd_mesi_e                 [SETS-1:0][SC_WAYS-1:0] tags_lookup_state,
+    output sc_lookup_t                                       lookup_req_result
 );
+
+  localparam int unsigned SET_W = $clog2(SETS);
+
+  typedef sc_types#(SETS)::sc_set_t sc_set_t;
+  typedef sc_types#(SETS)::sc_tag_t sc_tag_t;
 
   sc_set_t  set;
   sc_tag_t  tag;
   sc_ways_t hit_ways;
   wd_mesi_e state;
 
-  assign set = sc_line_set(req_lookup_line);
-  assign tag = sc_line_tag(req_lookup_line);
+  assign set = req_lookup_line[SET_W-1:0];
+  assign tag = req_lookup_line[LINE_ADDR_W-1:SET_W];
 
   // Way compare
   always_comb begin

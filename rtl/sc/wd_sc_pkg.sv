@@ -10,15 +10,11 @@ package wd_sc_pkg;
   // Geometry
   // ==========================================================================
 
-  localparam int unsigned SC_SET_W = $clog2(SC_SETS);
   localparam int unsigned SC_WAY_W = $clog2(SC_WAYS);
-  localparam int unsigned SC_ROWS = SC_SETS * SC_WAYS;
-  localparam int unsigned SC_ROW_W = SC_SET_W + SC_WAY_W;
   localparam int unsigned SC_BANKS = LINE_BYTES / (XLEN / 8);
   localparam int unsigned SC_BANK_W = $clog2(SC_BANKS);
   localparam int unsigned SC_COPIES = NUM_SC_PORTS;
   localparam int unsigned SC_COPY_W = $clog2(SC_COPIES);
-  localparam int unsigned SC_TAG_W = LINE_ADDR_W - SC_SET_W;
   localparam int unsigned SC_WORD_LSB = 3;
   localparam int unsigned SC_LRU_W = SC_WAYS * (SC_WAYS - 1) / 2;
   localparam int unsigned SC_MISS_PORTS = NUM_SC_PORTS + 1;
@@ -27,13 +23,10 @@ package wd_sc_pkg;
 
   localparam int unsigned SC_COH_LATENCY = 2;
 
-  typedef logic [SC_SET_W-1:0] sc_set_t;
   typedef logic [SC_WAY_W-1:0] sc_way_t;
   typedef logic [SC_WAYS-1:0] sc_ways_t;
-  typedef logic [SC_ROW_W-1:0] sc_row_t;
   typedef logic [SC_BANK_W-1:0] sc_bank_t;
   typedef logic [SC_BANKS-1:0] sc_banks_t;
-  typedef logic [SC_TAG_W-1:0] sc_tag_t;
   typedef logic [SC_LRU_W-1:0] sc_lru_t;
   typedef logic [SC_COPY_W-1:0] sc_copy_t;
 
@@ -48,70 +41,72 @@ package wd_sc_pkg;
     wd_mesi_e state;
   } sc_lookup_t;
 
-  // State change of one way
-  typedef struct packed {
-    logic     valid;
-    sc_set_t  set;
-    sc_way_t  way;
-    wd_mesi_e state;
-  } sc_state_upd_t;
+  // Types that carry a set, row or tag, for a stack cache of SETS sets. The
+  // class only scopes the types and is never constructed, and it is declared
+  // in this package like every other stack-cache type.
+  /* verilator lint_off DECLFILENAME */
+  virtual class sc_types #(
+      parameter int unsigned SETS = SC_SETS
+  );
+    localparam int unsigned SET_W = $clog2(SETS);
+    localparam int unsigned ROW_W = SET_W + SC_WAY_W;
+    localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;
 
-  // New line written into one way
-  typedef struct packed {
-    logic     valid;
-    sc_set_t  set;
-    sc_way_t  way;
-    sc_tag_t  tag;
-    wd_mesi_e state;
-  } sc_install_t;
+    typedef logic [SET_W-1:0] sc_set_t;
+    typedef logic [ROW_W-1:0] sc_row_t;
+    typedef logic [TAG_W-1:0] sc_tag_t;
 
-  // Recency update of one way
-  typedef struct packed {
-    logic    valid;
-    sc_set_t set;
-    sc_way_t way;
-  } sc_touch_t;
+    // State change of one way
+    typedef struct packed {
+      logic     valid;
+      sc_set_t  set;
+      sc_way_t  way;
+      wd_mesi_e state;
+    } sc_state_upd_t;
 
-  // Replacement choice for one set
-  typedef struct packed {
-    sc_way_t  way;
-    sc_tag_t  tag;
-    wd_mesi_e state;
-  } sc_victim_t;
+    // New line written into one way
+    typedef struct packed {
+      logic     valid;
+      sc_set_t  set;
+      sc_way_t  way;
+      sc_tag_t  tag;
+      wd_mesi_e state;
+    } sc_install_t;
 
-  // Bank read taken from a read port by the coherence, fill or write path
-  typedef struct packed {
-    logic      valid;
-    sc_row_t   row;
-    sc_banks_t banks;
-  } sc_steal_t;
+    // Recency update of one way
+    typedef struct packed {
+      logic    valid;
+      sc_set_t set;
+      sc_way_t way;
+    } sc_touch_t;
 
-  // Doubleword write into both copies, also used for read bypass
-  typedef struct packed {
-    logic     valid;
-    sc_row_t  row;
-    sc_bank_t bank;
-    xlen_t    data;
-  } sc_word_wr_t;
+    // Replacement choice for one set
+    typedef struct packed {
+      sc_way_t  way;
+      sc_tag_t  tag;
+      wd_mesi_e state;
+    } sc_victim_t;
+
+    // Bank read taken from a read port by the coherence, fill or write path
+    typedef struct packed {
+      logic      valid;
+      sc_row_t   row;
+      sc_banks_t banks;
+    } sc_steal_t;
+
+    // Doubleword write into both copies, also used for read bypass
+    typedef struct packed {
+      logic     valid;
+      sc_row_t  row;
+      sc_bank_t bank;
+      xlen_t    data;
+    } sc_word_wr_t;
+  endclass
+  /* verilator lint_on DECLFILENAME */
 
   // ==========================================================================
   // Helpers
   // ==========================================================================
-
-  // Each helper takes one field of the line address
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic sc_set_t sc_line_set(line_addr_t line);
-    return line[SC_SET_W-1:0];
-  endfunction
-
-  function automatic sc_tag_t sc_line_tag(line_addr_t line);
-    return line[LINE_ADDR_W-1:SC_SET_W];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic sc_row_t sc_make_row(sc_set_t set, sc_way_t way);
-    return {set, way};
-  endfunction
 
   // Pair index of ways a < b in the recency matrix
   function automatic int unsigned sc_lru_pair(int unsigned a, int unsigned b);

@@ -5,7 +5,9 @@
 module wd_sc_rd
   import wd_pkg::*;
   import wd_sc_pkg::*;
-(
+#(
+    parameter int unsigned SETS = SC_SETS
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -24,23 +26,27 @@ module wd_sc_rd
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Bank sharing and hazards
-    input sc_banks_t   top_rd_steal_banks,
-    input logic        fill_rd_busy,
-    input line_addr_t  fill_rd_line,
-    input sc_word_wr_t wr_rd_word_q,
+    input sc_banks_t                    top_rd_steal_banks,
+    input logic                         fill_rd_busy,
+    input line_addr_t                   fill_rd_line,
+    input sc_types#(SETS)::sc_word_wr_t wr_rd_word_q,
 
     // Own copy of the data banks
-    output sc_row_t                  rd_data_row,
-    output sc_banks_t                rd_data_banks,
-    input  xlen_t     [SC_BANKS-1:0] data_rd_word,
+    output sc_types#(SETS)::sc_row_t                rd_data_row,
+    output sc_banks_t                               rd_data_banks,
+    input  xlen_t                    [SC_BANKS-1:0] data_rd_word,
 
     // Response and miss in X+1
     output wd_cache_rd_rsp_t rd_lq_rsp,
     output wd_miss_req_t     rd_mhu_miss,
     input  wd_miss_rsp_t     mhu_rd_miss_rsp,
 
-    output sc_touch_t rd_tags_touch
+    output sc_types#(SETS)::sc_touch_t rd_tags_touch
 );
+
+  localparam int unsigned SET_W = $clog2(SETS);
+
+  typedef sc_types#(SETS)::sc_row_t sc_row_t;
 
   // Both doublewords are always returned, so the size is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,7 +101,7 @@ module wd_sc_rd
   assign word_x = req_x.paddr[LINE_OFF_W-1:SC_WORD_LSB];
   assign banks_x = sc_pair_banks(word_x);
   assign rd_lookup_line = line_x;
-  assign row_x = sc_make_row(sc_line_set(line_x), lookup_rd_result.way);
+  assign row_x = {line_x[SET_W-1:0], lookup_rd_result.way};
 
   // A line held by the fill path is reported as a conflict, not a miss, so
   // that no second miss is raised for a line whose MSHR is closing.
@@ -143,7 +149,7 @@ module wd_sc_rd
   assign killed = early_q && eau_rd_kill;
   assign valid_rsp = valid_q && !killed;
   assign word_next = word_q + 1'b1;
-  assign row_q = sc_make_row(sc_line_set(line_q), way_q);
+  assign row_q = {line_q[SET_W-1:0], way_q};
 
   // A doubleword written in X is forwarded, as the bank returns no defined
   // data for a row read and written in one cycle. The compare runs beside the
@@ -155,7 +161,7 @@ module wd_sc_rd
 
   // A killed early read leaves the recency order alone
   assign rd_tags_touch.valid = valid_rsp && hit_q;
-  assign rd_tags_touch.set = sc_line_set(line_q);
+  assign rd_tags_touch.set = line_q[SET_W-1:0];
   assign rd_tags_touch.way = way_q;
 
   assign rd_mhu_miss.valid = valid_rsp && !hit_q && !conflict_q;

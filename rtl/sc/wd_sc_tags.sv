@@ -5,35 +5,41 @@
 module wd_sc_tags
   import wd_pkg::*;
   import wd_sc_pkg::*;
-(
+#(
+    parameter int unsigned SETS = SC_SETS
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // State changes and installs
-    input sc_state_upd_t                  coh_tags_upd,
-    input sc_state_upd_t                  fill_tags_inv,
-    input sc_state_upd_t                  wr_tags_upd,
-    input sc_install_t                    fill_tags_install,
-    input sc_touch_t     [SC_TOUCHES-1:0] all_tags_touch,
-    input sc_touch_t                      fill_tags_touch,
+    input sc_types#(SETS)::sc_state_upd_t                  coh_tags_upd,
+    input sc_types#(SETS)::sc_state_upd_t                  fill_tags_inv,
+    input sc_types#(SETS)::sc_state_upd_t                  wr_tags_upd,
+    input sc_types#(SETS)::sc_install_t                    fill_tags_install,
+    input sc_types#(SETS)::sc_touch_t     [SC_TOUCHES-1:0] all_tags_touch,
+    input sc_types#(SETS)::sc_touch_t                      fill_tags_touch,
 
     // Replacement choice
-    input  sc_set_t    fill_tags_victim_set,
-    output sc_victim_t tags_fill_victim,
+    input  sc_types#(SETS)::sc_set_t    fill_tags_victim_set,
+    output sc_types#(SETS)::sc_victim_t tags_fill_victim,
 
     // Arrays
-    output sc_tag_t  [SC_SETS-1:0][SC_WAYS-1:0] tags_all_tag,
-    output wd_mesi_e [SC_SETS-1:0][SC_WAYS-1:0] tags_all_state
+    output sc_types#(SETS)::sc_tag_t [SETS-1:0][SC_WAYS-1:0] tags_all_tag,
+    output wd_mesi_e                 [SETS-1:0][SC_WAYS-1:0] tags_all_state
 );
 
-  sc_tag_t   [   SC_SETS-1:0][SC_WAYS-1:0] tag_q;
-  wd_mesi_e  [   SC_SETS-1:0][SC_WAYS-1:0] state_q;
-  wd_mesi_e  [   SC_SETS-1:0][SC_WAYS-1:0] state_d;
-  logic      [   SC_SETS-1:0][SC_WAYS-1:0] state_en;
-  logic      [   SC_SETS-1:0][SC_WAYS-1:0] tag_en;
-  sc_lru_t   [   SC_SETS-1:0]              lru_q;
-  sc_lru_t   [   SC_SETS-1:0]              lru_d;
-  logic      [   SC_SETS-1:0]              lru_en;
+  typedef sc_types#(SETS)::sc_set_t sc_set_t;
+  typedef sc_types#(SETS)::sc_tag_t sc_tag_t;
+  typedef sc_types#(SETS)::sc_touch_t sc_touch_t;
+
+  sc_tag_t   [      SETS-1:0][SC_WAYS-1:0] tag_q;
+  wd_mesi_e  [      SETS-1:0][SC_WAYS-1:0] state_q;
+  wd_mesi_e  [      SETS-1:0][SC_WAYS-1:0] state_d;
+  logic      [      SETS-1:0][SC_WAYS-1:0] state_en;
+  logic      [      SETS-1:0][SC_WAYS-1:0] tag_en;
+  sc_lru_t   [      SETS-1:0]              lru_q;
+  sc_lru_t   [      SETS-1:0]              lru_d;
+  logic      [      SETS-1:0]              lru_en;
   sc_touch_t [SC_TOUCHES-1:0]              touch_q;
 
   // ==========================================================================
@@ -43,7 +49,7 @@ module wd_sc_tags
   // Sources never meet on one way in a cycle. The order below only fixes the
   // result should they do so.
   always_comb begin
-    for (int set = 0; set < SC_SETS; set++) begin
+    for (int set = 0; set < SETS; set++) begin
       for (int way = 0; way < SC_WAYS; way++) begin
         state_en[set][way] = 1'b0;
         state_d[set][way]  = state_q[set][way];
@@ -79,13 +85,13 @@ module wd_sc_tags
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int set = 0; set < SC_SETS; set++) begin
+      for (int set = 0; set < SETS; set++) begin
         for (int way = 0; way < SC_WAYS; way++) begin
           state_q[set][way] <= MESI_I;
         end
       end
     end else begin
-      for (int set = 0; set < SC_SETS; set++) begin
+      for (int set = 0; set < SETS; set++) begin
         for (int way = 0; way < SC_WAYS; way++) begin
           if (state_en[set][way]) begin
             state_q[set][way] <= state_d[set][way];
@@ -97,7 +103,7 @@ module wd_sc_tags
 
   // Tags are data and are only read under a valid state
   always_ff @(posedge clk_i) begin
-    for (int set = 0; set < SC_SETS; set++) begin
+    for (int set = 0; set < SETS; set++) begin
       for (int way = 0; way < SC_WAYS; way++) begin
         if (tag_en[set][way]) begin
           tag_q[set][way] <= fill_tags_install.tag;
@@ -122,7 +128,7 @@ module wd_sc_tags
   end
 
   always_comb begin
-    for (int set = 0; set < SC_SETS; set++) begin
+    for (int set = 0; set < SETS; set++) begin
       sc_ways_t touched;
       touched = '0;
       if (fill_tags_touch.valid && (fill_tags_touch.set == sc_set_t'(set))) begin
@@ -142,7 +148,7 @@ module wd_sc_tags
     if (!rst_ni) begin
       lru_q <= '0;
     end else begin
-      for (int set = 0; set < SC_SETS; set++) begin
+      for (int set = 0; set < SETS; set++) begin
         if (lru_en[set]) begin
           lru_q[set] <= lru_d[set];
         end

@@ -5,7 +5,9 @@
 module wd_sc_wr
   import wd_pkg::*;
   import wd_sc_pkg::*;
-(
+#(
+    parameter int unsigned SETS = SC_SETS
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic top_wr_active,
@@ -29,18 +31,23 @@ module wd_sc_wr
     output logic wr_fill_complete,
 
     // Old doubleword for a partial write
-    output sc_steal_t                wr_top_steal,
-    input  xlen_t     [SC_BANKS-1:0] top_wr_word,
+    output sc_types#(SETS)::sc_steal_t                wr_top_steal,
+    input  xlen_t                      [SC_BANKS-1:0] top_wr_word,
 
     // Bank write, state and recency
-    output sc_word_wr_t   wr_data_word,
-    output sc_state_upd_t wr_tags_upd,
-    output sc_touch_t     wr_tags_touch,
+    output sc_types#(SETS)::sc_word_wr_t   wr_data_word,
+    output sc_types#(SETS)::sc_state_upd_t wr_tags_upd,
+    output sc_types#(SETS)::sc_touch_t     wr_tags_touch,
 
     // Write miss
     output wd_miss_req_t wr_mhu_miss,
     input  wd_miss_rsp_t mhu_wr_miss_rsp
 );
+
+  localparam int unsigned SET_W = $clog2(SETS);
+
+  typedef sc_types#(SETS)::sc_set_t sc_set_t;
+  typedef sc_types#(SETS)::sc_row_t sc_row_t;
 
   typedef enum logic {
     WR_LOOKUP = 1'b0,
@@ -79,8 +86,8 @@ module wd_sc_wr
   xlen_t      old_word;
   xlen_t      merged_word;
 
-  assign set             = sc_line_set(stage_q.line);
-  assign row             = sc_make_row(set, lookup_wr_result.way);
+  assign set             = stage_q.line[SET_W-1:0];
+  assign row             = {set, lookup_wr_result.way};
   assign wr_lookup_line  = stage_q.line;
 
   // ==========================================================================
