@@ -44,7 +44,7 @@ endif
 #   wd_sq        27,657     198,491
 #   wd_mhu       33,009     185,569
 #   wd_eau       30,516      84,933
-#   wd_sc        27,496      68,267
+#   wd_sc        27,429      68,267
 #   wd_dtlb      29,996      55,639
 #
 # The tracker keeps sp and s0, one checkpoint, two decode slots and the first

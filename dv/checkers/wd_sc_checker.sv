@@ -54,28 +54,18 @@ module wd_sc_checker
   // Properties named env_ check what the stack cache requires of its
   // requesters; those named a_ check the stack cache itself.
 
-  localparam int unsigned SET_W = $clog2(SETS);
-
+  typedef sc_types#(SETS) sc_types_t;
   typedef sc_types#(SETS)::sc_set_t sc_set_t;
-  typedef sc_types#(SETS)::sc_tag_t sc_tag_t;
 
   // ==========================================================================
   // Reference tag compare
   // ==========================================================================
 
-  function automatic sc_set_t sc_line_set(line_addr_t line);
-    return line[SET_W-1:0];
-  endfunction
-
-  function automatic sc_tag_t sc_line_tag(line_addr_t line);
-    return line[LINE_ADDR_W-1:SET_W];
-  endfunction
-
   function automatic sc_ways_t ref_hit_ways(line_addr_t line);
     sc_ways_t ways;
     for (int way = 0; way < SC_WAYS; way++) begin
-      ways[way] = (tags_all_state[sc_line_set(line)][way] != MESI_I) &&
-          (tags_all_tag[sc_line_set(line)][way] == sc_line_tag(line));
+      ways[way] = (tags_all_state[sc_types_t::sc_line_set(line)][way] != MESI_I) &&
+          (tags_all_tag[sc_types_t::sc_line_set(line)][way] == sc_types_t::sc_line_tag(line));
     end
     return ways;
   endfunction
@@ -89,7 +79,9 @@ module wd_sc_checker
     if (!result.hit) begin
       return result.state == MESI_I;
     end
-    return ways[result.way] && (result.state == tags_all_state[sc_line_set(line)][result.way]);
+    return ways[result.way] && (result.state == tags_all_state[sc_types_t::sc_line_set(
+        line
+    )][result.way]);
   endfunction
 
   // ==========================================================================
@@ -360,7 +352,7 @@ module wd_sc_checker
   env_fill_present_only_shared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_accept && (|fill_present) |->
-    tags_all_state[sc_line_set(
+    tags_all_state[sc_types_t::sc_line_set(
       mhu_sc_fill.line
   )][sc_way_encode(
       fill_present

@@ -31,7 +31,7 @@ module wd_sc_coh
     output sc_types#(SETS)::sc_state_upd_t                coh_tags_upd
 );
 
-  localparam int unsigned SET_W = $clog2(SETS);
+  typedef sc_types#(SETS) sc_types_t;
 
   line_addr_t line_q;
   logic       read_q;
@@ -89,11 +89,13 @@ module wd_sc_coh
   // The banks are taken in every lookup cycle, hit or not, so that the
   // conflict seen by a read port never waits for this compare.
   assign coh_top_steal.valid = lookup_valid_q;
-  assign coh_top_steal.row = {line_q[SET_W-1:0], lookup_coh_result.way};
+  assign coh_top_steal.row = sc_types_t::sc_make_row(
+      sc_types_t::sc_line_set(line_q), lookup_coh_result.way
+  );
   assign coh_top_steal.banks = '1;
 
   assign coh_tags_upd.valid = lookup_valid_q && lookup_coh_result.hit && (inv_q || down_q);
-  assign coh_tags_upd.set = line_q[SET_W-1:0];
+  assign coh_tags_upd.set = sc_types_t::sc_line_set(line_q);
   assign coh_tags_upd.way = lookup_coh_result.way;
   assign coh_tags_upd.state = inv_q ? MESI_I : MESI_S;
 

@@ -46,8 +46,7 @@ module wd_sc_fill
     output sc_types#(SETS)::sc_touch_t     fill_tags_touch
 );
 
-  localparam int unsigned SET_W = $clog2(SETS);
-
+  typedef sc_types#(SETS) sc_types_t;
   typedef sc_types#(SETS)::sc_set_t sc_set_t;
 
   typedef enum logic {
@@ -75,7 +74,7 @@ module wd_sc_fill
   sc_way_t     way;
   logic        victim_valid;
 
-  assign set = line_q[SET_W-1:0];
+  assign set = sc_types_t::sc_line_set(line_q);
 
   // ==========================================================================
   // Acceptance
@@ -142,7 +141,7 @@ module wd_sc_fill
   // The banks are taken in every pick cycle, victim or not, to keep the
   // compare off the read ports' conflict path.
   assign fill_top_steal.valid = pick;
-  assign fill_top_steal.row   = {set, way};
+  assign fill_top_steal.row   = sc_types_t::sc_make_row(set, way);
   assign fill_top_steal.banks = '1;
 
   assign fill_tags_inv.valid  = pick && victim_valid;
@@ -171,13 +170,13 @@ module wd_sc_fill
   // ==========================================================================
 
   assign fill_data_valid = write;
-  assign fill_data_row = {set, way_q};
+  assign fill_data_row = sc_types_t::sc_make_row(set, way_q);
   assign fill_data_line = data_q;
 
   assign fill_tags_install.valid = write;
   assign fill_tags_install.set = set;
   assign fill_tags_install.way = way_q;
-  assign fill_tags_install.tag = line_q[LINE_ADDR_W-1:SET_W];
+  assign fill_tags_install.tag = sc_types_t::sc_line_tag(line_q);
   assign fill_tags_install.state = state_q;
 
   assign fill_tags_touch.valid = write;

@@ -14,8 +14,7 @@ module wd_sc_lookup
     output sc_lookup_t                                       lookup_req_result
 );
 
-  localparam int unsigned SET_W = $clog2(SETS);
-
+  typedef sc_types#(SETS) sc_types_t;
   typedef sc_types#(SETS)::sc_set_t sc_set_t;
   typedef sc_types#(SETS)::sc_tag_t sc_tag_t;
 
@@ -24,8 +23,8 @@ module wd_sc_lookup
   sc_ways_t hit_ways;
   wd_mesi_e state;
 
-  assign set = req_lookup_line[SET_W-1:0];
-  assign tag = req_lookup_line[LINE_ADDR_W-1:SET_W];
+  assign set = sc_types_t::sc_line_set(req_lookup_line);
+  assign tag = sc_types_t::sc_line_tag(req_lookup_line);
 
   // Way compare
   always_comb begin

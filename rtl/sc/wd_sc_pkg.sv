@@ -41,9 +41,9 @@ package wd_sc_pkg;
     wd_mesi_e state;
   } sc_lookup_t;
 
-  // Types that carry a set, row or tag, for a stack cache of SETS sets. The
-  // class only scopes the types and is never constructed, and it is declared
-  // in this package like every other stack-cache type.
+  // Types and helpers that carry a set, row or tag, for a stack cache of SETS
+  // sets. The class only scopes them and is never constructed, and it is
+  // declared in this package like every other stack-cache type.
   /* verilator lint_off DECLFILENAME */
   virtual class sc_types #(
       parameter int unsigned SETS = SC_SETS
@@ -101,6 +101,21 @@ package wd_sc_pkg;
       sc_bank_t bank;
       xlen_t    data;
     } sc_word_wr_t;
+
+    // Each helper takes one field of the line address
+    /* verilator lint_off UNUSEDSIGNAL */
+    static function automatic sc_set_t sc_line_set(line_addr_t line);
+      return line[SET_W-1:0];
+    endfunction
+
+    static function automatic sc_tag_t sc_line_tag(line_addr_t line);
+      return line[LINE_ADDR_W-1:SET_W];
+    endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    static function automatic sc_row_t sc_make_row(sc_set_t set, sc_way_t way);
+      return {set, way};
+    endfunction
   endclass
   /* verilator lint_on DECLFILENAME */
 

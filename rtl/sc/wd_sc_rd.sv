@@ -44,8 +44,7 @@ module wd_sc_rd
     output sc_types#(SETS)::sc_touch_t rd_tags_touch
 );
 
-  localparam int unsigned SET_W = $clog2(SETS);
-
+  typedef sc_types#(SETS) sc_types_t;
   typedef sc_types#(SETS)::sc_row_t sc_row_t;
 
   // Both doublewords are always returned, so the size is not needed
@@ -101,7 +100,7 @@ module wd_sc_rd
   assign word_x = req_x.paddr[LINE_OFF_W-1:SC_WORD_LSB];
   assign banks_x = sc_pair_banks(word_x);
   assign rd_lookup_line = line_x;
-  assign row_x = {line_x[SET_W-1:0], lookup_rd_result.way};
+  assign row_x = sc_types_t::sc_make_row(sc_types_t::sc_line_set(line_x), lookup_rd_result.way);
 
   // A line held by the fill path is reported as a conflict, not a miss, so
   // that no second miss is raised for a line whose MSHR is closing.
@@ -149,7 +148,7 @@ module wd_sc_rd
   assign killed = early_q && eau_rd_kill;
   assign valid_rsp = valid_q && !killed;
   assign word_next = word_q + 1'b1;
-  assign row_q = {line_q[SET_W-1:0], way_q};
+  assign row_q = sc_types_t::sc_make_row(sc_types_t::sc_line_set(line_q), way_q);
 
   // A doubleword written in X is forwarded, as the bank returns no defined
   // data for a row read and written in one cycle. The compare runs beside the
@@ -161,7 +160,7 @@ module wd_sc_rd
 
   // A killed early read leaves the recency order alone
   assign rd_tags_touch.valid = valid_rsp && hit_q;
-  assign rd_tags_touch.set = line_q[SET_W-1:0];
+  assign rd_tags_touch.set = sc_types_t::sc_line_set(line_q);
   assign rd_tags_touch.way = way_q;
 
   assign rd_mhu_miss.valid = valid_rsp && !hit_q && !conflict_q;

@@ -44,8 +44,7 @@ module wd_sc_wr
     input  wd_miss_rsp_t mhu_wr_miss_rsp
 );
 
-  localparam int unsigned SET_W = $clog2(SETS);
-
+  typedef sc_types#(SETS) sc_types_t;
   typedef sc_types#(SETS)::sc_set_t sc_set_t;
   typedef sc_types#(SETS)::sc_row_t sc_row_t;
 
@@ -86,8 +85,8 @@ module wd_sc_wr
   xlen_t      old_word;
   xlen_t      merged_word;
 
-  assign set             = stage_q.line[SET_W-1:0];
-  assign row             = {set, lookup_wr_result.way};
+  assign set             = sc_types_t::sc_line_set(stage_q.line);
+  assign row             = sc_types_t::sc_make_row(set, lookup_wr_result.way);
   assign wr_lookup_line  = stage_q.line;
 
   // ==========================================================================
