@@ -208,8 +208,9 @@ prints one row a unit. The reduced sizes set in `syn/config.mk` are listed
 below with the layout runs so far. The tracker's reduced build also narrows
 its own ports to two decode slots and three learn ports, so its layout
 checks a narrower chain and learn select than the full size has. The stack
-cache and the data cache have no reduced size and are not yet in
-`PNR_UNITS`.
+cache keeps 8 of its 32 sets (parameter `SETS`), with its data banks in the
+platform's 64-row register file, and the data cache keeps 4 of its 8 ways
+(parameter `WAYS`), with every RAM in the macro shape of the full size.
 
 | Unit | Build parameters | Cells after synthesis | Result |
 |---|---|---|---|
@@ -219,11 +220,14 @@ cache and the data cache have no reduced size and are not yet in
 | wd_mhu | `MSHR_DEPTH 1 WB_DEPTH 2` | 33,009 | not run |
 | wd_eau | `UTLB_DEPTH 4 EIQ_DEPTH 8 FED_DEPTH 8` | 30,516 | not run |
 | wd_dtlb | `ENTRIES 24` | 29,996 | not run |
+| wd_sc | `SETS 8` | 27,429 | not run |
+| wd_dc | `WAYS 4` | 27,842 | not run |
 | wd_regs | full size | 10,308 | routed before the SDC gained its minimum delays: setup +887 ps (WC), +1340 ps (BC), hold met, 0 DRC |
 
 The reduced sizes were timed alone before placement with
 `WD_REDUCED=1 syn/run.sh unit`: `wd_rvt` WC setup +301.8 ps, `wd_mhu`
-+551.6 ps, `wd_eau` +342.1 ps and `wd_dtlb` +808.8 ps, with hold met at WC
++551.6 ps, `wd_eau` +342.1 ps, `wd_dtlb` +808.8 ps, `wd_sc` +859.9 ps and
+`wd_dc` +750.5 ps, with hold met at WC
 and BC.
 
 ## Known issues
@@ -263,11 +267,15 @@ failing it. The list is empty at present.
   out.
 - The load queue at its smallest size (8 entries, parameter `ENTRIES`) is
   50,195 cells, above 40,000, and was laid out at that size.
-- The stack cache (68,267 cells) and the data cache (43,064 cells) have no
-  reduced-size parameters, so `make pnr` does not take them. The stack
-  cache's set count is a package constant in the ports of six modules, and a
-  smaller data RAM needs a macro that is not in the flow's list. The data
-  cache's set count fixes its tag width and RAM shapes.
+- At 4 ways the data cache's tag macros keep their full width with the
+  unused columns tied off, so its layout places the full tag RAM.
+- The data cache's way count became a parameter, and its full-size netlist
+  from `syn/run.sh unit` has 43,189 cells against 43,064 before, with the
+  same flops and macros. A Yosys equivalence check of the full size against
+  the earlier RTL did not finish in 20 minutes, so the full size rests on
+  the passing tests and an exhaustive comparison of the new pseudo-LRU
+  functions with the old ones. The stack cache's set-count parameter was
+  proved equivalent at full size by Yosys.
 - `wd_regs` was laid out before the SDC gained its minimum delays (setup
   slack +887 ps slow and +1340 ps fast, hold met, 0 DRC) and has not been
   laid out again.
@@ -285,8 +293,11 @@ failing it. The list is empty at present.
   snoop-response valid one cycle early, and the cause was not isolated; the
   check uses cells built from the Liberty files.
 - Sizes below the defaults are built only for layout. They pass lint and
-  synthesis, but no simulation has run at those sizes, because the testbench
-  and the block checker assume the default sizes.
+  synthesis, but `make test` runs none of them, because the testbench and
+  the block checker assume the default sizes. Two probes outside the suite
+  put a reduced unit into a copy of the full block: the stack cache at 8
+  sets passed 12 stack-cache tests, and the data cache at 4 ways passed 23
+  tests, with the block checker's way loop cut to 4 in that copy.
 - A claimed load waiting in the early-issue queue counts as performed from
   its claim, so an invalidation before its read marks it and it may be
   replayed when it did not need to be. No loop was seen.
