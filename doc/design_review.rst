@@ -247,7 +247,11 @@ The changes, the cases worked and the outcome are listed below.
        or E4, a store one seen in its E2 or E3. The RTL already counted the
        wake of a load's E2.
      - killed-miss walks: ``kill_walk_across_sfence`` and
-       ``recovery_positions``. A lookup in the wake cycle: no test.
+       ``recovery_positions``. A lookup in the cycle the walk ends:
+       ``review_walk_end_load`` and ``review_walk_end_store``, with the E2
+       of the oldest load or store placed from two cycles before to two
+       cycles after the walk response and a lost wake caught by the cycle
+       watchdog.
    * - C3
      - The far ordering search leaves out this cycle's E4 loads, and each
        pipe registers its E4 load for the ninth slot when it is marked,
@@ -271,7 +275,9 @@ The changes, the cases worked and the outcome are listed below.
        E4 counts as marked there. The RTL already did so.
      - ``lq_order_four``, ``lq_order_eight``, ``snoop_replay`` and
        ``store_load_replay`` for the other cases. The line-crossing case:
-       no test.
+       ``review_ninth_cross``, with ten older loads ahead of the crossing
+       load, the invalidation placed 1 to 10 cycles after its issue and the
+       replay port checked in every cycle.
    * - C4
      - A load squashed in a cycle still makes that cycle's cache, DTLB and
        forwarding requests (Microarchitecture, section 4.2). Worked for a

@@ -207,6 +207,15 @@ Test                               Stimulus
 ``fed_overflow_rule``              disambiguator overflow on a wrong path,
                                    ended by the recovery, and on the correct
                                    path, ended by the drain of the store queue
+``review_walk_end_load``           the oldest load misses the DTLB with its
+                                   E2 from 2 cycles before to 2 cycles after
+                                   the response of a younger load's walk
+``review_walk_end_store``          the same with the oldest uop a store
+``review_ninth_cross``             a line-crossing load 10 places from the
+                                   head, its first line invalidated 1 to 10
+                                   cycles after its issue and its second
+                                   part missing, with a younger load of the
+                                   first line
 =================================  ===========================================
 
 The ``killmeet`` tests hold each round's branch and place the recovery, the

@@ -30,5 +30,6 @@ package wd_tb_pkg;
 `include "wd_tb_atomic.svh"
 `include "wd_tb_killmeet.svh"
 `include "wd_tb_rules.svh"
+`include "wd_tb_review.svh"
 
 endpackage
