@@ -235,6 +235,26 @@ model. On the current RTL all five passed in each of the eight builds, run
 alone with ``dv/tb/run.sh``. ``make test`` and ``make ci`` have not been
 run with them.
 
+The ``review`` tests build the cases of rows C2 and C3 of the Design Review
+and fail when a case is never reached. ``review_walk_end_load`` and
+``review_walk_end_store`` hold the walk response and the base of the oldest
+uop, so that its E2 falls from 2 cycles before to 2 cycles after the
+response cycle, in the response cycle in 10 of 26 rounds. The uop must
+complete after a walk of its own page has answered, and its value or the
+stored doubleword is checked at commit. A lost wake leaves the oldest uop
+waiting, and the test fails when nothing commits for 2,000 cycles.
+``review_ninth_cross`` places a snoop invalidation of the first line 1 to
+10 cycles after the crossing load issues alone. When the invalidation is
+accepted 3 or more cycles after that issue, the first part has performed,
+and from the cycle the snoop answer is offered, or from the first cycle the
+load is shown, until the flush from it, the replay port must show exactly
+that load (Interface Specification, section 3.5). Before that only the
+crossing load or the younger load of its line may be shown. A round counts
+as the review case when the answer is offered no later than the cycle after
+the second part's E4, taken as 3 cycles after the last cycle before the
+second line's GetS in which a load port was not ready, with 8 or more older
+loads uncommitted.
+
 In ``atomic_l2_error`` younger accesses to the failed line take their base
 from the atomic's result, so that no load can reach the L2 ahead of the
 atomic and take its error response. Each failed atomic must take the
