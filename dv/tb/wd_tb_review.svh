@@ -11,7 +11,6 @@ class wd_tb_review_round;
   int          walker = -1;
   int          target = -1;
   int          younger = -1;
-  int          older[$];
   logic [35:0] walk_page;
   logic [35:0] target_page;
   logic [37:0] first_line;
@@ -44,7 +43,6 @@ class wd_tb_review_round;
   // them again
   wd_tb_uop    first_target;
   wd_tb_uop    first_younger;
-  wd_tb_uop    first_older[$];
 
 endclass
 
@@ -102,7 +100,7 @@ class wd_tb_review extends wd_tb_rules;
     return review_latest[index];
   endfunction
 
-  function wd_tb_review_round new_review_round(wd_tb_gen gen, int number, int offset);
+  function wd_tb_review_round new_review_round(int number, int offset);
     wd_tb_review_round r = new();
     r.number = number;
     r.offset = offset;
@@ -124,9 +122,6 @@ class wd_tb_review extends wd_tb_rules;
       review_round.first_target = uop;
     if (uop.index == review_round.younger && review_round.first_younger == null)
       review_round.first_younger = uop;
-    foreach (review_round.older[i])
-      if (uop.index == review_round.older[i] && review_round.first_older.size() <= i)
-        review_round.first_older.push_back(uop);
   endfunction
 
   task start_review(wd_tb_gen gen);
@@ -236,7 +231,7 @@ class wd_tb_review extends wd_tb_rules;
     void'(gen.load_address(20, target_base));
     void'(gen.load_address(22, walk_base));
     pause(gen);
-    r = new_review_round(gen, number, offset);
+    r = new_review_round(number, offset);
     r.target_page = 36'(target_base >> 12);
     r.walk_page = 36'(walk_base >> 12);
     r.producer = slow_copy(gen, 21, 20, 6);
@@ -385,13 +380,13 @@ class wd_tb_review extends wd_tb_rules;
     void'(gen.load(16, 20, 8));
     void'(gen.load(17, 20, 128));
     pause(gen);
-    r = new_review_round(gen, number, offset);
+    r = new_review_round(number, offset);
     r.first_line = line_of(first);
     r.second_line = line_of(first + 64);
     r.producer = hold_commit(gen, 70);
     void'(slow_copy(gen, 21, 20, 6));
     for (int i = 0; i < OLDER_LOADS; i++)
-      r.older.push_back(gen.load(16 + i % 4, 21, 128 + 8 * (i % 8)));
+      void'(gen.load(16 + i % 4, 21, 128 + 8 * (i % 8)));
     void'(slow_copy(gen, 22, 20, 20));
     r.target = gen.load(18, 22, 60);
     r.younger = gen.load(19, 21, 0);
