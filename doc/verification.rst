@@ -254,13 +254,16 @@ as the review case when the answer is offered no later than the cycle after
 the second part's E4, taken as 3 cycles after the last cycle before the
 second line's GetS in which a load port was not ready, with 8 or more older
 loads uncommitted.
+
 On a copy of the testbench each of the three failed when its stimulus was
 removed (the walk response not placed, the invalidation not sent) and when
 its expectation was inverted. The walk tests also failed on the cycle
 watchdog when the walk of the missing uop's page was never answered, and
 ``review_ninth_cross`` failed in every review-case round when the replay
 port was read as empty, or as showing the younger load, in the cycle after
-the second part's E4.
+the second part's E4. On the current RTL the three passed in each of the
+eight builds, run alone with ``dv/tb/run.sh``, in 1.4 s to 6.1 s each.
+``make test`` and ``make ci`` have not been run with them.
 
 In ``atomic_l2_error`` younger accesses to the failed line take their base
 from the atomic's result, so that no load can reach the L2 ahead of the
