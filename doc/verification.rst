@@ -207,6 +207,15 @@ Test                               Stimulus
 ``fed_overflow_rule``              disambiguator overflow on a wrong path,
                                    ended by the recovery, and on the correct
                                    path, ended by the drain of the store queue
+``review_walk_end_load``           the oldest load misses the DTLB with its
+                                   E2 from 2 cycles before to 2 cycles after
+                                   the response of a younger load's walk
+``review_walk_end_store``          the same with the oldest uop a store
+``review_ninth_cross``             a line-crossing load 10 places from the
+                                   head, its first line invalidated 1 to 10
+                                   cycles after its issue and its second
+                                   part missing, with a younger load of the
+                                   first line
 =================================  ===========================================
 
 The ``killmeet`` tests hold each round's branch and place the recovery, the
@@ -225,6 +234,36 @@ offered. Results, values and faults are checked at commit by the core
 model. On the current RTL all five passed in each of the eight builds, run
 alone with ``dv/tb/run.sh``. ``make test`` and ``make ci`` have not been
 run with them.
+
+The ``review`` tests build the cases of rows C2 and C3 of the Design Review
+and fail when a case is never reached. ``review_walk_end_load`` and
+``review_walk_end_store`` hold the walk response and the base of the oldest
+uop, so that its E2 falls from 2 cycles before to 2 cycles after the
+response cycle, in the response cycle in 10 of 26 rounds. The uop must
+complete after a walk of its own page has answered, and its value or the
+stored doubleword is checked at commit. A lost wake leaves the oldest uop
+waiting, and the test fails when nothing commits for 2,000 cycles.
+``review_ninth_cross`` places a snoop invalidation of the first line 1 to
+10 cycles after the crossing load issues alone. When the invalidation is
+accepted 3 or more cycles after that issue, the first part has performed,
+and from the cycle the snoop answer is offered, or from the first cycle the
+load is shown, until the flush from it, the replay port must show exactly
+that load (Interface Specification, section 3.5). Before that only the
+crossing load or the younger load of its line may be shown. A round counts
+as the review case when the answer is offered no later than the cycle after
+the second part's E4, taken as 3 cycles after the last cycle before the
+second line's GetS in which a load port was not ready, with 8 or more older
+loads uncommitted.
+
+On a copy of the testbench each of the three failed when its stimulus was
+removed (the walk response not placed, the invalidation not sent) and when
+its expectation was inverted. The walk tests also failed on the cycle
+watchdog when the walk of the missing uop's page was never answered, and
+``review_ninth_cross`` failed in every review-case round when the replay
+port was read as empty, or as showing the younger load, in the cycle after
+the second part's E4. On the current RTL the three passed in each of the
+eight builds, run alone with ``dv/tb/run.sh``, in 1.4 s to 6.1 s each.
+``make test`` and ``make ci`` have not been run with them.
 
 In ``atomic_l2_error`` younger accesses to the failed line take their base
 from the atomic's result, so that no load can reach the L2 ahead of the
