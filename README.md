@@ -330,8 +330,19 @@ failing it. The list is empty at present.
 - The review of the architecture changes made after the plan review (Design
   Review, section 3) found three cases that followed from the documents as
   written (C2, C3, C5). The RTL already behaved as the fixes state, and the
-  documents were corrected. C5 is tested by `killmeet_start_recover`, and C2
-  and C3 have no directed test.
+  documents were corrected. C5 is tested by `killmeet_start_recover`, C2 by
+  `review_walk_end_load` and `review_walk_end_store`, and C3 by
+  `review_ninth_cross`.
+- Two review rows are covered only in part. For S2, `amo_after_store` checks
+  an amoadd on the address of an older buffered store, but no test builds the
+  first form (an `amoswap.w.rl` releasing a lock while an older store to
+  another address waits in the commit buffer), and the core model has no
+  aq or rl ordering to check it by. For C4, no named test puts an L2 error
+  or a snoop on the MSHR of a squashed load, or a forwarding answer with
+  `wait_data` to one.
+- `review_ninth_cross` finds the E4 of the crossing load's second part from
+  the last cycle its load port was not ready before the second line's GetS,
+  so its count of reached cases rests on that reading of the port.
 - `counter_clear_event` checks `DROP_FAULT` and `DROP_NONCACHE` only as sums
   with `DROP_UTLB_MISS`, because the Interface Specification does not say
   whether the micro-TLB keeps a translation that faults or a non-cacheable
