@@ -698,6 +698,7 @@ class wd_tb_core;
       foreach (rob[i]) if (int'(rob[i].dec.rob_tag) == grant_tag) begin
         logic [63:0] paddr;
         rob[i].granted = 1;
+        if (l2 != null && !rob[i].wrong_path) l2.atomic_granted(rob[i].insn, rob[i].dec.op);
         if (wd_tb_ptw::translate(rob[i].wrong_path ? '0 : rob[i].insn.address, paddr) &&
             !wd_tb_ptw::cacheable(paddr)) nc_grants++;
       end

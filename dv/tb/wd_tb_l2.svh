@@ -462,6 +462,12 @@ class wd_tb_l2;
     end
   endfunction
 
+  // An atomic writes its line once it is granted, which can be before its
+  // commit, so a snoop answered in between may already carry its write
+  function void atomic_granted(wd_tb_insn_t insn, wd_op_e op);
+    if (op inside {OP_AMO, OP_SC}) store_committed(insn, op);
+  endfunction
+
   // Each byte of a line leaving this L1 holds what the L2 gave it or the
   // value of a committed store no older than the last one seen
   function void check_line_data(logic [37:0] line, logic [511:0] data, string what);
