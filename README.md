@@ -234,7 +234,18 @@ and BC.
 
 Each line gives the issue and its reason. Tests listed in
 `dv/tests/known_failures.txt` fail and are reported by `make test` without
-failing it. The list is empty at present.
+failing it. It holds one test at present.
+
+- `snoop_stress` with seed 12 hangs on build 000 (no tracking of all GPRs,
+  no stack cache, no disambiguator) and is listed as a known failure
+  (`snoop_stress+12@000`). A grant of exclusive data for the second line of
+  a line-crossing load, the oldest uop, is never acknowledged, so the L2
+  never snoops that line again. The load then issues about 50 times without
+  a result, each invalidation of its first line replays it, and no uop
+  commits for 5,000 cycles. Interface Specification section 7 and the
+  Coherence document, section 1.2, require the acknowledgement in the cycle
+  the line is installed. The seed passes on build 111. The cause in the RTL
+  has not been found.
 
 - The whole block fails 2.5 ns before placement by 38.8 ps at the slow
   corner (`make synth`, TNS -74.6 ps over 3 endpoints). The path runs from
