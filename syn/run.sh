@@ -346,7 +346,7 @@ gate_test() {
   done
   local run=$out/gate-test-$top
   local libs=$FLOW_HOME/platforms/asap7/lib/NLDM
-  local netlist rtl source readers built given
+  local netlist rtl source readers scope built given
   netlist=$(gate_netlist "$top")
   [ -f "$netlist" ] || { echo "gate-test $top: FAILED, no netlist $netlist"; exit 1; }
   rtl=${GATE_RTL:-$(gate_rtl "$netlist")}
@@ -384,8 +384,12 @@ gate_test() {
   # to most units. The values that the full build gives the unit must be the
   # ones its netlist was synthesized with, and they are declared again in the
   # converted module so that the top's overrides still resolve.
+  # The stack cache is instantiated inside the generate block of its build
+  # option, so its scope in the full build names that block.
+  scope=wd_lsu.u_${top#wd_}
+  [ "$top" != wd_sc ] || scope=wd_lsu.g_sc.u_sc
   built=$(instance_params "$rtl" "$top" --top "$top" ${GATE_SLANG:-}) &&
-    given=$(instance_params "$rtl" "wd_lsu.u_${top#wd_}" --top wd_lsu \
+    given=$(instance_params "$rtl" "$scope" --top wd_lsu \
       -G TRACK_ALL_GPRS=1 -G STACK_CACHE=1 -G FED=1) ||
     { echo "gate-test $top: FAILED, no parameters of $top from slang"; exit 1; }
   if [ "$built" != "$given" ]; then
