@@ -119,7 +119,7 @@ all passing.
 | worst snoop answer under bursts, misses, migrations | at most 8 cycles | 6 cycles over 1,048 snoops | `make test` (`snoop_burst`) |
 | alternating sp and non-sp accesses to one line, worst round | at most 400 cycles | 170 cycles | `make test` (`migration_progress`) |
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 790 and 510, GetM 1,029 and 1,672, PutM 849 and 1,814, clean evictions 455 and 188 | `make test` (`programs`) |
-| random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes, on every build | RTL before the kill-path rework and the reduced-size parameters, full build: `random_stream`, `random_quiet`, `snoop_stress`, `reset_traffic`, `snoop_burst` and `forward_bytes` 200 of 200 each (10,450 CPU s); unit testbench 200 of 200 with full and with reduced tracking; build 000 stopped after 3 seeds of `random_stream`, and the other six builds not run (about 10,500 CPU s a build); on older RTL the first run failed 13 top-level seeds, which run in `make test` | `make regress` |
+| random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes, on every build | current RTL less the reduced-size parameters of the stack cache and the data cache: build 000 ran all six tests over seeds 1 to 200, with 200 of 200 in `random_quiet`, `reset_traffic`, `snoop_burst` and `forward_bytes`, 198 in `random_stream` (seeds 58 and 65 failed on a fault of the L2 model, which is fixed, and both pass since) and 199 in `snoop_stress` (seed 12 hangs, see the known issues), 9,113 CPU s; build 101 passed `random_stream` and `random_quiet` 200 of 200 and `snoop_stress` seeds 1 to 43, and was stopped there; builds 010, 110, 100, 011 and 001 not run. Earlier, on the RTL before the kill-path rework and the reduced-size parameters, full build: `random_stream`, `random_quiet`, `snoop_stress`, `reset_traffic`, `snoop_burst` and `forward_bytes` 200 of 200 each (10,450 CPU s); unit testbench 200 of 200 with full and with reduced tracking; build 000 stopped after 3 seeds of `random_stream`, and the other six builds not run (about 10,500 CPU s a build); on older RTL the first run failed 13 top-level seeds, which run in `make test` | `make regress` |
 | clock, whole block (full build), before placement | 2.5 ns | WC setup slack -38.8 ps (TNS -74.6 ps, 3 failing endpoints), BC setup slack +527.8 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,330,877 cells | `make synth` (see below) |
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
 | mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 318 s and 828 CPU s | `make mutants` (in `make ci`) |
