@@ -1241,41 +1241,41 @@ Liberty-derived netlist passes them (section 7.3).
 7.3 Results
 -----------
 
-The netlists below come from one ``make synth`` run of the full-size RTL. In
-that run the load-queue synthesis was stopped by signal 15 after 74 minutes,
-before it wrote a netlist, so the load queue has no result here. On the
-netlists of earlier runs it failed the reset check (see below). The joined
-block netlist was not checked, because Icarus passed 14 GB building it. The
-reset checks are listed below, with wall time and peak memory on a shared
-machine.
+The netlists below come from one ``make synth`` run of the full-size RTL,
+except the stack cache and the data cache, which were synthesized again with
+``syn/run.sh unit`` after their reduced-size parameters were added (the
+stack-cache netlist is equivalent to the one before, and the data cache's has
+43,189 cells against 43,064). The joined block netlist was not checked,
+because Icarus passed 14 GB building it. The reset checks are listed below,
+with wall time and peak memory on a shared machine.
 
 =====================  =========  ==============  ======  ==========  =======
 Netlist                Cells      Control fields  Result  Wall time   Memory
 =====================  =========  ==============  ======  ==========  =======
 ``wd_regs``            10,308     4               pass    6 s         0.2 GB
-``wd_dc``              43,064     14              pass    17 s        0.5 GB
-``wd_dtlb``            55,639     9               pass    69 s        0.7 GB
-``wd_sc``              68,267     12              pass    51 s        0.7 GB
-``wd_eau``             84,933     29              pass    72 s        1.0 GB
-``wd_mhu``             185,569    22              pass    65 s        2.0 GB
-``wd_sq``              198,491    30              pass    67 s        2.2 GB
-``wd_rvt``             387,886    19              pass    193 s       4.2 GB
-``wd_lq``              none       none            fail    none        none
+``wd_dc``              43,064     14              pass    20 s        0.5 GB
+``wd_dtlb``            55,639     9               pass    22 s        0.7 GB
+``wd_sc``              68,267     12              pass    43 s        0.7 GB
+``wd_eau``             85,229     29              pass    31 s        1.0 GB
+``wd_mhu``             185,581    22              pass    81 s        1.9 GB
+``wd_sq``              198,990    30              pass    79 s        2.1 GB
+``wd_rvt``             387,886    19              pass    unmeasured  unmeasured
+``wd_lq``              none       none            not run none        none
 =====================  =========  ==============  ======  ==========  =======
 
-The load-queue synthesis of that run was stopped before it wrote a netlist.
-The load queue was checked instead on a full-size netlist of the current RTL
-from ``syn/run.sh unit wd_lq`` (295,899 cells, 36 control fields), which
-passes. Earlier netlists failed on ``lq_mhu_miss_idx``, a plain vector of
-load-queue indices taken from the load pipeline registers and the stack-cache
-response tags, which are not reset. Each index is now 0 in a cycle with no
-cache response on its port (Wodonga-LSU Microarchitecture, section 3.9). The
-reduced load queue (8 entries) has not been checked again on that RTL.
+The data-cache row is its netlist from before the way-count parameter. The
+reduced netlists of the stack cache (8 sets) and the data cache (4 ways) also
+pass. The load-queue synthesis of this run had not finished when the checks
+were made. The load queue passed the check on an earlier full-size netlist of
+the same load-queue RTL less the non-cacheable finish change (295,899 cells,
+36 control fields).
 
 The top-level tests on a netlist are listed below. Each ran on the full
-build with the netlist from the same ``make synth`` run, one build at a time
-with two compile jobs. Wall time and peak memory are those of the whole
-command, build included, on a machine shared with a layout and other builds.
+build, one build at a time with two compile jobs. Wall time and peak memory
+are those of the whole command, build included, on a machine shared with
+layouts and other builds. The ``wd_mhu`` and ``wd_sc`` rows use the netlists
+of the table above. The other passing rows use netlists of an earlier run, of
+RTL before the kill-path rework.
 
 =============  ===========================================  ===========  ==========  =======
 Netlist        Tests                                        Result       Wall time   Memory
@@ -1283,15 +1283,18 @@ Netlist        Tests                                        Result       Wall ti
 ``wd_regs``    ``ctrl_writes``, ``early_stack_d6``          pass         8.5 min     1.2 GB
 ``wd_dc``      ``dcache_hit_latency``, ``evict_then_miss``  pass         12.1 min    1.4 GB
 ``wd_dtlb``    ``tlb_regimes``, ``sfence_remap``            pass         31.6 min    1.7 GB
-``wd_sc``      ``early_stack_d6``                           pass         11.1 min    1.8 GB
+``wd_sc``      ``early_stack_d6``, ``snoop_stress``         pass         29.5 min    1.7 GB
 ``wd_eau``     ``early_stack_d6``,                          pass         14.9 min    2.6 GB
                ``fed_overflow_recover``
-``wd_sq``      ``forward_bytes``, ``misaligned_cross``,     not built    22.5 min    5.0 GB
-               ``amo_after_store``
+``wd_mhu``     ``snoop_stress``, ``evict_then_miss``        pass         26.4 min    4.7 GB
+``wd_sq``      ``forward_bytes``, ``misaligned_cross``      not built    none        4.9 GB
+``wd_lq``      none                                         not run      none        none
+``wd_rvt``     none                                         not run      none        none
 =============  ===========================================  ===========  ==========  =======
 
-The kernel's out-of-memory handler killed Verilator in the store-queue build
-at about 5 GB, while the machine had about 5 GB free, so its tests did not
-run. The miss-handling unit, tracker and load queue have not been run with
-their netlists from this synthesis. On an earlier netlist the stack cache also
-passed ``programs`` and ``snoop_stress``.
+The store-queue build was stopped twice, in Verilator and in the C++
+compile, when the machine's free memory fell under 3 GB beside two layouts.
+Verilator holds about 4.9 GB through the compile of that netlist, so the
+build needs about 8 GB. The stack-cache netlist had earlier also passed
+``programs``.
+
