@@ -1259,7 +1259,7 @@ Netlist                Cells      Control fields  Result  Wall time   Memory
 ``wd_eau``             85,229     29              pass    31 s        1.0 GB
 ``wd_mhu``             185,581    22              pass    81 s        1.9 GB
 ``wd_sq``              198,990    30              pass    79 s        2.1 GB
-``wd_rvt``             387,886    19              pass    unmeasured  unmeasured
+``wd_rvt``             390,876    19              pass    unmeasured  unmeasured
 ``wd_lq``              none       none            not run none        none
 =====================  =========  ==============  ======  ==========  =======
 
