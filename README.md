@@ -124,8 +124,8 @@ all passing.
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
 | mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 318 s and 828 CPU s | `make mutants` (in `make ci`) |
 | layout, unit by unit | routed, 0 DRC, no negative slack at WC and BC | no unit has finished a layout with the current SDC (see the layout table below) | `make pnr` |
-| gate-level reset check from X, control outputs known | every unit | every full-size unit netlist passes: eight from the `make synth` run of the RTL before the kill-path rework, `wd_lq` from `syn/run.sh unit` on the current RTL; the reduced-size netlists and the block netlist are not checked | `syn/run.sh gate` |
-| one top-level test on a netlist | passes | `wd_regs`, `wd_dc`, `wd_dtlb`, `wd_sc` and `wd_eau` netlists pass their tests (listed in the verification document, section 7); `wd_sq`, `wd_mhu`, `wd_rvt` and `wd_lq` not run | `syn/run.sh gate-test` |
+| gate-level reset check from X, control outputs known | every unit | eight full-size unit netlists of the latest `make synth` run pass (the data cache's from before its way-count parameter); that run's `wd_lq` netlist was not ready, and an earlier full-size `wd_lq` netlist passes; the reduced stack cache (8 sets) and data cache (4 ways) pass; the block netlist is not checked (verification document, section 7.3) | `syn/run.sh gate` |
+| one top-level test on a netlist | passes | `wd_mhu` and `wd_sc` netlists of the latest `make synth` run pass `snoop_stress` and one other test each; `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` netlists of an earlier run pass theirs (verification document, section 7.3); `wd_sq` not built for lack of memory, `wd_rvt` and `wd_lq` not run | `syn/run.sh gate-test` |
 | line and branch coverage of `rtl/`, every unit | 90 % each | all eight builds merged (496 runs): 100 % of lines and branches in every unit, with the exclusions of `dv/coverage/exclusions.tsv` (in the clean-clone run the stage first stopped on seven exclusions whose lines had moved; with them moved to their lines it passed on the same databases) | `make coverage` after `make test` |
 | cover points hit | every point | 93 of 93 | `make coverage` (same run) |
 | make ci, CPU time | under about 11,000 CPU s | about 10,050 CPU s on a clean clone on 8 cores (3,160 s wall, beside a layout and other builds, with two elaborations at once): lint 141, elab 2,389, test 6,522 (679 tests passed, 0 failed), coverage 26, formal 149, mutants 828 | `make ci` |
@@ -290,16 +290,17 @@ failing it. It holds one test at present.
 - `wd_regs` was laid out before the SDC gained its minimum delays (setup
   slack +887 ps slow and +1340 ps fast, hold met, 0 DRC) and has not been
   laid out again.
-- The gate-level reset check has run on full-size netlists only. The
-  8-entry load queue and the other reduced sizes have not been checked, and
-  the joined block netlist has no gate-level check, because Icarus Verilog
-  passed 14 GB building it. Eight of the nine netlists checked come from RTL
-  before the kill-path rework and the reduced-size parameters.
-- The top-level test on a netlist has passed with the `wd_regs`, `wd_dc`,
-  `wd_dtlb`, `wd_sc` and `wd_eau` netlists. The `wd_sq` build was killed by
-  the out-of-memory handler at about 5 GB, and `wd_mhu`, `wd_rvt` and `wd_lq`
-  have not been run. `early_stack_d6` stores only multiples of 8, so on its
-  own it cannot see a stack-cache data bit 0 to 2 stuck at 0. With the PDK's
+- The gate-level reset check has not run on the latest load-queue netlist,
+  whose synthesis had not finished, nor on the reduced sizes other than the
+  stack cache and the data cache. The joined block netlist has no gate-level
+  check, because Icarus Verilog passed 14 GB building it.
+- The top-level test on a netlist has not run with the `wd_sq`, `wd_rvt` and
+  `wd_lq` netlists. The `wd_sq` build needs about 8 GB, because Verilator
+  holds about 4.9 GB through the C++ compile, and it was stopped twice when
+  free memory fell under 3 GB beside two layouts. The `wd_regs`, `wd_dc`,
+  `wd_dtlb` and `wd_eau` passes are on netlists of RTL before the kill-path
+  rework. `early_stack_d6` stores only multiples of 8, so on its own it
+  cannot see a stack-cache data bit 0 to 2 stuck at 0. With the PDK's
   Verilog cell models in Verilator the stack-cache netlist raised its
   snoop-response valid one cycle early, and the cause was not isolated; the
   check uses cells built from the Liberty files.
