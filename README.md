@@ -120,7 +120,7 @@ all passing.
 | alternating sp and non-sp accesses to one line, worst round | at most 400 cycles | 170 cycles | `make test` (`migration_progress`) |
 | large programs at the L2 port (`wd_streams_O2`, `wd_deep_O2`) | none set | GetS 790 and 510, GetM 1,029 and 1,672, PutM 849 and 1,814, clean evictions 455 and 188 | `make test` (`programs`) |
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes, on every build | current RTL less the reduced-size parameters of the stack cache and the data cache: build 000 ran all six tests over seeds 1 to 200, with 200 of 200 in `random_quiet`, `reset_traffic`, `snoop_burst` and `forward_bytes`, 198 in `random_stream` (seeds 58 and 65 failed on a fault of the L2 model, which is fixed, and both pass since) and 199 in `snoop_stress` (seed 12 hangs, see the known issues), 9,113 CPU s; build 101 passed `random_stream` and `random_quiet` 200 of 200 and `snoop_stress` seeds 1 to 43, and was stopped there; builds 010, 110, 100, 011 and 001 not run. Earlier, on the RTL before the kill-path rework and the reduced-size parameters, full build: `random_stream`, `random_quiet`, `snoop_stress`, `reset_traffic`, `snoop_burst` and `forward_bytes` 200 of 200 each (10,450 CPU s); unit testbench 200 of 200 with full and with reduced tracking; build 000 stopped after 3 seeds of `random_stream`, and the other six builds not run (about 10,500 CPU s a build); on older RTL the first run failed 13 top-level seeds, which run in `make test` | `make regress` |
-| clock, whole block (full build), before placement | 2.5 ns | WC setup slack -38.8 ps (TNS -74.6 ps, 3 failing endpoints), BC setup slack +527.8 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,330,877 cells | `make synth` (see below) |
+| clock, whole block (full build), before placement | 2.5 ns | WC setup slack -56.1 ps (TNS -249.8 ps, 15 failing endpoints), BC setup slack +489.8 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,336,335 cells | `make synth` (see below) |
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
 | mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 318 s and 828 CPU s | `make mutants` (in `make ci`) |
 | layout, unit by unit | routed, 0 DRC, no negative slack at WC and BC | no unit has finished a layout with the current SDC (see the layout table below) | `make pnr` |
@@ -164,29 +164,33 @@ joins the unit netlists under the block, and times the block before
 placement at the slow (WC) and fast (BC) corners, data pins only. Every port
 has a maximum delay of 30 % of the period and separate minimum delays (35 ps
 at inputs, -25 ps at outputs), each measured from the clock arrival at a flop
-of the unit. The block figure above joins unit netlists kept with
-`SYNTH_KEEP=1`: `wd_lq`, `wd_sq`, `wd_eau`, `wd_sc`, `wd_dc` and `wd_regs`
-synthesized on the current RTL, and `wd_rvt`, `wd_mhu` and `wd_dtlb` on the
-RTL before their reduced-size parameters, whose defaults select the same
-logic but were not synthesized again. The three failing endpoints are
-entry-control flops of the load queue, on a path from `core_lsu_recover`
-through the checkpoint row and the load queue's kill mask into the
-non-cacheable unit's finish and back to the entry flops (45 levels). The
-next worst block path, from the recovery input to `lsu_core_result`, has
-+25.4 ps. The worst path of each unit alone is listed below, with the
-unit's own port budgets, from `syn/run.sh unit` or from `syn/run.sh sta` on
-the netlists of the same runs.
+of the unit. The block figure above comes from one `make synth` run of the
+RTL with the non-cacheable finish change, whose unit netlists were joined
+again with `SYNTH_KEEP=1` after the stack cache and the data cache gained
+their reduced-size parameters and were synthesized again with
+`syn/run.sh unit`. The same run joined with its own stack-cache and
+data-cache netlists gives the same WC, BC and hold slacks. The failing
+endpoints are of two kinds. Four are the valid bits of the four result
+ports, on port-to-port paths from the checkpoint number of
+`core_lsu_recover` through the checkpoint row and the load queue's kill
+compare to `lsu_core_result` (25 and 26 levels, -56.1 ps and -14.0 ps).
+Eleven are the far-search registers of the load queue's ordering unit
+(`far_idx_q`, `far_tag_q`), on a path from the snoop slot of the
+miss-handling unit through the invalidation compare and the far search
+(59 levels, -15.0 ps at worst). The worst path of each unit alone is
+listed below, with the unit's own port budgets, from `syn/run.sh unit` or
+from `syn/run.sh sta` on the netlists of the same runs.
 
 | Unit | Cells | Area (um2) | WC setup alone | Worst path alone |
 |---|---|---|---|---|
 | wd_rvt (tracker) | 387,886 | 46,815 | +198.1 ps | learn flop through the T2 add to `rvt_core_elim_t2`, 32 levels |
-| wd_lq | 295,899 | 34,458 | +205.6 ps | `sq_lq_fwd_rsp_e4` to the near ordering slots (`near_tag_q`), 36 levels |
+| wd_lq | 298,230 | 34,543 | +210.2 ps | `sq_lq_fwd_rsp_e4` to the ordering unit's E4 registers (`e4_tag_q`), 38 levels |
 | wd_sq | 198,990 | 24,341 | +301.0 ps | `eau_cb_probe_d4` to `cb_eau_probe_hit_d4` |
-| wd_mhu | 185,569 | 22,505 | +174.1 ps | |
+| wd_mhu | 185,581 | 22,508 | +174.1 ps | |
 | wd_eau | 85,229 | 10,923 | +300.0 ps | `core_eau_dec_uop_d` to `eau_top_fed_tail_d`, 18 levels |
 | wd_sc | 68,267 | 12,073 | +706.5 ps | |
 | wd_dtlb | 55,639 | 7,685 | +770.6 ps | |
-| wd_dc | 43,064 | 20,534 | +770.5 ps | |
+| wd_dc | 43,189 | 20,548 | +772.0 ps | |
 | wd_regs | 10,308 | 1,376 | +1295.3 ps | |
 
 The RAM macros in the joined netlist of `make synth` are listed below. It
@@ -214,7 +218,7 @@ platform's 64-row register file, and the data cache keeps 4 of its 8 ways
 
 | Unit | Build parameters | Cells after synthesis | Result |
 |---|---|---|---|
-| wd_rvt | `TRACK_ALL_GPRS 0 NUM_CKPT 1 DECODE_SLOTS 2 LEARN_PORTS 3` | 29,491 | not finished: after clock-tree synthesis WC setup +68.0 ps and after global routing +28.7 ps, with no setup or hold violation; stopped in detailed routing to free memory |
+| wd_rvt | `TRACK_ALL_GPRS 0 NUM_CKPT 1 DECODE_SLOTS 2 LEARN_PORTS 3` | 29,491 | meets every layout target: 23,428 cells placed, 3,021.6 um2, 40.9 % utilization, 0 open nets, 0 DRC violations, WC setup +31.3 ps, WC hold +40.3 ps, BC setup +836.5 ps, BC hold +28.4 ps; detailed routing went from 7,372 violations after its first pass to 0 after its fifth; 10,708 s on 4 threads on a shared machine |
 | wd_lq | `ENTRIES 8` | 50,195 | not finished: the second of two runs reached the end of clock-tree synthesis with no negative slack (setup +185.3 ps after placement) and was stopped there; the third was stopped in detailed routing |
 | wd_sq | `ENTRIES 4 CB_DEPTH 1` | 27,657 | not finished: after clock-tree synthesis WC setup +307.6 ps and hold +23.5 ps; the latest run was killed by the out-of-memory handler at 70 % of the second detailed-routing pass (4,983 violations left, 9.1 GB peak, 2 h 22 min of routing) |
 | wd_mhu | `MSHR_DEPTH 1 WB_DEPTH 2` | 33,009 | not run |
@@ -247,29 +251,33 @@ failing it. It holds one test at present.
   the line is installed. The seed passes on build 111. The cause in the RTL
   has not been found.
 
-- The whole block fails 2.5 ns before placement by 38.8 ps at the slow
-  corner (`make synth`, TNS -74.6 ps over 3 endpoints). The path runs from
-  `core_lsu_recover`, which arrives at 30 % of the period, through the
-  checkpoint row and the load queue's kill mask into the non-cacheable
-  unit's finish and on to the load queue's entry-control flops. Two rounds
-  of rework took the other recovery paths off the checkpoint row without a
-  change at the ports (the ordered-start requests drop for a flush alone,
-  the replay marks take the store resolution before its kill, the DTLB
-  requests come from the E2 flops, and the store data wake is sent in its
-  squash cycle), which moved the block from -418.1 ps to -337.7 ps and then
-  to -38.8 ps. A non-cacheable load is never squashed while its request is
-  in flight, so the finish could drop the kill in the same way. That change
-  has not been made or timed.
-- `wd_rvt`, `wd_mhu` and `wd_dtlb` in the block figure were synthesized on
-  the RTL before their reduced-size parameters. The defaults select the same
-  logic, but the tracker's untracked registers are now read as a constant
-  rather than through the table's ports, so its netlist may differ.
-- No layout has finished with the current SDC, so no unit has yet met the
-  layout targets (every net routed, no router DRC violation, no negative
-  slack at WC and BC). Detailed routing of a 28,000-cell unit took more than
-  2 hours 20 minutes and 9 GB on a shared machine without finishing (see the
-  layout table). `wd_mhu`, `wd_eau` and `wd_dtlb` have reduced sizes but no
-  layout run.
+- The whole block fails 2.5 ns before placement by 56.1 ps at the slow
+  corner (`make synth`, TNS -249.8 ps over 15 endpoints). Three rounds of
+  rework without a change at the ports took the recovery paths off the
+  checkpoint row into flops (the ordered-start requests drop for a flush
+  alone, the replay marks take the store resolution before its kill, the
+  DTLB requests come from the E2 flops, the store data wake is sent in its
+  squash cycle, and the non-cacheable finish is gated by the flush alone,
+  since a granted non-cacheable load is never squashed by a recovery). They
+  moved the block from -418.1 ps to -337.7 ps, -38.8 ps and now -56.1 ps,
+  where two paths are left. The result valid bits drop for a recovery in
+  their own cycle, a port-to-port path from `core_lsu_recover` that has
+  40 % of the period between the port budgets. It passed with +25.4 ps on
+  the earlier load-queue netlist and fails by 56.1 ps on this one. A fix is
+  to compute, one cycle ahead, the kill of next cycle's registered results
+  for each checkpoint row, so that the recovery only selects a bit. The
+  other path, from the miss-handling unit's snoop slot through the
+  invalidation compare into the ordering unit's far search (59 levels, -15.0
+  ps), crosses two units and has no port budget between them. It needs the
+  invalidation registered at the load queue or the far search split over
+  two cycles, which changes replay timing and goes through the Interface
+  Specification first. Neither change has been made.
+- Only the tracker's reduced layout has finished, and it meets every layout
+  target. The store queue's and the load queue's layouts have not finished
+  (see the layout table), and `wd_mhu`, `wd_eau`, `wd_dtlb`, `wd_sc` and
+  `wd_dc` have reduced sizes but no layout run. A layout of about 25,000
+  cells takes about 3 hours and 8 GB on this shared machine, most of it in
+  detailed routing.
 - The tracker's reduced layout build narrows its ports (two decode slots,
   three learn ports) besides sp and s0 tracking and one checkpoint, because
   no entry count brings it under 40,000 cells. The in-group chain and the
