@@ -424,8 +424,12 @@ Test                Build 111   Build 000
 ``forward_bytes``   4.0 s       3.1 s
 ==================  ==========  ==========
 
-The run on the current RTL gave the results below. CPU seconds are summed
-over the seeds run. The builds and tests not listed were not run.
+Two runs gave the results below. CPU seconds are summed over the seeds run.
+The full build and the unit testbench ran on the RTL before the kill-path
+rework. Builds 000 and 101 ran on the RTL with the kill-path rework and the
+non-cacheable finish change, without the reduced-size parameters of the
+stack cache and the data cache. The builds and tests not listed were not
+run.
 
 ==========================  =====  ======  ======  ======
 Run                         Build  Passed  Failed  CPU s
@@ -438,11 +442,26 @@ Run                         Build  Passed  Failed  CPU s
 ``forward_bytes``           111    200     0       690
 unit testbench, full        unit   200     0       532
 unit testbench, reduced     unit   200     0       506
-``random_stream``           000    3       0       19
+``random_stream``           000    198     2       1,250
+``random_quiet``            000    200     0       541
+``snoop_stress``            000    199     1       4,872
+``reset_traffic``           000    200     0       762
+``snoop_burst``             000    200     0       1,172
+``forward_bytes``           000    200     0       516
+``random_stream``           101    200     0       1,284
+``random_quiet``            101    200     0       604
+``snoop_stress``, 1 to 43   101    43      0       1,219
 ==========================  =====  ======  ======  ======
 
-The run was stopped after seed 3 of ``random_stream`` on build 000. Builds
-110, 101, 100, 011, 010 and 001 and the rest of build 000 have not run.
+Seeds 58 and 65 of ``random_stream`` on build 000 failed on the L2 model,
+which checked the bytes of an AMO in snoop data only from the AMO's commit,
+although the AMO writes its line once its start is granted. The model now
+stops checking those bytes at the grant, and both seeds pass on builds 000
+and 111. Seed 12 of ``snoop_stress`` on build 000 hangs: a grant for the
+second line of the oldest uop, a line-crossing load, is never acknowledged.
+It runs in ``make test`` as ``snoop_stress+12@000`` and is listed as a known
+failure. Build 101 was stopped after seed 43 of ``snoop_stress``, and builds
+110, 100, 011, 010 and 001 have not run.
 
 The first complete run, on older RTL, ran ``random_stream`` and
 ``random_quiet`` on the full build only, and the unit testbench. It gave the
