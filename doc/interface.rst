@@ -997,7 +997,9 @@ register header and the register constants.
 .. include:: registers.rst
 
 The counters count loads at T2 by cause of resolution, and resolved loads at D+4
-by cause of claim or drop. They wrap at 2^64 and are cleared by reset and by
+by cause of claim or drop. A load is a uop of class ``OP_LOAD``, integer or
+floating point, so LR, SC and AMOs are not counted. A load squashed before or
+in its T2 cycle is not counted, and one squashed later stays counted. They wrap at 2^64 and are cleared by reset and by
 writing 1 to ``CTRL.CNT_CLEAR``. A write of ``CTRL`` with ``CNT_CLEAR`` set
 also writes the other ``CTRL`` fields. A read has no side effect on any
 register.
