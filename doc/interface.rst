@@ -276,7 +276,8 @@ lsu_core_replay        out  wd_replay_t   request to flush from a load's ROB tag
 
 ``core_lsu_commit`` counts loads (``ld_count``) and store-queue uops
 (``st_count``, fences included) committed in the cycle, in order, and gives the
-ROB tag of the oldest uop still uncommitted after those commits. A uop can
+ROB tag of the oldest uop still uncommitted after those commits. The core
+commits at most four uops a cycle, so the two counts add up to at most 4. A uop can
 complete and commit in one cycle, and a recovering branch can commit in its own
 recovery cycle, so ages inside the block are taken relative to the tag given in
 the previous cycle, which names the oldest uop at the start of the cycle. A
@@ -496,7 +497,7 @@ wd_learn_t       rob_tag       8      ROB tag of the producer
 wd_learn_t       rd            5      destination register
 wd_learn_t       value         64     result
 wd_commit_t      ld_count      3      loads committed this cycle (0 to 4)
-wd_commit_t      st_count      3      store-queue uops committed this cycle, fences included
+wd_commit_t      st_count      3      store-queue uops committed this cycle, fences included (0 to 4)
 wd_commit_t      oldest_valid  1      an uncommitted uop remains after this cycle's commits
 wd_commit_t      oldest_tag    8      ROB tag of that uop
 wd_recover_t     valid         1      a branch recovery
