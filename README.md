@@ -220,7 +220,7 @@ platform's 64-row register file, and the data cache keeps 4 of its 8 ways
 |---|---|---|---|
 | wd_rvt | `TRACK_ALL_GPRS 0 NUM_CKPT 1 DECODE_SLOTS 2 LEARN_PORTS 3` | 29,491 | meets every layout target: 23,428 cells placed, 3,021.6 um2, 40.9 % utilization, 0 open nets, 0 DRC violations, WC setup +31.3 ps, WC hold +40.3 ps, BC setup +836.5 ps, BC hold +28.4 ps; detailed routing went from 7,372 violations after its first pass to 0 after its fifth; 10,708 s on 4 threads on a shared machine |
 | wd_lq | `ENTRIES 8` | 50,195 | not finished: the second of two runs reached the end of clock-tree synthesis with no negative slack (setup +185.3 ps after placement) and was stopped there; the third was stopped in detailed routing |
-| wd_sq | `ENTRIES 4 CB_DEPTH 1` | 27,657 | not finished: after clock-tree synthesis WC setup +307.6 ps and hold +23.5 ps; the latest run was killed by the out-of-memory handler at 70 % of the second detailed-routing pass (4,983 violations left, 9.1 GB peak, 2 h 22 min of routing) |
+| wd_sq | `ENTRIES 4 CB_DEPTH 1` | 27,657 | not finished: after clock-tree synthesis WC setup +307.6 ps and hold +23.5 ps; a later run was killed by the out-of-memory handler at 70 % of the second detailed-routing pass (4,983 violations left, 9.1 GB peak, 2 h 22 min of routing); the next was stopped at 10 % of the first detailed-routing pass after 30 minutes of it, and the last during synthesis, each to free the machine |
 | wd_mhu | `MSHR_DEPTH 1 WB_DEPTH 2` | 33,009 | not run |
 | wd_eau | `UTLB_DEPTH 4 EIQ_DEPTH 8 FED_DEPTH 8` | 30,516 | not run |
 | wd_dtlb | `ENTRIES 24` | 29,996 | not run |
