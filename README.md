@@ -102,10 +102,9 @@ simulator.
 The figures below were measured in this tree by the make target named.
 `make test` prints each one as a `MEASURE` line. Unless a row says otherwise,
 they are for the full build and come from the last clean-clone run of
-`.ci/run`. That run was made before the last store-queue change (the store
-data wake sent in its squash cycle, one line) and the moved coverage
-exclusions. That change has run in 29 affected tests on builds 111 and 000,
-all passing.
+`.ci/run`. That run was made before the round-robin fill pick of the
+miss-handling unit. With that change, `make test`, `make coverage` and
+`make mutants` ran again on a clean clone, as the rows say.
 
 | Figure | Target | Measured | Target of the measurement |
 |---|---|---|---|
@@ -122,13 +121,13 @@ all passing.
 | random tests and tracker unit testbench, seeds 1 to 200 each | every seed passes, on every build | current RTL less the reduced-size parameters of the stack cache and the data cache: build 000 ran all six tests over seeds 1 to 200, with 200 of 200 in `random_quiet`, `reset_traffic`, `snoop_burst` and `forward_bytes`, 198 in `random_stream` (seeds 58 and 65 failed on a fault of the L2 model, which is fixed, and both pass since) and 199 in `snoop_stress` (seed 12 hangs, see the known issues), 9,113 CPU s; build 101 passed `random_stream` and `random_quiet` 200 of 200 and `snoop_stress` seeds 1 to 43, and was stopped there; builds 010, 110, 100, 011 and 001 not run. Earlier, on the RTL before the kill-path rework and the reduced-size parameters, full build: `random_stream`, `random_quiet`, `snoop_stress`, `reset_traffic`, `snoop_burst` and `forward_bytes` 200 of 200 each (10,450 CPU s); unit testbench 200 of 200 with full and with reduced tracking; build 000 stopped after 3 seeds of `random_stream`, and the other six builds not run (about 10,500 CPU s a build); on older RTL the first run failed 13 top-level seeds, which run in `make test` | `make regress` |
 | clock, whole block (full build), before placement | 2.5 ns | WC setup slack -56.1 ps (TNS -249.8 ps, 15 failing endpoints), BC setup slack +489.8 ps; hold slack +16.1 ps (WC) and +16.4 ps (BC); 1,336,335 cells | `make synth` (see below) |
 | units alone, before placement | 2.5 ns | every unit meets WC setup (synthesis table below) | `make synth`, `syn/run.sh unit` |
-| mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 318 s and 828 CPU s | `make mutants` (in `make ci`) |
+| mutant rows killed | 30 of 30, at most 2 waived | all 30 live rows killed, none waived; M14 (line gone) and M25 (does not build) left the table and M31 and M32 were drawn in their place; 347 s and 840 CPU s | `make mutants` (in `make ci`) |
 | layout, unit by unit | routed, 0 DRC, no negative slack at WC and BC | no unit has finished a layout with the current SDC (see the layout table below) | `make pnr` |
 | gate-level reset check from X, control outputs known | every unit | eight full-size unit netlists of the latest `make synth` run pass (the data cache's from before its way-count parameter); that run's `wd_lq` netlist was not ready, and an earlier full-size `wd_lq` netlist passes; the reduced stack cache (8 sets) and data cache (4 ways) pass; the block netlist is not checked (verification document, section 7.3) | `syn/run.sh gate` |
 | one top-level test on a netlist | passes | `wd_mhu` and `wd_sc` netlists of the latest `make synth` run pass `snoop_stress` and one other test each; `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` netlists of an earlier run pass theirs (verification document, section 7.3); `wd_sq` not built for lack of memory, `wd_rvt` and `wd_lq` not run | `syn/run.sh gate-test` |
-| line and branch coverage of `rtl/`, every unit | 90 % each | all eight builds merged (496 runs): 100 % of lines and branches in every unit, with the exclusions of `dv/coverage/exclusions.tsv` (in the clean-clone run the stage first stopped on seven exclusions whose lines had moved; with them moved to their lines it passed on the same databases) | `make coverage` after `make test` |
+| line and branch coverage of `rtl/`, every unit | 90 % each | all eight builds merged (496 runs): 100 % of lines and branches in every unit, with the exclusions of `dv/coverage/exclusions.tsv`, except the stack cache's lines at 99.0 % (101 of 102; the uncovered line is the header of the parameterized type class in its package, which holds no statement) | `make coverage` after `make test` |
 | cover points hit | every point | 93 of 93 | `make coverage` (same run) |
-| make ci, CPU time | under about 11,000 CPU s | about 10,050 CPU s on a clean clone on 8 cores (3,160 s wall, beside a layout and other builds, with two elaborations at once): lint 141, elab 2,389, test 6,522 (679 tests passed, 0 failed), coverage 26, formal 149, mutants 828 | `make ci` |
+| make ci, CPU time | under about 11,000 CPU s | about 9,770 CPU s on a clean clone on 8 cores (3,522 s wall, beside a layout, a synthesis and other builds, with two elaborations and two testbench builds at once): lint 137, elab 2,254, test 6,364 (703 passed, and `snoop_stress+12@000` failed as a listed known failure), coverage 25, formal 144, mutants 840 | `make ci` |
 
 The target of 2 back-end loads, 1 store and 2 early loads a cycle without
 stalling decode is judged port by port (Interface Specification, section
