@@ -102,9 +102,8 @@ simulator.
 The figures below were measured in this tree by the make target named.
 `make test` prints each one as a `MEASURE` line. Unless a row says otherwise,
 they are for the full build and come from the last clean-clone run of
-`.ci/run`. That run was made before the round-robin fill pick of the
-miss-handling unit. With that change, `make test`, `make coverage` and
-`make mutants` ran again on a clean clone, as the rows say.
+`.ci/run`, made on the current RTL and testbench. The documents changed
+after it.
 
 | Figure | Target | Measured | Target of the measurement |
 |---|---|---|---|
@@ -247,8 +246,15 @@ failing it. It holds one test at present.
   a result, each invalidation of its first line replays it, and no uop
   commits for 5,000 cycles. Interface Specification section 7 and the
   Coherence document, section 1.2, require the acknowledgement in the cycle
-  the line is installed. The seed passes on build 111. The cause in the RTL
-  has not been found.
+  the line is installed. The seed passes on build 111. The cause is the
+  fill pick of the miss-handling unit: each fill port takes the
+  lowest-numbered waiting MSHR, and while snoops and writeback space hold
+  fills back, the low entries keep the port and a grant in a high entry
+  waits without bound. The full build has the same unbounded wait, though
+  no hang has been seen there. A round-robin pick cleared the hang and
+  passed the affected tests, but with it `recovery_positions` on build 100
+  reached one of its recovery positions twice against the three it
+  requires, so the change is not in the RTL yet.
 
 - The whole block fails 2.5 ns before placement by 56.1 ps at the slow
   corner (`make synth`, TNS -249.8 ps over 15 endpoints). Three rounds of
