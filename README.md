@@ -290,7 +290,7 @@ failing it. It holds one test at present.
   unit's reduced build has one MSHR, so the selects across MSHRs are not laid
   out.
 - The load queue at its smallest size (8 entries, parameter `ENTRIES`) is
-  50,195 cells, above 40,000, and was laid out at that size.
+  50,195 cells, above 40,000, and its layout runs use that size.
 - At 4 ways the data cache's tag macros keep their full width with the
   unused columns tied off, so its layout places the full tag RAM.
 - The data cache's way count became a parameter, and its full-size netlist
@@ -352,6 +352,16 @@ failing it. It holds one test at present.
 - No test raises a flush in the cycle of a start grant. The Interface
   Specification (section 3.6) forbids a flush after the grant but does not
   say whether the grant cycle counts.
+- The Interface Specification does not yet settle: the reservation address
+  of an LR when two virtual lines map to one physical line (the model keeps
+  it by virtual line), whether elimination of a jalr link removes only the
+  rd write, the bounds of the sfence.vma hold-off at its first and last
+  cycles, address bits 63 to 44 in Bare mode and satp modes other than Bare,
+  Sv39 and Sv48, a non-cacheable load that is misaligned within a line, the
+  earliest walk response, a writeback after its uop commits, when
+  `core_lsu_sys` may change relative to a flush, and how snoops see a
+  misaligned store that crosses a line. No test checks that a non-cacheable
+  load that crosses a line raises a load access fault.
 - The review of the architecture changes made after the plan review (Design
   Review, section 3) found three cases that followed from the documents as
   written (C2, C3, C5). The RTL already behaved as the fixes state, and the
