@@ -376,6 +376,16 @@ module wd_mhu_mshr
   logic      dc_fill_start;
   logic      sc_fill_start;
 
+  // Each port rotates from the entry after its last fill, so a grant waits
+  // at most one fill of every other entry while snoops or writeback space
+  // hold the port back.
+  mshr_idx_t fill_dc_rr_q;
+  mshr_idx_t fill_sc_rr_q;
+  mshr_idx_t fill_dc_pick;
+  mshr_idx_t fill_sc_pick;
+
+  assign fill_dc_pick  = rotate_pick(want_fill_dc, fill_dc_rr_q);
+  assign fill_sc_pick  = rotate_pick(want_fill_sc, fill_sc_rr_q);
   assign dc_fill_start = live_i && !dc_fill_active_q && |want_fill_dc && wb_mshr_fill_dc_ok;
   assign sc_fill_start = live_i && STACK_CACHE && !sc_fill_active_q && |want_fill_sc
                       && wb_mshr_fill_sc_ok;
@@ -389,20 +399,24 @@ module wd_mhu_mshr
     if (!rst_ni) begin
       dc_fill_active_q <= 1'b0;
       dc_fill_idx_q    <= '0;
+      fill_dc_rr_q     <= '0;
       sc_fill_active_q <= 1'b0;
       sc_fill_taken_q  <= 1'b0;
       sc_fill_idx_q    <= '0;
+      fill_sc_rr_q     <= '0;
     end else begin
       if (dc_fill_start) begin
         dc_fill_active_q <= 1'b1;
-        dc_fill_idx_q    <= first_set(want_fill_dc);
+        dc_fill_idx_q    <= fill_dc_pick;
+        fill_dc_rr_q     <= fill_dc_pick + 1'b1;
       end else if (dc_mhu_fill_ready) begin
         dc_fill_active_q <= 1'b0;
       end
       if (sc_fill_start) begin
         sc_fill_active_q <= 1'b1;
         sc_fill_taken_q  <= 1'b0;
-        sc_fill_idx_q    <= first_set(want_fill_sc);
+        sc_fill_idx_q    <= fill_sc_pick;
+        fill_sc_rr_q     <= fill_sc_pick + 1'b1;
       end else if (sc_mhu_fill_done.valid) begin
         sc_fill_active_q <= 1'b0;
         sc_fill_taken_q  <= 1'b0;
@@ -662,10 +676,10 @@ module wd_mhu_mshr
 
     // fills
     if (dc_fill_start) begin
-      entry_d[first_set(want_fill_dc)].phase = MS_FILLING;
+      entry_d[fill_dc_pick].phase = MS_FILLING;
     end
     if (sc_fill_start) begin
-      entry_d[first_set(want_fill_sc)].phase = MS_FILLING;
+      entry_d[fill_sc_pick].phase = MS_FILLING;
     end
     // An install in S for a write intent asks for M at once, with the hint,
     // and wakes nobody yet, since the waiting store could not complete.
