@@ -30,12 +30,16 @@ Target            Content
 ``elab``          Yosys structural checks on the eight builds
 ``test``          tracker unit testbench and the top-level suite on the eight
                   builds
-``coverage``      line, branch and cover-point coverage of the suite
-                  (section 4)
+``coverage``      line, branch and cover-point coverage of 62 tests of the
+                  suite (section 4)
 ``formal``        the three proofs of section 3
 ``mutants``       every row of the mutant table (section 5)
+``formal-pair``   the tracker proof with two uops a group (section 3.2)
 ``regress``       random tests on the eight builds and the tracker unit
-                  testbench over 200 seeds
+                  testbench over 200 seeds (section 2.3)
+``model``         the Rumur protocol models (section 3.3)
+``synth``         synthesis of every unit and timing of the block (section 8)
+``pnr``           layout, unit by unit (section 8)
 ================  ============================================================
 
 The eight builds are the combinations of ``TRACK_ALL_GPRS``, ``STACK_CACHE``
@@ -56,8 +60,11 @@ assertions are enabled in every run.
 =================================  ===========================================
 Test                               Stimulus
 =================================  ===========================================
-``programs``                       commit logs of the test programs
-``programs_measure``               the same, with resolution and claim rates
+``programs``                       commit logs of the test programs, with
+                                   mispredictions, flushes and snoops
+``programs_measure``               the same on a quiet system, with
+                                   resolution and claim rates and L2-port
+                                   counts (section 2.4)
 ``random_stream``                  random programs, busy ports
 ``random_quiet``                   random programs, idle ports
 ``csrrw_sp_trap``                  csrrw sp, addi sp and an sp load in one
@@ -142,6 +149,13 @@ Test                               Stimulus
 ``atomic_mshr``                    AMO and SC behind a long producer while
                                    younger misses take every MSHR, and AMOs
                                    failed by the L2
+``drain_on_fill``                  a store held at commit for a swept number
+                                   of cycles drains into the line of a
+                                   younger load's miss around its fill
+``atomic_on_fill``                 an AMO, or an SC after an LR, held at its
+                                   start for a swept number of cycles finds
+                                   its line in a younger load's MSHR around
+                                   the fill
 ``atomic_join_wake``               an AMO held at its start for a swept
                                    number of cycles misses into a younger
                                    load's MSHR around its wake, with an L2
@@ -216,6 +230,15 @@ Test                               Stimulus
                                    cycles after its issue and its second
                                    part missing, with a younger load of the
                                    first line
+``kill_sc_other_line``             SC of the line after the reserved one
+                                   (section 5.2)
+``kill_walk_across_sfence``        walks accepted before an sfence.vma flush
+                                   and answered after it (section 5.2)
+``kill_sc_fill_snoops``            stack-cache victims picked while snoops
+                                   are in flight (section 5.2)
+``kill_lq_dropped_miss``           recoveries just after the issue of a
+                                   wrong-path load of a cold stack line
+                                   (section 5.2)
 =================================  ===========================================
 
 The ``killmeet`` tests hold each round's branch and place the recovery, the
@@ -231,9 +254,12 @@ performed before a kept store issued is shown before any younger one, and
 a claimed load whose early stack-cache read returned data and whose line
 is invalidated from its claim on is shown by the cycle the snoop answer is
 offered. Results, values and faults are checked at commit by the core
-model. On the current RTL all five passed in each of the eight builds, run
-alone with ``dv/tb/run.sh``. ``make test`` and ``make ci`` have not been
-run with them.
+model. The tests do not check the first cycle in which a store
+resolution's replay is shown, because the Interface Specification gives no
+cycle for the resolution event relative to the store's issue. The loads
+after an LR or SC get a late base, so that they are not claimed (section
+2.5). All five passed in each of the eight builds, run alone with
+``dv/tb/run.sh`` and in the clean-clone run of ``make ci`` of section 6.
 
 The ``review`` tests build the cases of rows C2 and C3 of the Design Review
 and fail when a case is never reached. ``review_walk_end_load`` and
@@ -261,16 +287,18 @@ its expectation was inverted. The walk tests also failed on the cycle
 watchdog when the walk of the missing uop's page was never answered, and
 ``review_ninth_cross`` failed in every review-case round when the replay
 port was read as empty, or as showing the younger load, in the cycle after
-the second part's E4. On the current RTL the three passed in each of the
-eight builds, run alone with ``dv/tb/run.sh``, in 1.4 s to 6.1 s each.
-``make test`` and ``make ci`` have not been run with them.
+the second part's E4. The three passed in each of the eight builds, run
+alone with ``dv/tb/run.sh`` in 1.4 s to 6.1 s each, and again in the
+clean-clone run of ``make ci`` of section 6.
 
 In ``atomic_l2_error`` younger accesses to the failed line take their base
 from the atomic's result, so that no load can reach the L2 ahead of the
 atomic and take its error response. Each failed atomic must take the
 expected fault and tval, the load after it must return the old value, and an
 AMO, LR or SC failed by the L2 must clear the reservation, so that the SCs
-after it fail. The test passes on all eight builds in ``make test``.
+after it fail. An LR fetches its line with GetM, so an SC meets an L2
+error only on the upgrade after a snoop downgrade, which the test forces.
+The test passes on all eight builds in ``make test``.
 
 The core model checks that a replay never names a load already committed.
 The check was seen to fire in ``lq_order_four`` and ``lq_order_eight`` on a
@@ -344,15 +372,15 @@ builds ``ctrl_enable_timing`` and ``fed_overflow_rule`` accept a load that is
 dropped with the EIQ full where a claim is due, and check that
 ``DROP_EIQ_FULL`` counts exactly those loads.
 
-On the current RTL the five tests in their present form pass on builds 111
-and 101. Builds 011, 010, 001 and 000 ran them before the gap that
+The five tests in their present form passed on all eight builds in the
+clean-clone run of ``make ci`` of section 6. Before it, builds 011, 010, 001
+and 000 ran them before the gap that
 ``fed_overflow_rule`` now leaves before the stores that overflow the
 disambiguator again, and 110 and 100 also before claims around the EIQ burst
 of ``counter_clear_event`` were required only with the stack cache. There
 every test passed except ``counter_clear_event`` on 100, for want of claims
 around that burst, and ``fed_overflow_rule`` on 011 and 001, which failed as
-111 and 101 did before the gap. The present form has not run on those six
-builds.
+111 and 101 did before the gap.
 
 2.2 Cover points
 ----------------
@@ -429,7 +457,8 @@ The full build and the unit testbench ran on the RTL before the kill-path
 rework. Builds 000 and 101 ran on the RTL with the kill-path rework and the
 non-cacheable finish change, without the reduced-size parameters of the
 stack cache and the data cache. The builds and tests not listed were not
-run.
+run. In the run of the full build, build 000 was stopped after 3 seeds of
+``random_stream`` and the other six builds were not run.
 
 ==========================  =====  ======  ======  ======
 Run                         Build  Passed  Failed  CPU s
@@ -462,6 +491,21 @@ second line of the oldest uop, a line-crossing load, is never acknowledged.
 It runs in ``make test`` as ``snoop_stress+12@000`` and is listed as a known
 failure. Build 101 was stopped after seed 43 of ``snoop_stress``, and builds
 110, 100, 011, 010 and 001 have not run.
+
+Because the grant of seed 12 is never acknowledged, the L2 never snoops that
+line again. The load then issues about 50 times without a result, each
+invalidation of its first line replays it, and no uop commits for 5,000
+cycles. Section 7 of the Interface Specification and section 1.2 of the
+Coherence Protocol document require the acknowledgement in the cycle the line
+is installed. The seed passes on build 111. The cause is the fill pick of the
+miss-handling unit. Each fill port took the lowest-numbered waiting MSHR, and
+while snoops and writeback space held fills back, the low entries kept the
+port and a grant in a high entry waited without bound. The full build had the
+same unbounded wait, though no hang was seen there. A round-robin pick cleared
+the hang in a probe and passed the affected tests, but with it
+``recovery_positions`` on build 100 reached one of its recovery positions
+twice against the three it requires. The round-robin pick is now in the RTL,
+and the seed stays a listed known failure until it passes in ``make test``.
 
 The first complete run, on older RTL, ran ``random_stream`` and
 ``random_quiet`` on the full build only, and the unit testbench. It gave the
@@ -506,6 +550,128 @@ minus two), so that its writeback could be presented at D+1, before its own
 T2. Section 4.3 of the Interface Specification rules that out. After the fix
 all 200 seeds pass in both tracking builds, run with the binaries and pass
 rule of ``make regress``.
+
+2.4 Measured targets
+--------------------
+
+The targets of the requirements are measured by the tests below. Each test
+judges its target on the full build only, and the other builds print their
+figures without a pass mark.
+
+=====================================  ==========================  ===============================
+Target                                 Test                        ``MEASURE`` lines
+=====================================  ==========================  ===============================
+sp-based loads resolved early, at      ``programs_measure``        ``sp_loads_resolved_pct``
+least 90 %
+all loads resolved early, at least     ``programs_measure``        ``all_loads_resolved_pct``
+55 %
+early stack-cache hit data by D+6      ``early_stack_d6``          none, every hit is checked
+2 back-end loads, 1 store and 2        ``throughput``,             ``throughput_*``,
+early loads a cycle, decode not        ``sustained_throughput``    ``sustained_*``
+stalled
+snoop answered within 8 cycles         ``snoop_burst``             ``snoop_latency_max``
+=====================================  ==========================  ===============================
+
+A load is resolved early when its address is known at T2, and it is claimed
+when the block owns its execution from D+4. The programs count both, print
+the misses and drops of each by cause, and give the share of resolved loads
+that are claimed as ``loads_claimed_pct``. Measured on the full build, 100.0 %
+of the sp-based loads and 73.2 % of all loads were resolved early, and
+28.9 % of the resolved loads were claimed.
+
+The target of 2 back-end loads, 1 store and 2 early loads a cycle without
+stalling decode is judged port by port (Interface Specification, section
+5.4). The mix is five memory uops a cycle against a four-wide decode, so it
+cannot be offered in every cycle. ``throughput`` releases a backlog of
+back-end loads and stores while decode streams groups with two claimable
+sp-based loads, and counts the cycles of those bursts in which an issue port
+is not ready or decode is stalled. ``sustained_throughput`` offers each port
+over a 2,000-cycle window whenever decode width and queue occupancy allow,
+the back-end ports from a pre-filled pool of decoded loads and stores, and
+the block must accept every offer. Measured on the full build,
+``throughput`` saw no ready-low and no decode-stall cycle in 120 burst
+cycles. ``sustained_throughput`` saw no refusal, and 1.34 back-end loads,
+0.67 stores and 1.99 early loads a cycle, with the full mix offered in
+33.7 % of the cycles and in at most 8 cycles in a row. Its one fixed
+stimulus peaks at 23 of the 28 store-queue entries, so it does not reach the
+disambiguator overflow rule of the Interface Specification, which
+``fed_overflow_rule`` reaches.
+
+``snoop_burst`` answered 1,048 snoops, the slowest in 6 cycles.
+``dcache_hit_latency`` saw every data-cache hit return 4 cycles after issue
+(``dc_hit_latency_min`` and ``dc_hit_latency_max``). ``migration_progress``
+alternates sp-based and other accesses to one line and checks each round
+against 400 cycles, the sum of the latencies that the Interface Specification
+and the testbench allow. Its slowest round took 170 cycles.
+
+``programs_measure`` also prints the traffic of the two largest programs at
+the L2 port. The counts measured on the full build are listed below. The
+secondary-miss and migration counts that the test prints with them are
+estimates made by the testbench from the L2 port and the steering of each
+access, since the block has no counters for them.
+
+=================  ======  ======  ======  ================
+Program            GetS    GetM    PutM    Clean evictions
+=================  ======  ======  ======  ================
+``wd_streams_O2``  790     1,029   849     455
+``wd_deep_O2``     510     1,672   1,814   188
+=================  ======  ======  ======  ================
+
+2.5 Open points and limits
+--------------------------
+
+The Interface Specification does not yet settle the points below. Where a
+test meets one, the reference model takes the reading given.
+
+- the reservation address of an LR when two virtual lines map to one
+  physical line (the model keeps it by virtual line)
+- whether elimination of a jalr link removes only the rd write
+- the bounds of the sfence.vma hold-off at its first and last cycles
+- address bits 63 to 44 in Bare mode, and satp modes other than Bare, Sv39
+  and Sv48
+- a non-cacheable load that is misaligned within a line
+- the earliest walk response
+- a writeback after its uop commits
+- when ``core_lsu_sys`` may change relative to a flush
+- how snoops see a misaligned store that crosses a line
+- whether a flush in the cycle of a start grant is allowed (section 3.6
+  forbids one after the grant), so no test raises one there
+
+No test checks that a non-cacheable load that crosses a line raises a load
+access fault.
+
+The core model counts an LR as a store when it checks the claim rules, and
+the block claims a load of the word of an older LR still in flight. The
+claim conditions (Interface Specification, section 5.2) name stores only, so
+it is not settled which one is right, and the ``killmeet`` tests give the
+loads after an LR or SC a late base. Claim condition 9 is read as a state of
+the D+4 cycle (section 2.1, ``fed_overflow_rule``). The RTL and the test
+agree on it, but the section does not say so.
+
+The behaviours below were seen in the tests and cost performance only.
+
+- A claimed load waiting in the early-issue queue counts as performed from
+  its claim, so an invalidation before its read marks it and it may be
+  replayed when it did not need to be. No loop was seen.
+- A load squashed in a cycle still makes that cycle's cache, DTLB and
+  forwarding requests, so it can start a page walk or move a line to the
+  other cache. About 4 to 6 walks a run of the recovery tests start within 2
+  cycles after a recovery for a page that only squashed loads wanted. The
+  one-cycle settled report to the MHU for such a read relies on the caches
+  presenting a load miss exactly one cycle after the E3 request, which the
+  data-cache and stack-cache checkers assert.
+
+The testbench has the limits below.
+
+- The core model dates when the load queue saw a snoop invalidation from the
+  first replay of a load of that line, skipping loads that an older
+  overlapping store could replay. A store-load replay that the model cannot
+  attribute to a store could still date an invalidation too early.
+- The tracker unit testbench gives no verdict line for a run stopped by an
+  assertion, so a seed that fails that way cannot be listed in the suite.
+- The second agent of the L2 model writes data only into doublewords the
+  programs never store, and reads only into registers that are dead, so that
+  the traces stay valid.
 
 3. Formal proofs
 ================
@@ -672,6 +838,18 @@ but none of yices, boolector and bitwuzla finished the induction step within
 4 minutes (yices within 10), so the proof stays bounded and those invariants
 are not part of the harness.
 
+3.3 Protocol models
+-------------------
+
+``make model`` runs the two Rumur models of the Coherence Protocol document
+(section 3) in their six configurations, with Debian's ``rumur`` package. A
+run fails on any error, on output without the final result and past its
+limit of 300 s (``MODEL_TIME_LIMIT``). All six configurations pass, the
+largest with 1,681,235 states. On a loaded machine the longest run took
+281 s, so the target may time out under load. ``dv/protocol/run.sh <dir>
+faults`` reverts each of six protocol switches in turn, and each of the six
+runs reports an error.
+
 4. Code coverage
 ================
 
@@ -681,7 +859,8 @@ are not part of the harness.
 The test builds are compiled with Verilator line coverage and user coverage,
 so ``make test`` and ``make coverage`` share one build of each combination,
 and every test run writes its own coverage file. ``make coverage`` takes the
-whole suite of the top-level runner on all eight builds (or on the builds
+62 tests of the ``full_tests``, ``closure_tests`` and ``kill_tests`` lists of
+the top-level runner on all eight builds (or on the builds
 named on its command line or in ``COVERAGE_COMBOS``), reuses the file of each
 test that ``make test`` left behind when it is newer than an up-to-date test
 binary, runs the other tests, and merges the files of all tests and builds. A
@@ -702,13 +881,27 @@ listed in ``dv/coverage/exclusions.tsv`` with the text of its first line and
 the reason. All but one are default arms of a ``case`` whose listed items
 cover every value the selector can take. The other is the commit buffer's
 handling of a drain response that names an MSHR woken in the same or the
-previous cycle, which the MHU never gives (section 4.2). The tracker unit testbench is not
-instrumented, so its runs do not count.
+previous cycle, which the MHU never gives (section 4.2). The tracker unit
+testbench is not instrumented, so its runs do not count. The recovery,
+atomic, ``killmeet``, rule and review tests (17 of the 79 top-level tests)
+and the seed tests are not in the three lists, so their runs do not count
+either.
+
+Every test run of the target has the limit ``TEST_TIMEOUT`` of the runner,
+300 s by default. On a loaded machine the limit must be raised, because
+``programs`` ran past it once while the load average was above 20.
 
 4.2 Results
 -----------
 
-The figures below were measured by ``make coverage`` with
+In the clean-clone run of ``make ci`` of section 6, ``make coverage`` merged
+496 runs, the 62 tests on all eight builds. Every unit reached 100 % of its
+lines and branches with the exclusions of ``dv/coverage/exclusions.tsv``,
+except the stack cache's lines at 99.0 % (101 of 102). The uncovered line is
+the header of the parameterized type class in the stack cache's package,
+which holds no statement.
+
+The figures below were measured earlier by ``make coverage`` with
 ``COVERAGE_COMBOS="111 110 011"`` over the 57 tests of the suite, and the
 report was computed again from the same coverage files with the exclusions of
 the current ``dv/coverage/exclusions.tsv``. The run took its test binaries
@@ -826,6 +1019,7 @@ often ``c_recover_sp_unknown`` and ``c_recover_s0_unknown`` (6 hits each),
 ``c_down_sending`` (13) and ``c_inv_sending`` (19). In the full build alone
 only ``c_res_untracked`` is never hit, since every register is tracked there.
 No assertion failed in any test of the three builds, the new ones included.
+In the eight-build merge of section 4.2 all 93 points were hit.
 
 5. Mutants
 ==========
@@ -911,38 +1105,38 @@ with the same verdicts.
 ===  ====  ===============================  ===============  ===================================  ======
 Row  Unit  Line                             Verdict          Caught by                            Time s
 ===  ====  ===============================  ===============  ===================================  ======
-M01  rvt   ``rtl/rvt/wd_rvt.sv:103``        killed           tracker unit testbench               1
-M02  rvt   ``rtl/rvt/wd_rvt.sv:363``        killed           tracker unit testbench               63
-M03  rvt   ``rtl/rvt/wd_rvt.sv:198``        killed           ``random_plain``                     2
-M04  rvt   ``rtl/rvt/wd_rvt_slot.sv:101``   killed           ``four_sp_updates``                  3
-M05  ckpt  ``rtl/ckpt/wd_ckpt.sv:61``       killed           tracker unit testbench               0
-M06  ckpt  ``rtl/ckpt/wd_ckpt.sv:39``       killed           tracker unit testbench               0
-M07  eau   ``rtl/eau/wd_eau_eiq.sv:199``    killed           ``fed_overflow_recover``, watchdog   8
-M08  eau   ``rtl/eau/wd_eau.sv:129``        killed           ``early_stack_d6``, assertion        1
-M09  eau   ``rtl/eau/wd_eau.sv:344``        killed           ``four_sp_updates``                  11
-M10  fed   ``rtl/fed/wd_fed.sv:56``         killed           ``fed_overflow_recover``, assertion  1
-M11  fed   ``rtl/fed/wd_fed.sv:63``         killed           ``fed_overflow_recover``, assertion  1
+M01  rvt   ``rtl/rvt/wd_rvt.sv:121``        killed           tracker unit testbench               1
+M02  rvt   ``rtl/rvt/wd_rvt.sv:402``        killed           tracker unit testbench               63
+M03  rvt   ``rtl/rvt/wd_rvt.sv:217``        killed           unit testbench ``random_plain``      2
+M04  rvt   ``rtl/rvt/wd_rvt_slot.sv:101``   killed           unit testbench ``four_sp_updates``   3
+M05  ckpt  ``rtl/ckpt/wd_ckpt.sv:63``       killed           tracker unit testbench               0
+M06  ckpt  ``rtl/ckpt/wd_ckpt.sv:41``       killed           tracker unit testbench               0
+M07  eau   ``rtl/eau/wd_eau_eiq.sv:203``    killed           ``fed_overflow_recover``, watchdog   8
+M08  eau   ``rtl/eau/wd_eau.sv:132``        killed           ``early_stack_d6``, assertion        1
+M09  eau   ``rtl/eau/wd_eau.sv:349``        killed           ``four_sp_updates``                  11
+M10  fed   ``rtl/fed/wd_fed.sv:74``         killed           ``fed_overflow_recover``, assertion  1
+M11  fed   ``rtl/fed/wd_fed.sv:81``         killed           ``fed_overflow_recover``, assertion  1
 M12  lq    ``rtl/lq/wd_lq_order.sv:68``     killed           ``store_load_replay``                4
 M13  lq    ``rtl/lq/wd_lq.sv:136``          killed           ``store_load_replay``, assertion     1
 M14  lq    ``rtl/lq/wd_lq_order.sv``        left, line gone  none
 M15  lq    ``rtl/lq/wd_lq_order.sv:77``     killed           ``store_load_replay``                4
 M16  sq    ``rtl/sq/wd_sq.sv:307``          killed           ``forward_bytes``, watchdog          5
-M17  sq    ``rtl/sq/wd_sq.sv:732``          killed           ``forward_bytes``, assertion         1
-M18  sq    ``rtl/sq/wd_sq.sv:796``          killed           ``forward_bytes``, assertion         1
+M17  sq    ``rtl/sq/wd_sq.sv:735``          killed           ``forward_bytes``, assertion         1
+M18  sq    ``rtl/sq/wd_sq.sv:799``          killed           ``forward_bytes``, assertion         1
 M19  cb    ``rtl/sq/wd_cb.sv:485``          killed           ``forward_bytes``                    10
 M20  cb    ``rtl/sq/wd_cb.sv:484``          killed           ``forward_bytes``                    10
-M21  sc    ``rtl/sc/wd_sc_rd.sv:169``       killed           ``lrsc_migration``, assertion        2
-M22  sc    ``rtl/sc/wd_sc_fill.sv:130``     killed           ``kill_sc_fill_snoops``              20
-M23  dc    ``rtl/dc/wd_dc_shared.sv:240``   killed           ``kill_sc_other_line``               11
-M24  dc    ``rtl/dc/wd_dc_shared.sv:144``   killed           ``dcache_hit_latency``, assertion    1
+M21  sc    ``rtl/sc/wd_sc_rd.sv:174``       killed           ``lrsc_migration``, assertion        2
+M22  sc    ``rtl/sc/wd_sc_fill.sv:135``     killed           ``kill_sc_fill_snoops``              20
+M23  dc    ``rtl/dc/wd_dc_shared.sv:299``   killed           ``kill_sc_other_line``               11
+M24  dc    ``rtl/dc/wd_dc_shared.sv:203``   killed           ``dcache_hit_latency``, assertion    1
 M25  dc    ``rtl/dc/wd_dc.sv``              left, no build   none
-M26  dtlb  ``rtl/dtlb/wd_dtlb.sv:349``      killed           ``kill_walk_across_sfence``          6
-M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:390``      killed           ``page_faults``                      3
-M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:431``   killed           ``snoop_migrating_early``            14
+M26  dtlb  ``rtl/dtlb/wd_dtlb.sv:359``      killed           ``kill_walk_across_sfence``          6
+M27  dtlb  ``rtl/dtlb/wd_dtlb.sv:400``      killed           ``page_faults``                      3
+M28  mhu   ``rtl/mhu/wd_mhu_mshr.sv:452``   killed           ``snoop_migrating_early``            14
 M29  mhu   ``rtl/mhu/wd_mhu_snoop.sv:275``  killed           ``snoop_migrating_early``            13
-M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:100``     killed           ``evict_then_miss``, watchdog        7
+M30  mhu   ``rtl/mhu/wd_mhu_wb.sv:109``     killed           ``evict_then_miss``, watchdog        7
 M31  lq    ``rtl/lq/wd_lq.sv:763``          killed           ``kill_lq_dropped_miss``, watchdog   23
-M32  dc    ``rtl/dc/wd_dc.sv:216``          killed           ``throughput``                       12
+M32  dc    ``rtl/dc/wd_dc.sv:260``          killed           ``throughput``                       12
 ===  ====  ===============================  ===============  ===================================  ======
 
 Before this run, ``kill_sc_fill_snoops`` had failed on the unmodified design
@@ -1077,14 +1271,14 @@ and it has not been measured.
 ==========
 
 Lint runs the eight builds side by side with one job for each core, and
-elaboration runs at most four at once. Test builds run ``nproc / 2`` at a
+elaboration runs at most three at once. Test builds run ``nproc / 2`` at a
 time with two compile jobs each, and every build goes through a compiler
 cache (ccache). The proofs and the mutants run side by side at the end.
 
 A complete ``.ci/run`` on a clean clone took 2,647 s on the 8-core machine
 while a full ``make mutants`` ran beside it. ``make ci`` prints each stage's
 wall and CPU time: lint 25 s (129 CPU s), elab 965 s (3,605 CPU s), test
-1,325 s (5,999 CPU s), coverage 23 s, formal 49 s and mutants-gate 259 s
+1,325 s (5,999 CPU s), coverage 23 s, formal 49 s and mutants 259 s
 (845 CPU s). Single steps were timed by hand with ``/usr/bin/time`` on a machine that
 other jobs kept at a load of about 25 on its 8 cores, so only CPU time (user
 plus system) is comparable. The results are listed below.
@@ -1137,8 +1331,9 @@ current                    210 s       4.8 GB       105 s              30 to 38
 
 The current script took a quarter less CPU time than the previous one while
 the machine was more heavily loaded. The mapping raises the peak memory of an
-elaboration by about 1.4 GB, so ``make elab`` runs at most three at once. The other
-seven combinations were not elaborated with the current script.
+elaboration by about 1.4 GB, so ``make elab`` runs at most three at once. The
+clean-clone runs below elaborated all eight combinations with the current
+script, and every one passed.
 
 The current script was also run on copies of the RTL with one fault planted
 in the load queue on ``kill_any``, with the results below.
@@ -1186,6 +1381,14 @@ An earlier clean-clone run took 6,811 CPU seconds and failed only in its
 coverage stage, on five exclusions whose lines had moved, which were then
 corrected. With ``make elab`` at three elaborations at once, a 2-core machine
 needs at least an hour for the whole of ``make ci``.
+
+The last clean-clone run, made before the round-robin fill pick of the
+miss-handling unit, took 3,522 s of wall time beside a layout, a synthesis
+and other builds, with two elaborations and two testbench builds at once. It
+took about 9,770 CPU seconds (lint 137, elab 2,254, test 6,364, coverage 25,
+formal 144 and mutants 840). Its test stage counted 703 passed and one
+failed, ``snoop_stress+12@000``, a listed known failure. CI aims at half an
+hour, which the runs on this shared machine have not met.
 
 7. Gate-level checks
 ====================
@@ -1268,26 +1471,27 @@ stack-cache netlist is equivalent to the one before, and the data cache's has
 because Icarus passed 14 GB building it. The reset checks are listed below,
 with wall time and peak memory on a shared machine.
 
-=====================  =========  ==============  ======  ==========  =======
-Netlist                Cells      Control fields  Result  Wall time   Memory
-=====================  =========  ==============  ======  ==========  =======
-``wd_regs``            10,308     4               pass    6 s         0.2 GB
-``wd_dc``              43,064     14              pass    20 s        0.5 GB
-``wd_dtlb``            55,639     9               pass    22 s        0.7 GB
-``wd_sc``              68,267     12              pass    43 s        0.7 GB
-``wd_eau``             85,229     29              pass    31 s        1.0 GB
-``wd_mhu``             185,581    22              pass    81 s        1.9 GB
-``wd_sq``              198,990    30              pass    79 s        2.1 GB
-``wd_rvt``             390,876    19              pass    unmeasured  unmeasured
-``wd_lq``              none       none            not run none        none
-=====================  =========  ==============  ======  ==========  =======
+=====================  =========  ==============  =======  ==========  ==========
+Netlist                Cells      Control fields  Result   Wall time   Memory
+=====================  =========  ==============  =======  ==========  ==========
+``wd_regs``            10,308     4               pass     6 s         0.2 GB
+``wd_dc``              43,064     14              pass     20 s        0.5 GB
+``wd_dtlb``            55,639     9               pass     22 s        0.7 GB
+``wd_sc``              68,267     12              pass     43 s        0.7 GB
+``wd_eau``             85,229     29              pass     31 s        1.0 GB
+``wd_mhu``             185,581    22              pass     81 s        1.9 GB
+``wd_sq``              198,990    30              pass     79 s        2.1 GB
+``wd_rvt``             390,876    19              pass     unmeasured  unmeasured
+``wd_lq``              none       none            not run  none        none
+=====================  =========  ==============  =======  ==========  ==========
 
 The data-cache row is its netlist from before the way-count parameter. The
 reduced netlists of the stack cache (8 sets) and the data cache (4 ways) also
 pass. The load-queue synthesis of this run had not finished when the checks
 were made. The load queue passed the check on an earlier full-size netlist of
 the same load-queue RTL less the non-cacheable finish change (295,899 cells,
-36 control fields).
+36 control fields). The reduced sizes of the other units have not been
+checked.
 
 The top-level tests on a netlist are listed below. Each ran on the full
 build, one build at a time with two compile jobs. Wall time and peak memory
@@ -1317,3 +1521,192 @@ Verilator holds about 4.9 GB through the compile of that netlist, so the
 build needs about 8 GB. The stack-cache netlist had earlier also passed
 ``programs``.
 
+
+8. Synthesis and layout
+=======================
+
+8.1 Synthesis
+-------------
+
+``make synth`` synthesizes each unit as its own top from ``syn/config.mk``
+and the block's ``syn/constraint.sdc``, joins the unit netlists under the
+block, and times the block before placement at the slow (WC) and fast (BC)
+corners, data pins only. Every port has a maximum delay of 30 % of the
+period and separate minimum delays (35 ps at inputs, -25 ps at outputs),
+each measured from the clock arrival at a flop of the unit.
+``syn/run.sh unit <top>`` synthesizes and times one unit alone with the same
+port budgets, and ``syn/run.sh sta`` times the last block netlist again.
+
+The block figures below come from one ``make synth`` run of the RTL with the
+non-cacheable finish change. Its unit netlists were joined again with
+``SYNTH_KEEP=1`` after the stack cache and the data cache gained their
+reduced-size parameters and were synthesized again with ``syn/run.sh unit``.
+The same run joined with its own stack-cache and data-cache netlists gives
+the same WC, BC and hold slacks. The round-robin fill pick of the
+miss-handling unit came after this run.
+
+=======================  ===========================================
+Figure                   Block, full build, before placement
+=======================  ===========================================
+cells                    1,336,335
+WC setup slack           -56.1 ps (TNS -249.8 ps, 15 endpoints)
+BC setup slack           +489.8 ps
+WC hold slack            +16.1 ps
+BC hold slack            +16.4 ps
+=======================  ===========================================
+
+The failing endpoints are of two kinds. Four are the valid bits of the four
+result ports, on port-to-port paths from the checkpoint number of
+``core_lsu_recover`` through the checkpoint row and the load queue's kill
+compare to ``lsu_core_result`` (25 and 26 levels, -56.1 ps and -14.0 ps).
+Eleven are the far-search registers of the load queue's ordering unit
+(``far_idx_q``, ``far_tag_q``), on a path from the snoop slot of the
+miss-handling unit through the invalidation compare and the far search (59
+levels, -15.0 ps at worst).
+
+Three rounds of rework without a change at the ports took the other recovery
+paths off the checkpoint row into flops. The ordered-start requests drop for
+a flush alone, the replay marks take the store resolution before its kill,
+the DTLB requests come from the E2 flops, and the store data wake is sent in
+its squash cycle. The non-cacheable finish is gated by the flush alone,
+because a granted non-cacheable load is never squashed by a recovery. The
+rounds moved the block from -418.1 ps to -337.7 ps, -38.8 ps and then
+-56.1 ps.
+
+Two fixes are left, and neither has been made. The result valid bits drop
+for a recovery in their own cycle, on a port-to-port path from
+``core_lsu_recover`` that has 40 % of the period between the port budgets.
+It passed with +25.4 ps on the earlier load-queue netlist and fails by
+56.1 ps on this one. The kill of next cycle's registered results can be
+computed one cycle ahead for each checkpoint row, so that the recovery only
+selects a bit. The path from the snoop slot into the far search crosses two
+units and has no port budget between them. It needs the invalidation
+registered at the load queue or the far search split over two cycles, which
+changes replay timing and must go through the Interface Specification first.
+
+The units alone are listed below with their own port budgets, from
+``syn/run.sh unit`` or from ``syn/run.sh sta`` on the netlists of the same
+runs. The tracker row comes from an earlier unit run than the latest
+``make synth``, whose tracker netlist has 390,876 cells (section 7.3).
+
+==================  =========  ==========  ==============  ==================================================
+Unit                Cells      Area (um2)  WC setup alone  Worst path alone
+==================  =========  ==========  ==============  ==================================================
+``wd_rvt``          387,886    46,815      +198.1 ps       learn flop through the T2 add to
+                                                           ``rvt_core_elim_t2``, 32 levels
+``wd_lq``           298,230    34,543      +210.2 ps       ``sq_lq_fwd_rsp_e4`` to the ordering unit's E4
+                                                           registers (``e4_tag_q``), 38 levels
+``wd_sq``           198,990    24,341      +301.0 ps       ``eau_cb_probe_d4`` to ``cb_eau_probe_hit_d4``
+``wd_mhu``          185,581    22,508      +174.1 ps       not recorded
+``wd_eau``          85,229     10,923      +300.0 ps       ``core_eau_dec_uop_d`` to ``eau_top_fed_tail_d``,
+                                                           18 levels
+``wd_sc``           68,267     12,073      +706.5 ps       not recorded
+``wd_dtlb``         55,639     7,685       +770.6 ps       not recorded
+``wd_dc``           43,189     20,548      +772.0 ps       not recorded
+``wd_regs``         10,308     1,376       +1,295.3 ps     not recorded
+==================  =========  ==========  ==============  ==================================================
+
+The reduced sizes of section 8.2 were also timed alone before placement with
+``WD_REDUCED=1 syn/run.sh unit``, with hold met at WC and BC. Their WC setup
+slacks are listed below.
+
+============  ============
+Unit          WC setup
+============  ============
+``wd_rvt``    +301.8 ps
+``wd_mhu``    +551.6 ps
+``wd_eau``    +342.1 ps
+``wd_dtlb``   +808.8 ps
+``wd_sc``     +859.9 ps
+``wd_dc``     +750.5 ps
+============  ============
+
+The RAM macros in the joined netlist of ``make synth`` are listed below. It
+contains no other macro instance.
+
+=====================================  ==================================================  ======================  =====
+Array                                  Wrapper instances                                   Macro                   Count
+=====================================  ==================================================  ======================  =====
+data-cache data, 4 banks of 1024 x 64  ``u_dc/g_bank[0..3].u_data``                        ``fakeram_256x64``      16
+data-cache tags, load ports 0 and 1    ``u_dc/g_ld[0..1].u_tag``                           ``fakeram7_64x256``     2
+data-cache tags, shared port           ``u_dc/u_tag_sh``                                   ``fakeram7_64x256``     1
+stack-cache data, 2 copies of 8 banks  ``u_sc/u_data/g_copy[0..1].g_bank[0..7].u_ram``     ``fakeregfile_128x64``  16
+of 128 x 64
+=====================================  ==================================================  ======================  =====
+
+The data cache's way count and the stack cache's set count became
+parameters for the reduced layouts. The stack cache's parameter was proved
+equivalent at full size by Yosys. The data cache's full-size netlist from
+``syn/run.sh unit`` has 43,189 cells against 43,064 before, with the same
+flops and macros. A Yosys equivalence check of the full size against the
+earlier RTL did not finish in 20 minutes, so the full size rests on the
+passing tests and an exhaustive comparison of the new pseudo-LRU functions
+with the old ones.
+
+8.2 Layout
+----------
+
+``make pnr`` lays out the units one at a time with the stock OpenROAD flow,
+from one ``syn/config.mk`` and one ``syn/constraint.sdc``. A unit past 40,000
+cells at full size is laid out at the reduced size that ``syn/config.mk``
+gives as build parameters of the unit, and ``make synth`` keeps every unit at
+full size. ``syn/layout_report.sh`` reads each run's reports and prints one
+row a unit.
+
+No entry count alone brings the tracker under 40,000 cells, so its reduced
+build also narrows its own ports to two decode slots and three learn ports,
+and its layout checks a narrower in-group chain and learn select than the
+full size has. The miss-handling unit's reduced build has one MSHR, so the
+selects across MSHRs are not laid out. The load queue at its smallest size
+(8 entries) has 50,195 cells, above 40,000. The stack cache keeps 8 of its
+32 sets (parameter ``SETS``), with its data banks in the platform's 64-row
+register file. The data cache keeps 4 of its 8 ways (parameter ``WAYS``),
+with every RAM in the macro shape of the full size, so its tag macros keep
+their full width with the unused columns tied off and its layout places the
+full tag RAM.
+
+The reduced sizes and the layout runs so far are listed below.
+
+===========  ================================  =========  ====================================================
+Unit         Build parameters                  Cells      Result
+===========  ================================  =========  ====================================================
+``wd_rvt``   ``TRACK_ALL_GPRS 0 NUM_CKPT 1     29,491     meets every layout target: 23,428 cells placed,
+             DECODE_SLOTS 2 LEARN_PORTS 3``               3,021.6 um2, 40.9 % utilization, 0 open nets,
+                                                          0 DRC violations, WC setup +31.3 ps, WC hold
+                                                          +40.3 ps, BC setup +836.5 ps, BC hold +28.4 ps.
+                                                          Detailed routing went from 7,372 violations after
+                                                          its first pass to 0 after its fifth. 10,708 s on
+                                                          4 threads on a shared machine.
+``wd_lq``    ``ENTRIES 8``                     50,195     not finished. The second of two runs reached the
+                                                          end of clock-tree synthesis with no negative slack
+                                                          (setup +185.3 ps after placement) and was stopped
+                                                          there. The third was stopped in detailed routing.
+``wd_sq``    ``ENTRIES 4 CB_DEPTH 1``          27,657     not finished. After clock-tree synthesis WC setup
+                                                          was +307.6 ps and hold +23.5 ps. A later run was
+                                                          stopped by the out-of-memory handler at 70 % of
+                                                          the second detailed-routing pass (4,983
+                                                          violations left, 9.1 GB peak, 2 h 22 min of
+                                                          routing). The next was stopped at 10 % of the
+                                                          first detailed-routing pass after 30 minutes of
+                                                          it, and the last during synthesis, each to free
+                                                          the machine.
+``wd_mhu``   ``MSHR_DEPTH 1 WB_DEPTH 2``       33,009     not run
+``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8        30,516     not run
+             FED_DEPTH 8``
+``wd_dtlb``  ``ENTRIES 24``                    29,996     not run
+``wd_sc``    ``SETS 8``                        27,429     not run
+``wd_dc``    ``WAYS 4``                        27,842     not run
+``wd_regs``  full size                         10,308     routed before the constraints gained their minimum
+                                                          delays: setup +887 ps (WC) and +1,340 ps (BC),
+                                                          hold met, 0 DRC violations. Not laid out since.
+===========  ================================  =========  ====================================================
+
+A layout of about 25,000 cells takes about 3 hours and 8 GB on the shared
+machine, most of it in detailed routing.
+
+Sizes below the defaults are built only for layout. They pass lint and
+synthesis, but ``make test`` runs none of them, because the testbench and the
+block checker assume the default sizes. Two probes outside the suite put a
+reduced unit into a copy of the full block. The stack cache at 8 sets passed
+12 stack-cache tests, and the data cache at 4 ways passed 23 tests, with the
+block checker's way loop cut to 4 in that copy.
