@@ -11,8 +11,11 @@ worked through the plan. A second reading of the plan against the requirements
 added rows S1 to S6. The plan and the Interface Specification were fixed as
 the table shows. The last column names the tests and runs that cover each row
 by the names that ``make test``, ``make formal`` and the other make targets
-print, and says plainly where a row has no covering run. Section 3 holds the
-review of the changes made to the architecture after the plan review.
+print, and says plainly where a row is covered only in part. Tracker unit
+tests belong to the tracker unit testbench, which ``make test`` runs in both
+tracking builds, and top-level tests to the suite of the top-level
+testbench. Section 3 holds the review of the changes made to the
+architecture after the plan review.
 
 2. Findings
 ===========
@@ -40,8 +43,8 @@ The findings and their fixes are listed below.
      - tracker unit tests ``r1_learn_race_*``, ``r1_wrong_path_result``,
        ``csrrw_trap_*`` and ``wrong_path_learn_at_recovery``; top-level test
        ``csrrw_sp_trap``; tracker soundness proof, task ``ci``
-       (``make formal``, one uop a group) and task ``pair``
-       (``make formal-pair``, two uops a group)
+       (``make formal``, one uop a group, bounded at depth 7) and task
+       ``pair`` (``make formal-pair``, two uops a group, bounded at depth 8)
    * - R2
      - A checkpoint is written in the cycle a learn for its PENDING base is in
        flight. Recovery restores PENDING on a producer that already wrote back,
@@ -74,7 +77,7 @@ The findings and their fixes are listed below.
      - target missed
      - the overflow count is derived each cycle from the store-queue
        occupancy and the disambiguator occupancy
-     - top-level test ``fed_overflow_recover``
+     - top-level tests ``fed_overflow_recover`` and ``fed_overflow_rule``
    * - R6
      - Back-to-back invalidations to five M lines take about 9 cycles for the
        fifth answer.
@@ -90,26 +93,31 @@ The findings and their fixes are listed below.
        ``addi a5,a5,8`` kept it UNKNOWN until a full flush.
      - target missed
      - a trackable uop with an UNKNOWN source makes rd PENDING on its own tag
-     - tracker unit test ``r7_loop``
+     - tracker unit test ``r7_loop``; resolution rate of the programs in
+       top-level test ``programs_measure``
    * - R8
      - D+3 held the micro-TLB CAM, page select, physical compares, age masking,
        claim and a port pick: about 3.7 ns.
      - timing not closable
      - port pick in D+3 from virtual facts, disambiguation and claim in D+4,
        unclaimed reads killed in D+5
-     - unit synthesis of ``wd_eau`` alone (``syn/run.sh unit wd_eau``), timed
-       at the slow corner before placement, and ``make synth`` of the block,
-       whose early address unit paths meet 2.5 ns (the block still fails on
-       the recovery input).
+     - ``make synth``, in whose block timing the early address unit paths
+       meet 2.5 ns (the block still fails on the recovery input and the snoop
+       path), and top-level test ``early_stack_d6`` for the D+6 data. The
+       early address unit alone meets 2.5 ns in ``syn/run.sh unit wd_eau``,
+       which is not a make target.
    * - R9
      - One-cycle recovery did a 24:1 checkpoint mux and a 64-bit add behind the
        flush input, about 2.55 ns.
      - timing not closable
      - the value-plus-delta add finishes in the cycle after recovery
-     - tracker unit tests ``r9_recover_add_*``; unit synthesis of ``wd_rvt``
-       alone (``syn/run.sh unit wd_rvt``). In ``make synth`` of the block the
+     - tracker unit tests ``r9_recover_add_*``; top-level tests
+       ``recover_sp_unknown``, ``base_restore`` and ``recovery_sequences``.
+       Covered only in part for timing: in ``make synth`` of the block the
        recovery input still fails 2.5 ns through the checkpoint row into the
-       other units' kill logic, so the path is not closed at block level.
+       other units' kill logic, so the path is not closed at block level. The
+       tracker alone meets 2.5 ns in ``syn/run.sh unit wd_rvt``, which is not
+       a make target.
    * - R10
      - 2 back-end loads, 1 store and 2 early loads a cycle is 5 memory uops
        against a 4-wide decode, so a sustained average cannot be met.
@@ -148,14 +156,19 @@ The findings and their fixes are listed below.
      - data corruption
      - AMO, LR and SC start only when every older store has left the store
        queue and the commit buffer
-     - top-level test ``amo_after_store``
+     - top-level test ``amo_after_store``. Covered only in part:
+       ``amo_after_store`` checks an amoadd on the address of an older
+       buffered store, but no test builds the first form (an
+       ``amoswap.w.rl`` releasing a lock while an older store to another
+       address waits in the commit buffer), and the core model has no aq or
+       rl ordering to check it by.
    * - S3
      - An interrupt flushes an AMO or a device load after it has changed
        memory, so it runs twice.
      - data corruption
      - ordered-start handshake: after the grant the core takes no interrupt
        or flush, and the LSU requests no replay, until the uop commits
-     - top-level test ``amo_start_grant``
+     - top-level tests ``amo_start_grant`` and ``killmeet_start_flush``
    * - S4
      - A PTE store waits in the commit buffer while sfence.vma completes, and
        the walker, which cannot see the buffer, reads the old PTE.
@@ -294,7 +307,9 @@ The changes, the cases worked and the outcome are listed below.
      - none
      - none needed. Extra walks and line moves cost performance only.
      - ``kill_lq_dropped_miss`` (recoveries 0 to 4 cycles after issue) and
-       ``recovery_positions``
+       ``recovery_positions``. Covered only in part: no test puts an L2 error
+       or a snoop on the MSHR of a squashed load, or a forwarding answer with
+       ``wait_data`` to one.
    * - C5
      - Proposed: the start request is gated by the full flush alone, and the
        ordering unit takes store resolutions and claims without the kill of
