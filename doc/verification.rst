@@ -1386,9 +1386,10 @@ The last clean-clone run, made before the round-robin fill pick of the
 miss-handling unit, took 3,522 s of wall time beside a layout, a synthesis
 and other builds, with two elaborations and two testbench builds at once. It
 took about 9,770 CPU seconds (lint 137, elab 2,254, test 6,364, coverage 25,
-formal 144 and mutants 840). Its test stage counted 703 passed and one
-failed, ``snoop_stress+12@000``, a listed known failure. CI aims at half an
-hour, which the runs on this shared machine have not met.
+formal 144 and mutants 840), and its mutant stage 347 s of wall time. Its
+test stage counted 703 passed and one failed, ``snoop_stress+12@000``, a
+listed known failure. CI aims at half an hour, which the runs on this shared
+machine have not met.
 
 7. Gate-level checks
 ====================

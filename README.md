@@ -59,7 +59,8 @@ Specification, the unit contracts in the Microarchitecture document, the L2
 protocol in the Coherence Protocol document and the review of the plan in
 the Design Review. Software sees the registers through
 `include/wd_lsu_regs.h`, which `scripts/regs.py` generates from
-`rtl/regs/wd_regs.tsv`.
+`rtl/regs/wd_regs.tsv` together with the register constants and the register
+table.
 
 ## 2. Build options
 
@@ -87,7 +88,7 @@ targets are listed below.
 | `make lint`        | Verilator `-Wall` and slang on the eight builds                    | yes   |
 | `make elab`        | Yosys structural checks on the eight builds                        | yes   |
 | `make test`        | tracker unit testbench and the top-level suite on the eight builds | yes   |
-| `make coverage`    | line, branch and cover-point coverage of the suite                 | yes   |
+| `make coverage`    | line, branch and cover-point coverage of 62 tests of the suite     | yes   |
 | `make formal`      | the three SymbiYosys proofs                                        | yes   |
 | `make mutants`     | every row of the mutant table                                      | yes   |
 | `make formal-pair` | tracker soundness proof with two uops a group                      | no    |
@@ -108,11 +109,11 @@ simulator.
 
 ## 4. Measured results
 
-The figures below were measured in this tree by the make target named, and
-`make test` prints each of its figures as a `MEASURE` line. Unless a row says
-otherwise, they are for the full build and come from the last clean-clone
-run of `.ci/run`, made before the round-robin fill pick of the miss-handling
-unit. The Verification document gives the details of every run.
+The figures below were measured in this tree by the make target named, on
+the full build unless a row says otherwise, and `make test` prints each of
+its figures as a `MEASURE` line. The figures of the CI targets come from the
+last clean-clone run of `.ci/run`, made before the round-robin fill pick of
+the miss-handling unit. The Verification document describes every run.
 
 | Figure                                              | Target                       | Measured                                                                                  | Make target                               |
 |-----------------------------------------------------|------------------------------|-------------------------------------------------------------------------------------------|-------------------------------------------|
