@@ -148,8 +148,8 @@ reason.
 - `recovery_positions` on build 100 reached one recovery position twice against the three it requires in a probe with the round-robin fill pick, which is now in the RTL, so that test must be rerun on build 100.
 - The block fails 2.5 ns before placement by 56.1 ps at the slow corner, because the result valid bits still drop in the recovery cycle and the snoop invalidation still reaches the load queue's far search in one cycle.
 - Only the tracker's reduced layout has finished, because a layout of about 25,000 cells takes about 3 hours and 8 GB on the shared machine (the load and store queues did not finish, and five units have not run).
-- The reduced layout builds of the tracker (two decode slots, three learn ports) and the miss-handling unit (one MSHR) do not lay out the full-size in-group chain, learn select and MSHR selects, because no entry count alone brings them under 40,000 cells.
-- The load queue's layout runs use 8 entries at 50,195 cells, above 40,000, because no smaller size is built.
+- The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
+- The load queue's layout runs use its smallest size (8 entries), which at 50,195 cells is still above the 40,000 cells of one layout.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
 - `wd_regs` was laid out before the constraints gained their minimum delays and has not been laid out again.
@@ -166,7 +166,7 @@ reason.
 - A claimed load waiting in the early-issue queue counts as performed from its claim, so an invalidation before its read can replay it needlessly (no loop seen).
 - A load squashed in a cycle still makes that cycle's cache, DTLB and forwarding requests, which costs extra walks and line moves but no wrong result.
 - The core model counts an older LR as a store for the claim rules while the block claims a load past it, because section 5.2 of the Interface Specification names stores only, so the tests avoid the case.
-- The Interface Specification does not yet settle nine points (Verification, section 2.5), and no test checks that a line-crossing non-cacheable load raises a load access fault.
+- The Interface Specification does not yet settle the ten points listed in the Verification document (section 2.5), so the reference model takes one reading of each, and no test checks that a line-crossing non-cacheable load raises a load access fault.
 - No test raises a flush in the cycle of a start grant, because section 3.6 of the Interface Specification does not say whether that cycle counts.
 - Claim condition 9 of the Interface Specification (section 5.2) is read as a state of the D+4 cycle, which the RTL and `fed_overflow_rule` share but the section does not state.
 - The `killmeet` tests do not check the first cycle a store resolution's replay is shown, because the Interface Specification gives no cycle for that event.
