@@ -620,8 +620,8 @@ Program            GetS    GetM    PutM    Clean evictions
 2.5 Open points and limits
 --------------------------
 
-The Interface Specification does not yet settle the points below. Where a
-test meets one, the reference model takes the reading given.
+The Interface Specification does not yet settle the points below. Where the
+reference model takes a reading of its own, the list gives it.
 
 - the reservation address of an LR when two virtual lines map to one
   physical line (the model keeps it by virtual line)

@@ -166,7 +166,7 @@ reason.
 - A claimed load waiting in the early-issue queue counts as performed from its claim, so an invalidation before its read can replay it needlessly (no loop seen).
 - A load squashed in a cycle still makes that cycle's cache, DTLB and forwarding requests, which costs extra walks and line moves but no wrong result.
 - The core model counts an older LR as a store for the claim rules while the block claims a load past it, because section 5.2 of the Interface Specification names stores only, so the tests avoid the case.
-- The Interface Specification does not yet settle the ten points listed in the Verification document (section 2.5), so the reference model takes one reading of each, and no test checks that a line-crossing non-cacheable load raises a load access fault.
+- The Interface Specification does not yet settle the ten points listed in the Verification document (section 2.5), and no test checks that a line-crossing non-cacheable load raises a load access fault.
 - No test raises a flush in the cycle of a start grant, because section 3.6 of the Interface Specification does not say whether that cycle counts.
 - Claim condition 9 of the Interface Specification (section 5.2) is read as a state of the D+4 cycle, which the RTL and `fed_overflow_rule` share but the section does not state.
 - The `killmeet` tests do not check the first cycle a store resolution's replay is shown, because the Interface Specification gives no cycle for that event.
