@@ -41,8 +41,8 @@ The findings and their fixes are listed below.
        bypassed into T2 and checkpoint writes, and cancelled for squashed
        producers
      - tracker unit tests ``r1_learn_race_*``, ``r1_wrong_path_result``,
-       ``csrrw_trap_*`` and ``wrong_path_learn_at_recovery``; top-level test
-       ``csrrw_sp_trap``; tracker soundness proof, task ``ci``
+       ``csrrw_trap_*`` and ``wrong_path_learn_at_recovery``, top-level test
+       ``csrrw_sp_trap``, and the tracker soundness proof in task ``ci``
        (``make formal``, one uop a group, bounded at depth 7) and task
        ``pair`` (``make formal-pair``, two uops a group, bounded at depth 8)
    * - R2
@@ -51,7 +51,7 @@ The findings and their fixes are listed below.
        or after tag reuse takes a stranger's value.
      - target missed, rare corruption
      - checkpoint writes and captures see learns in flight
-     - tracker unit tests ``r2_ckpt_learn_cycle_*``; top-level test
+     - tracker unit tests ``r2_ckpt_learn_cycle_*`` and top-level test
        ``base_restore``
    * - R3
      - PTE store, ``sfence.vma``, then a store through a KNOWN base resolves
@@ -68,8 +68,8 @@ The findings and their fixes are listed below.
        committed store, which have no legal outcome, so commit or the commit
        buffer hangs.
      - hang
-     - claimed loads return an access fault; a failed commit-buffer entry is
-       dropped, its address logged and the bus-error interrupt raised
+     - claimed loads return an access fault, and a failed commit-buffer entry
+       is dropped, its address logged and the bus-error interrupt raised
      - top-level tests ``l2_error_fill``, ``nc_errors`` and ``atomic_mshr``
    * - R5
      - 40 stores decode while commit stalls, 8 overflow the disambiguator, and
@@ -86,15 +86,15 @@ The findings and their fixes are listed below.
        PutM at message boundaries, and the bound excludes cycles the L2 holds
        the channel not ready
      - top-level tests ``snoop_burst``, ``snoop_stress`` and ``wb_snoops``,
-       worst latency printed; protocol models ``pipe_bound`` and
+       which print the worst latency, and protocol models ``pipe_bound`` and
        ``pipe_stall`` (``make model``)
    * - R7
      - A mispredict in a pointer loop makes a5 UNKNOWN, and every later
        ``addi a5,a5,8`` kept it UNKNOWN until a full flush.
      - target missed
      - a trackable uop with an UNKNOWN source makes rd PENDING on its own tag
-     - tracker unit test ``r7_loop``; resolution rate of the programs in
-       top-level test ``programs_measure``
+     - tracker unit test ``r7_loop``, and the resolution rate of the programs
+       in top-level test ``programs_measure``
    * - R8
      - D+3 held the micro-TLB CAM, page select, physical compares, age masking,
        claim and a port pick: about 3.7 ns.
@@ -111,9 +111,9 @@ The findings and their fixes are listed below.
        flush input, about 2.55 ns.
      - timing not closable
      - the value-plus-delta add finishes in the cycle after recovery
-     - tracker unit tests ``r9_recover_add_*``; top-level tests
+     - tracker unit tests ``r9_recover_add_*`` and top-level tests
        ``recover_sp_unknown``, ``base_restore`` and ``recovery_sequences``.
-       Covered only in part for timing: in ``make synth`` of the block the
+       The timing is covered only in part. In ``make synth`` of the block the
        recovery input still fails 2.5 ns through the checkpoint row into the
        other units' kill logic, so the path is not closed at block level. The
        tracker alone meets 2.5 ns in ``syn/run.sh unit wd_rvt``, which is not
@@ -136,8 +136,8 @@ The findings and their fixes are listed below.
      - A save and its restore a few uops apart: the restore overlaps a store
        in flight and is never claimed.
      - claim rate
-     - none, because no early load may pass an overlapping older store;
-       resolution and claims are counted separately
+     - none, because no early load may pass an overlapping older store.
+       Resolution and claims are counted separately.
      - top-level test ``programs_measure`` prints resolution and claims by
        cause
    * - S1
@@ -156,7 +156,7 @@ The findings and their fixes are listed below.
      - data corruption
      - AMO, LR and SC start only when every older store has left the store
        queue and the commit buffer
-     - top-level test ``amo_after_store``. Covered only in part:
+     - top-level test ``amo_after_store``, covered only in part.
        ``amo_after_store`` checks an amoadd on the address of an older
        buffered store, but no test builds the first form (an
        ``amoswap.w.rl`` releasing a lock while an older store to another
@@ -183,12 +183,12 @@ The findings and their fixes are listed below.
      - a request for a line with an eviction outstanding waits for the
        eviction acknowledgement
      - protocol message models ``msg_one_line`` and ``msg_two_lines``
-       (``make model``); top-level test ``evict_then_miss``
+       (``make model``) and top-level test ``evict_then_miss``
    * - S6
      - Two sections disagreed on whether migration clears the LR reservation,
        and one reading livelocks an LR/SC loop with a stack access between.
      - hang
-     - migration does not clear the reservation; snoop invalidations and
+     - migration does not clear the reservation, but snoop invalidations and
        evictions to the L2 do
      - top-level test ``lrsc_migration``
 
@@ -259,9 +259,9 @@ The changes, the cases worked and the outcome are listed below.
        the cycle of its response, and a load takes a wake seen in its E2, E3
        or E4, a store one seen in its E2 or E3. The RTL already counted the
        wake of a load's E2.
-     - killed-miss walks: ``kill_walk_across_sfence`` and
-       ``recovery_positions``. A lookup in the cycle the walk ends:
-       ``review_walk_end_load`` and ``review_walk_end_store``, with the E2
+     - ``kill_walk_across_sfence`` and ``recovery_positions`` for killed-miss
+       walks. ``review_walk_end_load`` and ``review_walk_end_store`` for a
+       lookup in the cycle the walk ends, with the E2
        of the oldest load or store placed from two cycles before to two
        cycles after the walk response and a lost wake caught by the cycle
        watchdog.
@@ -287,8 +287,8 @@ The changes, the cases worked and the outcome are listed below.
        registers its E4 load when it is marked, and a load performed before
        E4 counts as marked there. The RTL already did so.
      - ``lq_order_four``, ``lq_order_eight``, ``snoop_replay`` and
-       ``store_load_replay`` for the other cases. The line-crossing case:
-       ``review_ninth_cross``, with ten older loads ahead of the crossing
+       ``store_load_replay`` for the other cases. ``review_ninth_cross`` for
+       the line-crossing case, with ten older loads ahead of the crossing
        load, the invalidation placed 1 to 10 cycles after its issue and the
        replay port checked in every cycle.
    * - C4
@@ -307,9 +307,9 @@ The changes, the cases worked and the outcome are listed below.
      - none
      - none needed. Extra walks and line moves cost performance only.
      - ``kill_lq_dropped_miss`` (recoveries 0 to 4 cycles after issue) and
-       ``recovery_positions``. Covered only in part: no test puts an L2 error
-       or a snoop on the MSHR of a squashed load, or a forwarding answer with
-       ``wait_data`` to one.
+       ``recovery_positions``, covered only in part. No test puts an L2
+       error or a snoop on the MSHR of a squashed load, or a forwarding answer
+       with ``wait_data`` to one.
    * - C5
      - Proposed: the start request is gated by the full flush alone, and the
        ordering unit takes store resolutions and claims without the kill of
