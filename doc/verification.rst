@@ -602,7 +602,7 @@ disambiguator overflow rule of the Interface Specification, which
 (``dc_hit_latency_min`` and ``dc_hit_latency_max``). ``migration_progress``
 alternates sp-based and other accesses to one line and checks each round
 against 400 cycles, the sum of the latencies that the Interface Specification
-and the testbench allow. Its slowest round took 170 cycles.
+and the testbench allow, rounded up. Its slowest round took 170 cycles.
 
 ``programs_measure`` also prints the traffic of the two largest programs at
 the L2 port. The counts measured on the full build are listed below. The
