@@ -114,10 +114,11 @@ export MACRO_PLACE_HALO   = 2 2
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 
-export CORE_UTILIZATION  ?= 40
+# Lower utilization and density for every unit, to cut detailed-routing passes
+export CORE_UTILIZATION  ?= 30
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
-export PLACE_DENSITY     ?= 0.55
+export PLACE_DENSITY     ?= 0.45
 
 # Hold is repaired on global-route parasitics and never after detailed
 # routing, so it is repaired to 10 ps to cover the change to the extracted
