@@ -21,23 +21,22 @@ out=$(realpath -m "${BUILD:-$root/build}/syn")
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}"
 export NUM_CORES=${NUM_CORES:-3}
 
-# Units laid out one by one, since the full block is far past 40,000 cells.
-# A unit past 40,000 cells is laid out at the reduced size that syn/config.mk
-# gives it. The largest timing risk goes first.
+# The block is synthesized unit by unit, each unit as its own top, largest
+# first. A single run of wd_lsu maps every module in one ABC process after
+# another, and a flat run of the tracker alone did not finish ABC in 85
+# minutes. Layouts also go unit by unit, the largest timing risk first, since
+# the block is far past 40,000 cells.
+UNITS=(wd_rvt wd_sc wd_lq wd_sq wd_mhu wd_dc wd_eau wd_dtlb wd_regs)
 PNR_UNITS=(wd_rvt wd_lq wd_sq wd_mhu wd_eau wd_dtlb wd_sc wd_dc wd_regs)
 
-# ----------------------------------------------------------------------------
-# Snapshot
-# ----------------------------------------------------------------------------
-
-# The flow runs on a copy of the sources taken now, so edits made while a
-# long run is going do not mix into its netlist.
-snapshot() {
-  local run=$1
-  rm -rf "$run/src"
-  mkdir -p "$run/src"
-  cp -r "$root/rtl" "$root/syn" "$run/src/"
+fail() {
+  echo "$*"
+  exit 1
 }
+
+# ----------------------------------------------------------------------------
+# Flow runs
+# ----------------------------------------------------------------------------
 
 flow() {
   local run=$1 top=$2
@@ -51,9 +50,14 @@ flow() {
     "$@"
 }
 
-# Parameter overrides that the flow applies to a top, kept with the run
-record_params() {
+# Each run works on a snapshot of the sources, so edits made during a long
+# run do not mix into its netlist. The parameter overrides that the flow
+# applies to the top are kept with the run.
+start_run() {
   local run=$1 top=$2
+  rm -rf "$run"
+  mkdir -p "$run/src"
+  cp -r "$root/rtl" "$root/syn" "$run/src/"
   flow "$run" "$top" print-VERILOG_TOP_PARAMS |
     sed -n 's/^VERILOG_TOP_PARAMS: *//p' >"$run/params"
 }
@@ -62,38 +66,24 @@ results() {
   echo "$1/results/asap7/$2/base"
 }
 
-# ----------------------------------------------------------------------------
-# Synthesis and static timing
-# ----------------------------------------------------------------------------
-
-# The block is synthesized unit by unit, each unit as its own top from the
-# same config and SDC, in parallel jobs. A single run of wd_lsu maps every
-# module in one ABC process after another, and a flat run of the tracker
-# alone did not finish ABC in 85 minutes. The units are then joined
-# under a wd_lsu netlist, synthesized with the units as black boxes, and the
-# block is timed as a whole. Largest units first, so the slowest start early.
-UNITS=(wd_rvt wd_sc wd_lq wd_sq wd_mhu wd_dc wd_eau wd_dtlb wd_regs)
-
 netlist_of() {
   echo "$(results "$1" "$2")/1_2_yosys.v"
 }
 
 run_of() {
-  if [ "${WD_REDUCED:-0}" = 1 ]; then
-    echo "$out/$1-$2-reduced"
-  else
-    echo "$out/$1-$2"
-  fi
+  local suffix=
+  [ "${WD_REDUCED:-0}" != 1 ] || suffix=-reduced
+  echo "$out/$1-$2$suffix"
 }
 
+# ----------------------------------------------------------------------------
+# Synthesis and static timing
+# ----------------------------------------------------------------------------
+
 synth_top() {
-  local top=$1
-  local run
+  local top=$1 run begin=$SECONDS
   run=$(run_of synth "$top")
-  local begin=$SECONDS
-  rm -rf "$run"
-  snapshot "$run"
-  record_params "$run" "$top"
+  start_run "$run" "$top"
   if flow "$run" "$top" "$(netlist_of "$run" "$top")" "${@:2}" >"$run/flow.log" 2>&1; then
     echo "synth $top: yosys done in $((SECONDS - begin)) s"
   else
@@ -104,17 +94,15 @@ synth_top() {
 
 synth() {
   local WD_REDUCED=0
-  local begin=$SECONDS
+  local begin=$SECONDS block=$out/synth-wd_lsu failed=0 unit
   local jobs=${SYNTH_JOBS:-$(($(nproc) / 2))}
-  local block=$out/synth-wd_lsu
-  local failed=0
   [ "$jobs" -ge 1 ] || jobs=1
   mkdir -p "$out"
 
-  # Units, each job writes its own status so that a failure is never lost
+  # Units in parallel jobs, each writing its own status so that no failure is
+  # lost. SYNTH_KEEP=1 keeps the unit runs whose status is ok, so that only
+  # units whose RTL changed are synthesized again before the block is joined.
   echo "synth: ${#UNITS[@]} units, $jobs jobs, NUM_CORES $NUM_CORES"
-  # SYNTH_KEEP=1 keeps the unit runs whose status is ok, so that only units
-  # whose RTL changed are synthesized again before the block is joined.
   for unit in "${UNITS[@]}"; do
     if [ "${SYNTH_KEEP:-0}" = 1 ] && [ "$(cat "$out/synth-$unit.status" 2>/dev/null)" = ok ]; then
       echo "synth $unit: kept from $(readlink -f "$out/synth-$unit")"
@@ -140,9 +128,9 @@ synth() {
   done
   [ $failed = 0 ] || exit 1
 
-  # Block shell with the units as black boxes, then the joined netlist
-  # OpenSTA reads no parameter overrides, so the shell's are dropped. The
-  # unit netlists were built with the same parameter values as defaults.
+  # Block shell with the units as black boxes, then the joined netlist.
+  # OpenSTA reads no parameter overrides, so the shell's are dropped, and the
+  # unit netlists were built with the same values as defaults.
   synth_top wd_lsu WD_BLACKBOX_UNITS="${UNITS[*]}" || exit 1
   perl -0pe 's/ #\(\s*(?:\.\w+\([^()]*\),?\s*)*\)//g' \
     "$(netlist_of "$block" wd_lsu)" >"$block/wd_lsu_block.v"
@@ -154,60 +142,44 @@ synth() {
   for unit in "${UNITS[@]}"; do
     unit_stat "$unit"
   done
-  macro_table
-
-  # The gate-level reset check is not run on the full block: Icarus passed
-  # 14 GB building it and was stopped. It belongs to the reduced-size layout.
-  timing wd_lsu
-  echo "synth wd_lsu: done in $((SECONDS - begin)) s"
-}
-
-# Cell count and area of a unit from the synthesis report. The last cell
-# count in the report is the total over the kept hierarchy.
-unit_stat() {
-  local unit=$1
-  local report
-  report=$(run_of synth "$unit")/reports/asap7/$unit/base/synth_stat.txt
-  local cells area
-  cells=$(grep -E "^ +[0-9]+ .*cells$" "$report" | tail -1 | awk '{print $1}')
-  area=$(grep -E "Chip area for (top )?module" "$report" | tail -1 | awk '{print $NF}')
-  if [ -z "$cells" ] || [ -z "$area" ]; then
-    echo "synth $unit: FAILED, no cell count or area in $report"
-    exit 1
-  fi
-  printf "%-9s %8s cells %12s um2\n" "$unit" "$cells" "$area"
-}
-
-# Every RAM macro instance in the joined netlist, by hierarchical name
-macro_table() {
   echo "=== RAM macros (instance, macro)"
   awk '
     /^module / { module = $2; sub(/\(.*/, "", module) }
     $1 ~ /^fake(ram|regfile)/ { print module, $1, $2 }
-  ' "$out/synth-wd_lsu/wd_lsu_block.v" | sort | uniq -c | sort -k2
+  ' "$block/wd_lsu_block.v" | sort | uniq -c | sort -k2
+
+  # The joined block gets no gate-level reset check, since Icarus passed
+  # 14 GB building it.
+  timing wd_lsu
+  echo "synth wd_lsu: done in $((SECONDS - begin)) s"
+}
+
+# The last cell count in the report is the total over the kept hierarchy
+unit_stat() {
+  local unit=$1 report cells area
+  report=$(run_of synth "$unit")/reports/asap7/$unit/base/synth_stat.txt
+  cells=$(grep -E "^ +[0-9]+ .*cells$" "$report" | tail -1 | awk '{print $1}')
+  area=$(grep -E "Chip area for (top )?module" "$report" | tail -1 | awk '{print $NF}')
+  [ -n "$cells" ] && [ -n "$area" ] || fail "synth $unit: FAILED, no cell count or area in $report"
+  printf "%-9s %8s cells %12s um2\n" "$unit" "$cells" "$area"
 }
 
 timing() {
-  local top=${1:-wd_lsu}
-  local run
+  local top=${1:-wd_lsu} run netlist
   run=$(run_of synth "$top")
-  local report=$run/timing.rpt
-  local netlist
   netlist=$(netlist_of "$run" "$top")
   [ "$top" != wd_lsu ] || netlist=$run/wd_lsu_block.v
   WD_PRE_PLACEMENT=1 WD_TOP="$top" WD_NETLIST="$netlist" \
     WD_SDC="$run/src/syn/constraint.sdc" \
-    sta -no_splash -exit "$root/syn/sta.tcl" >"$report" 2>&1 || true
-  sed -n '/^=== summary/,$p' "$report"
-  if grep -qE "^Error|^=== FAILED|Creating black box" "$report" ||
-    ! grep -q "^=== end" "$report"; then
-    echo "timing $top: FAILED, see $report"
-    exit 1
+    sta -no_splash -exit "$root/syn/sta.tcl" >"$run/timing.rpt" 2>&1 || true
+  sed -n '/^=== summary/,$p' "$run/timing.rpt"
+  if grep -qE "^Error|^=== FAILED|Creating black box" "$run/timing.rpt" ||
+    ! grep -q "^=== end" "$run/timing.rpt"; then
+    fail "timing $top: FAILED, see $run/timing.rpt"
   fi
-  echo "timing $top: report $report"
+  echo "timing $top: report $run/timing.rpt"
 }
 
-# One unit alone, timed with the port budgets of the SDC
 unit() {
   local top=${1:?unit name}
   synth_top "$top" || exit 1
@@ -219,18 +191,15 @@ unit() {
 # Layout
 # ----------------------------------------------------------------------------
 
+# A unit past 40,000 cells is laid out at the reduced size that syn/config.mk
+# gives it
 pnr() {
   local WD_REDUCED=1
-  local units=("$@")
-  [ ${#units[@]} -gt 0 ] || units=("${PNR_UNITS[@]}")
-  local failed=0
-  local runs=()
+  local units=("${@:-${PNR_UNITS[@]}}") runs=() failed=0 unit run begin
   for unit in "${units[@]}"; do
-    local run=$out/pnr-$unit
-    local begin=$SECONDS
-    rm -rf "$run"
-    snapshot "$run"
-    record_params "$run" "$unit"
+    run=$out/pnr-$unit
+    begin=$SECONDS
+    start_run "$run" "$unit"
     if flow "$run" "$unit" finish >"$run/flow.log" 2>&1; then
       echo "pnr $unit: finished in $((SECONDS - begin)) s"
     else
@@ -248,74 +217,66 @@ pnr() {
 # layout, read by syn/layout_report.sh
 signoff() {
   local unit=$1
-  local run=$out/pnr-$unit
-  WD_TOP="$unit" WD_RESULTS="$(results "$run" "$unit")" \
-    openroad -no_splash -exit "$root/syn/signoff.tcl" >"$run/signoff.rpt" 2>&1 || true
+  WD_TOP="$unit" WD_RESULTS="$(results "$out/pnr-$unit" "$unit")" \
+    openroad -no_splash -exit "$root/syn/signoff.tcl" >"$out/pnr-$unit/signoff.rpt" 2>&1 || true
 }
 
 # ----------------------------------------------------------------------------
 # Gate-level checks
 # ----------------------------------------------------------------------------
 
-# Netlist of a top: NETLIST if set, else the last synthesis under BUILD
-gate_netlist() {
-  local top=$1
+# Sets netlist (NETLIST, else the last synthesis under BUILD), rtl (GATE_RTL,
+# else the flow's snapshot above the netlist) and a fresh run folder
+gate_setup() {
+  local check=$1 top=$2 dir
   if [ -n "${NETLIST:-}" ]; then
-    realpath "$NETLIST"
+    netlist=$(realpath "$NETLIST")
   elif [ "$top" = wd_lsu ]; then
-    echo "$out/synth-wd_lsu/wd_lsu_block.v"
+    netlist=$out/synth-wd_lsu/wd_lsu_block.v
   else
-    netlist_of "$(run_of synth "$top")" "$top"
+    netlist=$(netlist_of "$(run_of synth "$top")" "$top")
   fi
-}
-
-# RTL the netlist was built from: the flow's snapshot above the netlist
-gate_rtl() {
-  local dir
-  dir=$(dirname "$1")
-  while [ "$dir" != / ]; do
-    [ -d "$dir/src/rtl" ] && { echo "$dir/src/rtl"; return; }
+  [ -f "$netlist" ] || fail "$check $top: FAILED, no netlist $netlist"
+  rtl=${GATE_RTL:-}
+  dir=$(dirname "$netlist")
+  while [ -z "$rtl" ] && [ "$dir" != / ]; do
+    [ ! -d "$dir/src/rtl" ] || rtl=$dir/src/rtl
     dir=$(dirname "$dir")
   done
-  echo "$root/rtl"
+  rtl=${rtl:-$root/rtl}
+  run=$out/$check-$top
+  rm -rf "$run"
+  mkdir -p "$run"
+}
+
+# Icarus grows past 14 GB on the full block
+capped() {
+  (ulimit -v $((${GATE_MEMORY_GB:-6} * 1024 * 1024)) && "$@")
 }
 
 # Every flop and RAM row starts at X, reset is held for 8 cycles and released,
 # and every control output must be known from the last reset cycle through 16
 # idle cycles. syn/wd_gate_bench.py states the rule for a control output.
 gate() {
-  local top=${1:?usage: run.sh gate top}
-  local run=$out/gate-$top
+  local top=${1:?usage: run.sh gate top} netlist rtl run
   local cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-  local netlist rtl
-  netlist=$(gate_netlist "$top")
-  [ -f "$netlist" ] || { echo "gate $top: FAILED, no netlist $netlist"; exit 1; }
-  rtl=${GATE_RTL:-$(gate_rtl "$netlist")}
-  rm -rf "$run"
-  mkdir -p "$run"
+  gate_setup gate "$top"
   echo "gate $top: $netlist"
   python3 "$root/syn/wd_gate_bench.py" "$rtl" "$top" "$netlist" \
-    "$run/wd_gate_bench.v" ${GATE_SLANG:-} || { echo "gate $top: FAILED, no bench"; exit 1; }
+    "$run/wd_gate_bench.v" ${GATE_SLANG:-} || fail "gate $top: FAILED, no bench"
 
-  # Icarus warns once per cell model about its specify blocks, which a
-  # zero-delay reset check does not use, so those lines are dropped. Memory is
-  # capped because Icarus grows past 14 GB on the full block.
-  if ! (ulimit -v $((${GATE_MEMORY_GB:-6} * 1024 * 1024)) &&
-    iverilog -g2012 -o "$run/gate.vvp" -s wd_gate_bench \
-      "$run/wd_gate_bench.v" "$root/syn/wd_macros_sim.v" "$netlist" \
-      "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v \
-      "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v) >"$run/build.log" 2>&1; then
+  # Icarus warns once per cell model about specify blocks, which a zero-delay
+  # check does not use, so those lines are dropped
+  if ! capped iverilog -g2012 -o "$run/gate.vvp" -s wd_gate_bench \
+    "$run/wd_gate_bench.v" "$root/syn/wd_macros_sim.v" "$netlist" \
+    "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v \
+    "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v >"$run/build.log" 2>&1; then
     grep -v "sorry: ifnone with an edge-sensitive path" "$run/build.log" | tail -20
-    echo "gate $top: FAILED to build, see $run/build.log"
-    exit 1
+    fail "gate $top: FAILED to build, see $run/build.log"
   fi
-  (ulimit -v $((${GATE_MEMORY_GB:-6} * 1024 * 1024)) && vvp -n "$run/gate.vvp") \
-    >"$run/gate.log" 2>&1
+  capped vvp -n "$run/gate.vvp" >"$run/gate.log" 2>&1 || true
   grep "^gate:" "$run/gate.log" | head -40
-  if ! grep -q "^gate: PASS" "$run/gate.log"; then
-    echo "gate $top: FAILED, see $run/gate.log"
-    exit 1
-  fi
+  grep -q "^gate: PASS" "$run/gate.log" || fail "gate $top: FAILED, see $run/gate.log"
 }
 
 # Port parameters of one elaborated instance, a line each as name and value
@@ -331,66 +292,55 @@ for member in json.load(sys.stdin)["body"]["members"]:
         print(member["name"], member["value"])'
 }
 
-# One top-level test on the full build with a unit's netlist in place of its
+# Top-level tests on the full build with a unit's netlist in place of its
 # RTL. The unit's source file in a copy of the RTL is replaced by the netlist,
 # so the file list is unchanged. Binds into the unit, and checkers that read
-# inside its instance by name, are dropped from a copy of the checkers.
-# Line coverage is left out, since it only slows the netlist down.
+# inside its instance by name, are dropped from a copy of the checkers, and
+# line coverage is left out.
 gate_test() {
-  local top=${1:?usage: run.sh gate-test top test...}
+  local top=${1:?usage: run.sh gate-test top test...} test netlist rtl run
   [ $# -ge 2 ] || { echo "usage: run.sh gate-test top test..."; exit 2; }
-  local test
   for test in "${@:2}"; do
     [[ $test != *@* ]] || { echo "gate-test $top: $test, only the full build takes a netlist"; exit 2; }
   done
-  local run=$out/gate-test-$top
-  local libs=$FLOW_HOME/platforms/asap7/lib/NLDM
-  local netlist rtl source readers scope built given
-  netlist=$(gate_netlist "$top")
-  [ -f "$netlist" ] || { echo "gate-test $top: FAILED, no netlist $netlist"; exit 1; }
-  rtl=${GATE_RTL:-$(gate_rtl "$netlist")}
-  rm -rf "$run"
-  mkdir -p "$run"
+  local libs=$FLOW_HOME/platforms/asap7/lib/NLDM source readers scope built given group
+  gate_setup gate-test "$top"
   cp -r "$rtl" "$run/rtl"
   cp -r "$root/dv/checkers" "$run/checkers"
   echo "gate-test $top: $netlist"
 
-  # Cells replaced by their Liberty functions
-  # The PDK's Verilog cell models are not used here: with their UDP flops
-  # Verilator answered stack-cache snoops one cycle early, a race that the
-  # plain always blocks written by Yosys do not have.
+  # Cells replaced by their Liberty functions. The PDK's Verilog cell models
+  # are not used: with their UDP flops Verilator answered stack-cache snoops
+  # one cycle early, a race that the plain always blocks of Yosys do not have.
   source=$(grep -E "(^|/)$top\.sv$" "$run/rtl/wd_lsu.f") ||
-    { echo "gate-test $top: FAILED, $top is not in the file list"; exit 1; }
-  if ! yosys -q -l "$run/convert.log" -p "
-      read_liberty -ignore_miss_func $libs/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz
-      read_liberty -ignore_miss_func $libs/asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz
-      read_liberty -ignore_miss_func $libs/asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz
-      read_liberty -ignore_miss_func $libs/asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz
-      read_liberty -ignore_miss_func $libs/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+    fail "gate-test $top: FAILED, $top is not in the file list"
+  local script=
+  for group in AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
+    OA_RVT_TT_nldm_211120.lib.gz SIMPLE_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib; do
+    script+="read_liberty -ignore_miss_func $libs/asap7sc7p5t_$group; "
+  done
+  yosys -q -l "$run/convert.log" -p "$script
       read_verilog -sv $root/syn/wd_macros_bb.sv
       read_verilog $netlist
       hierarchy -check -top $top
       flatten
       opt_clean
-      write_verilog -noattr $run/rtl/$source" >/dev/null 2>&1; then
-    echo "gate-test $top: FAILED to convert the netlist, see $run/convert.log"
-    exit 1
-  fi
+      write_verilog -noattr $run/rtl/$source" >/dev/null 2>&1 ||
+    fail "gate-test $top: FAILED to convert the netlist, see $run/convert.log"
   echo "$root/syn/wd_macros_sim.v" >>"$run/rtl/wd_lsu.f"
 
   # Build options
-  # The netlist has no parameters left, but the top passes its build options
-  # to most units. The values that the full build gives the unit must be the
-  # ones its netlist was synthesized with, and they are declared again in the
-  # converted module so that the top's overrides still resolve.
-  # The stack cache is instantiated inside the generate block of its build
-  # option, so its scope in the full build names that block.
+  # The netlist keeps no parameters, but the top passes its build options to
+  # most units. The values that the full build gives the unit must be the ones
+  # its netlist was built with, and they are declared again in the converted
+  # module so that the top's overrides resolve. The stack cache sits inside
+  # the generate block of its build option.
   scope=wd_lsu.u_${top#wd_}
   [ "$top" != wd_sc ] || scope=wd_lsu.g_sc.u_sc
   built=$(instance_params "$rtl" "$top" --top "$top" ${GATE_SLANG:-}) &&
     given=$(instance_params "$rtl" "$scope" --top wd_lsu \
       -G TRACK_ALL_GPRS=1 -G STACK_CACHE=1 -G FED=1) ||
-    { echo "gate-test $top: FAILED, no parameters of $top from slang"; exit 1; }
+    fail "gate-test $top: FAILED, no parameters of $top from slang"
   if [ "$built" != "$given" ]; then
     echo "gate-test $top: FAILED, the full build gives $top other parameters than its netlist has"
     diff <(echo "$built") <(echo "$given") || true
@@ -409,7 +359,7 @@ gate_test() {
       }
       END { if (!declared) exit 1 }
     ' "$run/rtl/$source" >"$run/unit.v" && mv "$run/unit.v" "$run/rtl/$source" ||
-      { echo "gate-test $top: FAILED, no module header of $top in the converted netlist"; exit 1; }
+      fail "gate-test $top: FAILED, no module header of $top in the converted netlist"
   fi
 
   # Checkers
@@ -430,15 +380,19 @@ gate_test() {
 {
   case $mode in
     synth) synth ;;
-    unit)  unit "$@" ;;
-    sta)   timing "$@" ;;
-    pnr)   pnr "$@" ;;
+    unit) unit "$@" ;;
+    sta) timing "$@" ;;
+    pnr) pnr "$@" ;;
     signoff)
       for unit in "$@"; do signoff "$unit"; done
-      bash "$root/syn/layout_report.sh" "${@/#/$out/pnr-}" ;;
-    gate)  gate "$@" ;;
+      bash "$root/syn/layout_report.sh" "${@/#/$out/pnr-}"
+      ;;
+    gate) gate "$@" ;;
     gate-test) gate_test "$@" ;;
-    *)     echo "unknown mode $mode"; exit 2 ;;
+    *)
+      echo "unknown mode $mode"
+      exit 2
+      ;;
   esac
   exit
 }
