@@ -894,7 +894,8 @@ waived. The run prints one line for each row with its verdict and wall time,
 then a total.
 
 Mutant builds leave out the coverage counters of the test builds, which no
-verdict reads, and compile the model at ``-O0``.
+verdict reads, and compile the top-level model at ``-O0``. The tracker unit
+testbench keeps the optimization of its own build script.
 
 5.2 Results
 -----------

@@ -2,34 +2,6 @@
 # ============================================================================
 # mutants.py  Draw and run one-line RTL mutants
 # ============================================================================
-"""Usage:
-  mutants.py draw [--class control|data] UNIT COUNT TEST FILE...
-                                            add COUNT rows for UNIT to the table
-  mutants.py run [ID|UNIT...]               run every row, or the rows given
-
-Rows are drawn with shuf from the eligible lines of the files, half from lines
-of control logic and half from the rest (or all from the class given), and
-each row's fault is the first operator of the fixed list below that applies
-to the line. Draws only add rows.
-
-Every row whose fault is not in a constant expression is applied to one
-schema copy of the tree, behind a select read from the plusarg +MUTANT=<row>,
-and the schema models are built once. Each guard must resolve in text to the
-unmodified line and to the row's new line. Any other row gets a copy and
-build of its own. The line is found by its old text, so a row follows its
-line when other edits move it. A mutant is killed when a test of its row
-reports a failure (the cycle watchdog included) or an assertion fires. A
-build error or a wall-clock time-out kills nothing. A row leaves the table
-only when dv/mutants/removed.tsv names it with its reason (line gone, or no
-build), and the run checks that the reason still holds. Any other row whose
-text is not found, or whose mutant does not build, fails the run, as do a
-survivor without a waiver and a row that cannot run. The row tests first run
-on the schema models with no row selected, and a test that fails there, a
-listed known failure included, fails its rows.
-
-Mutant builds carry no coverage counters and compile at -O0. MUTANT_JOBS rows
-run side by side (default nproc / JOBS).
-"""
 import difflib
 import json
 import os
@@ -37,48 +9,75 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+
+USAGE = """usage: mutants.py draw [--class control|data] UNIT COUNT TEST FILE...
+       mutants.py run [ID|UNIT...]"""
 
 root = Path(__file__).resolve().parent.parent
 table = root / "dv/mutants/table.tsv"
 waivers = root / "dv/mutants/waivers.tsv"
 removed = root / "dv/mutants/removed.tsv"
-known = root / "dv/tests/known_failures.txt"
 work = Path(os.environ.get("BUILD", root / "build")).resolve() / "mutants"
 
 MAX_WAIVERS = 2
-COPY_DIRS = ("rtl", "dv", "include")
+HEADER = "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL.\n" \
+         "# id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n"
 
-
-# Fixed operator list: (name, pattern, replacement), applied to the first match
+# Fixed operator list, first match on a line wins
 OPERATORS = [
-    ("and_or",    r"&&", "||"),
-    ("or_and",    r"\|\|", "&&"),
-    ("eq_ne",     r"(?<![=!<>])==(?!=)", "!="),
-    ("ne_eq",     r"!=(?!=)", "=="),
-    ("lt_ge",     r"(?<![<\-=])<(?![<=])", ">="),
-    ("gt_le",     r"(?<![\->=])>(?![>=])", "<="),
+    ("and_or",     r"&&", "||"),
+    ("or_and",     r"\|\|", "&&"),
+    ("eq_ne",      r"(?<![=!<>])==(?!=)", "!="),
+    ("ne_eq",      r"!=(?!=)", "=="),
+    ("lt_ge",      r"(?<![<\-=])<(?![<=])", ">="),
+    ("gt_le",      r"(?<![\->=])>(?![>=])", "<="),
     ("bit_and_or", r"(?<![&])&(?![&=])", "|"),
     ("bit_or_and", r"(?<![|])\|(?![|=])", "&"),
-    ("one_zero",  r"1'b1", "1'b0"),
-    ("zero_one",  r"1'b0", "1'b1"),
-    ("drop_not",  r"~(?=[A-Za-z_(])", ""),
-    ("drop_lnot", r"!(?=[A-Za-z_(])", ""),
-    ("add_sub",   r"(?<![+])\+(?![+:=])", "-"),
-    ("sub_add",   r"(?<![\-])-(?![\-:=>])", "+"),
-    ("xor_or",    r"\^", "|"),
+    ("one_zero",   r"1'b1", "1'b0"),
+    ("zero_one",   r"1'b0", "1'b1"),
+    ("drop_not",   r"~(?=[A-Za-z_(])", ""),
+    ("drop_lnot",  r"!(?=[A-Za-z_(])", ""),
+    ("add_sub",    r"(?<![+])\+(?![+:=])", "-"),
+    ("sub_add",    r"(?<![\-])-(?![\-:=>])", "+"),
+    ("xor_or",     r"\^", "|"),
 ]
 
 CONTROL = re.compile(r"\b(if|for|case|valid|ready|state|kill|flush|stall|hit|grant|en)\b|_valid|_ready|_en\b")
 DECL = re.compile(r"^\s*[A-Za-z_][\w:]*(\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(\s*\[[^\]]*\])*\s*(,\s*[A-Za-z_]\w*\s*)*;")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|typedef|input|output|logic\s|`)")
 
-# Verdict lines of the two runners
-VERDICT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$")
+# Runner output
+VERDICT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$", re.M)
 TIMEOUT = re.compile(r"no verdict, exit (124|137)\b")
+BUILD_FAILED = re.compile(r"^BUILD ERROR|^build \d+ failed|FAIL build of \d+ failed", re.M)
+FRONT_END = re.compile(r"^%Error(-[A-Z]+)?: (rtl|dv|\S*/rtl)/\S+:\d+", re.M)
+TOP_RUN = "dv/tb/run.sh {build}"
 
+
+def read_rows(path):
+    if not path.exists():
+        return []
+    return [line.split("\t") for line in path.read_text().splitlines()
+            if line and not line.startswith("#")]
+
+
+def read_reasons(path):
+    return {row[0]: "\t".join(row[1:]).strip() for row in read_rows(path) if row[0].strip()}
+
+
+def run_shell(command, cwd, env=None):
+    res = subprocess.run(command, shell=True, cwd=cwd, env=env, text=True,
+                         stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+    return res.returncode, f"$ {command}\n{res.stdout}"
+
+
+# ----------------------------------------------------------------------------
+# Drawing rows
+# ----------------------------------------------------------------------------
 
 def eligible(path):
     rows = []
@@ -86,137 +85,109 @@ def eligible(path):
         code = text.split("//")[0]
         if not code.strip() or SKIP.match(code) or "assert" in code or "$" in code:
             continue
-        # Declarations carry no behaviour to mutate
         if DECL.match(code):
             continue
-        for name, pat, rep in OPERATORS:
-            m = re.search(pat, code)
-            if m:
-                new = text[:m.start()] + rep + text[m.end():]
+        for name, pattern, replacement in OPERATORS:
+            match = re.search(pattern, code)
+            if match:
+                new = text[:match.start()] + replacement + text[match.end():]
                 rows.append((num, text, new, name, bool(CONTROL.search(code))))
                 break
     return rows
 
 
-def read_table():
-    if not table.exists():
-        return []
-    lines = table.read_text().splitlines()
-    return [l.split("\t") for l in lines if l and not l.startswith("#")]
-
-
 def shuf(items, seed):
-    src = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}",
-                          "-nosalt", "-pbkdf2"], input=b"\0" * 65536,
-                         capture_output=True, check=True).stdout
-    seedfile = work / "seed.bin"
-    seedfile.parent.mkdir(parents=True, exist_ok=True)
-    seedfile.write_bytes(src)
-    out = subprocess.run(["shuf", f"--random-source={seedfile}"],
-                         input="\n".join(items) + "\n", text=True,
-                         capture_output=True, check=True).stdout
-    return [l for l in out.splitlines() if l]
+    stream = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}",
+                             "-nosalt", "-pbkdf2"], input=b"\0" * 65536,
+                            capture_output=True, check=True).stdout
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(stream)
+        source.flush()
+        out = subprocess.run(["shuf", f"--random-source={source.name}"],
+                             input="\n".join(items) + "\n", text=True,
+                             capture_output=True, check=True).stdout
+    return [line for line in out.splitlines() if line]
 
 
-def draw(unit, count, test, files, only=None):
-    rows = read_table()
-    taken = {(r[2], r[3]) for r in rows}
+def draw(unit, count, test, files, only):
+    rows = read_rows(table)
+    taken = {(row[2], row[3]) for row in rows}
     pool = {True: [], False: []}
-    for f in files:
-        rel = str(Path(f).resolve().relative_to(root))
-        for num, old, new, op, ctrl in eligible(root / rel):
+    for name in files:
+        rel = str(Path(name).resolve().relative_to(root))
+        for num, _, _, op, ctrl in eligible(root / rel):
             if (rel, str(num)) not in taken:
                 pool[ctrl].append(f"{rel}\t{num}\t{op}")
+
+    control = (count + 1) // 2 if only is None else count * (only == "control")
     picks = []
-    want_ctrl = (count + 1) // 2 if only is None else count * (only == "control")
-    for ctrl, n in ((True, want_ctrl), (False, count - want_ctrl)):
-        if n == 0:
-            continue
-        picks += [(p, ctrl) for p in shuf(pool[ctrl], f"{unit}-{len(rows)}-{ctrl}")[:n]]
-    header = "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL.\n" \
-             "# id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n"
-    out = table.read_text() if table.exists() else header
-    next_id = len(rows) + 1
-    for p, ctrl in picks:
-        rel, num, op = p.split("\t")
-        src = (root / rel).read_text().splitlines()[int(num) - 1]
-        new = [e for e in eligible(root / rel) if e[0] == int(num)][0][2]
-        out += "\t".join([f"M{next_id:02d}", unit, rel, num,
-                          "control" if ctrl else "data", op, src, new, test]) + "\n"
-        next_id += 1
+    for ctrl, wanted in ((True, control), (False, count - control)):
+        if wanted:
+            picks += [(pick, ctrl) for pick in shuf(pool[ctrl], f"{unit}-{len(rows)}-{ctrl}")[:wanted]]
+
+    text = table.read_text() if table.exists() else HEADER
+    for number, (pick, ctrl) in enumerate(picks, len(rows) + 1):
+        rel, num, op = pick.split("\t")
+        _, old, new, _, _ = next(e for e in eligible(root / rel) if e[0] == int(num))
+        text += "\t".join([f"M{number:02d}", unit, rel, num, "control" if ctrl else "data",
+                           op, old, new, test]) + "\n"
     table.parent.mkdir(parents=True, exist_ok=True)
-    table.write_text(out)
+    table.write_text(text)
     print(f"{len(picks)} rows added for {unit}")
 
 
 # ----------------------------------------------------------------------------
-# Finding a row's line
+# Finding and applying a row
 # ----------------------------------------------------------------------------
 
-def drawn_text(row):
-    """The file as it was when the row was drawn, from the table's history."""
-    mid, rel = row[0], row[2]
+def drawn_lines(row):
+    """The row's file as it was when the row entered the table."""
     try:
-        commit = subprocess.run(
-            ["git", "log", "--reverse", "--format=%H", "-S", f"{mid}\t", "--",
-             "dv/mutants/table.tsv"], cwd=root, capture_output=True, text=True,
-            check=True).stdout.split()
-        if not commit:
-            return None
-        return subprocess.run(["git", "show", f"{commit[0]}:{rel}"], cwd=root,
-                              capture_output=True, text=True, check=True).stdout.splitlines()
+        commits = subprocess.run(["git", "log", "--reverse", "--format=%H", "-S", f"{row[0]}\t",
+                                  "--", "dv/mutants/table.tsv"], cwd=root, capture_output=True,
+                                 text=True, check=True).stdout.split()
+        if commits:
+            return subprocess.run(["git", "show", f"{commits[0]}:{row[2]}"], cwd=root,
+                                  capture_output=True, text=True, check=True).stdout.splitlines()
     except (OSError, subprocess.CalledProcessError):
-        return None
+        pass
+    return None
 
 
 def locate(row, lines):
-    """Index of the row's line in lines, or None when the line is gone."""
+    """Index of the row's line, or None when the line is gone."""
     num, old = int(row[3]), row[6]
     if num <= len(lines) and lines[num - 1] == old:
         return num - 1
-    exact = [i for i, l in enumerate(lines) if l == old]
-    loose = [i for i, l in enumerate(lines) if l.strip() == old.strip()]
-    found = exact or loose
-    if not found:
-        return None
-    if len(found) == 1:
-        return found[0]
+    found = [i for i, line in enumerate(lines) if line == old] or \
+            [i for i, line in enumerate(lines) if line.strip() == old.strip()]
+    if len(found) < 2:
+        return found[0] if found else None
 
-    # Several lines carry the text, so map the drawn line through a diff
-    before = drawn_text(row)
+    # Several lines carry the text, so follow the drawn line through a diff
+    before = drawn_lines(row)
     if before and num <= len(before) and before[num - 1].strip() == old.strip():
         matcher = difflib.SequenceMatcher(None, before, lines, autojunk=False)
-        for tag, a0, a1, b0, b1 in matcher.get_opcodes():
-            if tag == "equal" and a0 <= num - 1 < a1:
-                target = b0 + (num - 1 - a0)
-                if target in found:
-                    return target
+        for tag, a0, a1, b0, _ in matcher.get_opcodes():
+            if tag == "equal" and a0 <= num - 1 < a1 and b0 + num - 1 - a0 in found:
+                return b0 + num - 1 - a0
     return min(found, key=lambda i: abs(i - (num - 1)))
 
 
 def mutate(row, line):
-    old, new = row[6], row[7]
-    if line == old:
-        return new
-    return line.replace(old.strip(), new.strip(), 1)
+    return row[7] if line == row[6] else line.replace(row[6].strip(), row[7].strip(), 1)
 
 
-# ----------------------------------------------------------------------------
-# Preparing a copy
-# ----------------------------------------------------------------------------
-
-def prepare(tree):
-    """Copy the tree and set up its build for mutants."""
-    for name in COPY_DIRS:
+def copy_tree(tree):
+    for name in ("rtl", "dv", "include"):
         if (root / name).is_dir():
-            shutil.copytree(root / name, tree / name,
-                            ignore=shutil.ignore_patterns("build", "obj_dir"))
+            shutil.copytree(root / name, tree / name, ignore=shutil.ignore_patterns("build", "obj_dir"))
 
     # No verdict reads the coverage counters
     listing = tree / "dv/checkers/wd_checkers.f"
     if listing.exists():
-        lines = listing.read_text().splitlines()
-        listing.write_text("\n".join(l for l in lines if not l.startswith("--coverage")) + "\n")
+        kept = [line for line in listing.read_text().splitlines() if not line.startswith("--coverage")]
+        listing.write_text("\n".join(kept) + "\n")
 
 
 # ----------------------------------------------------------------------------
@@ -224,6 +195,7 @@ def prepare(tree):
 # ----------------------------------------------------------------------------
 
 SELECT = "wd_mutant_pkg::mutant_sel"
+SELECT_HOME = "rtl/common/wd_pkg.sv"
 SELECT_PACKAGE = """package wd_mutant_pkg;
   function automatic int unsigned plusarg_select();
     int unsigned value;
@@ -235,10 +207,8 @@ SELECT_PACKAGE = """package wd_mutant_pkg;
 endpackage
 
 """
-# Every file list of the copy starts with this package file
-SELECT_HOME = "rtl/common/wd_pkg.sv"
 
-# Nodes that are whole expressions, and nodes whose expressions must be constant
+# Verible node tags: whole expressions, constant contexts, statement bounds
 EXPRESSION = {"kExpression", "kBinaryExpression", "kUnaryPrefixExpression",
               "kConditionExpression", "kNumber", "kFunctionCall", "kReference",
               "kParenGroup", "kConcatenationExpression"}
@@ -256,7 +226,7 @@ def syntax_nodes(text):
     res = subprocess.run(["verible-verilog-syntax", "--export_json", "--printtree", "-"],
                          input=text, capture_output=True, text=True)
     try:
-        tree = next(iter(json.loads(res.stdout).values()))["tree"]
+        top = next(iter(json.loads(res.stdout).values()))["tree"]
     except (ValueError, TypeError, KeyError, StopIteration):
         return None
     nodes = []
@@ -266,35 +236,29 @@ def syntax_nodes(text):
             return None
         if "children" not in node:
             return node["start"], node["end"]
-        spans = [s for s in (walk(c, above + (node["tag"],)) for c in node["children"]) if s]
+        spans = [s for s in (walk(child, above + (node["tag"],)) for child in node["children"]) if s]
         if not spans:
             return None
         nodes.append((spans[0][0], spans[-1][1], node["tag"], above))
         return spans[0][0], spans[-1][1]
 
-    walk(tree, ())
+    walk(top, ())
     return nodes
 
 
 def guard(row, text, index):
-    """The row's guard in text: (start, end, guarded text), or a reason why not.
-
-    The guarded span is the smallest node that holds the fault and is a whole
-    expression in the parse of both the old and the new file, so that the
-    parentheses around either side change nothing.
-    """
+    """(start, end, old, new) of the smallest node around the fault that is a
+    whole expression in both parses, or the reason there is none."""
     lines = text.split("\n")
-    old = lines[index]
-    new = mutate(row, old)
+    old, new = lines[index], mutate(row, lines[index])
     head = 0
     while head < min(len(old), len(new)) and old[head] == new[head]:
         head += 1
     tail = 0
     while tail < min(len(old), len(new)) - head and old[-1 - tail] == new[-1 - tail]:
         tail += 1
-    base = sum(len(l) + 1 for l in lines[:index])
-    first, last = base + head, base + len(old) - tail
-    shift = len(new) - len(old)
+    base = sum(len(line) + 1 for line in lines[:index])
+    first, last, shift = base + head, base + len(old) - tail, len(new) - len(old)
     mutant = "\n".join(lines[:index] + [new] + lines[index + 1:])
 
     before, after = syntax_nodes(text), syntax_nodes(mutant)
@@ -310,132 +274,85 @@ def guard(row, text, index):
             if outer in STATEMENT:
                 break
         if (start, end + shift) in after_spans:
-            old_expr, new_expr = text[start:end], mutant[start:end + shift]
-            return start, end, f"(({SELECT} == {int(row[0][1:])}) ? ({new_expr}) : ({old_expr}))"
+            return start, end, text[start:end], mutant[start:end + shift]
     return "no whole expression holds the fault"
 
 
 def build_schema(rows, tree):
-    """Copy the tree with every row that can be guarded behind the select.
-
-    Returns the guarded rows and, for each other row, its reason. Each guarded
-    row is checked in text: with its guard resolved to the new side and every
-    other guard to the old side, the file must equal the one-line mutant.
-    """
-    prepare(tree)
+    """Copy the tree with every guardable row behind the select. Returns the
+    guarded rows and the reason each other row gets a copy of its own."""
+    copy_tree(tree)
     home = tree / SELECT_HOME
     home.write_text(SELECT_PACKAGE + home.read_text())
 
-    guards, skipped, by_file = {}, {}, {}
+    own, by_file = {}, {}
     for row in rows:
         path = tree / row[2]
         text = path.read_text() if path.exists() else ""
         index = locate(row, text.split("\n")) if text else None
-        if index is None:
-            skipped[row[0]] = "old text not found"
-            continue
-        found = guard(row, text, index)
+        found = "old text not found" if index is None else guard(row, text, index)
         if isinstance(found, str):
-            skipped[row[0]] = found
+            own[row[0]] = found
         else:
-            by_file.setdefault(row[2], []).append((row, index, found))
+            by_file.setdefault(row[2], []).append((row, index) + found)
 
-    for rel, entries in by_file.items():
-        path = tree / rel
-        original = path.read_text()
-        text, taken = original, []
-        for row, index, (start, end, guarded) in sorted(entries, key=lambda e: -e[2][0]):
-            if any(start < e and s < end for s, e in taken):
-                skipped[row[0]] = "its expression holds another guarded row"
+    guarded, listing = set(), []
+    for rel, entries in sorted(by_file.items()):
+        original = (tree / rel).read_text()
+        text, placed = original, []
+        for row, index, start, end, old, new in sorted(entries, key=lambda e: -e[2]):
+            if any(start < e and s < end for s, e, *_ in placed):
+                own[row[0]] = "its expression holds another guarded row"
                 continue
-            text = text[:start] + guarded + text[end:]
-            taken.append((start, end))
-            guards[row[0]] = (row, index, guarded)
-        path.write_text(text)
-        with open(tree.parent / "guards.txt", "a") as listing:
-            for row, index, guarded in sorted(g for g in guards.values() if g[0][2] == rel):
-                listing.write(f"{row[0]}\t{rel}:{index + 1}\t{' '.join(guarded.split())}\n")
+            wrapper = f"(({SELECT} == {int(row[0][1:])}) ? ({new}) : ({old}))"
+            text = text[:start] + wrapper + text[end:]
+            placed.append((start, end, row, index, wrapper, old, new))
+            listing.append(f"{row[0]}\t{rel}:{index + 1}\t{' '.join(wrapper.split())}")
 
-        # Resolving the guards must give the unmodified file and each mutant
-        mine = [g for g in guards.values() if g[0][2] == rel]
-        for row, index, guarded in [(None, None, None)] + mine:
+        # Resolved in text, the guards give the unmodified file and each mutant
+        for selected in [None] + [p[2] for p in placed]:
             resolved = text
-            for other, _, other_guarded in mine:
-                side = 0 if other is row else 1
-                new_expr, old_expr = split_guard(other_guarded)
-                resolved = resolved.replace(other_guarded, (new_expr, old_expr)[side], 1)
+            for _, _, row, _, wrapper, old, new in placed:
+                resolved = resolved.replace(wrapper, new if row is selected else old, 1)
             lines = original.split("\n")
-            if row is not None:
-                lines[index] = mutate(row, lines[index])
+            for _, _, row, index, *_ in placed:
+                if row is selected:
+                    lines[index] = mutate(row, lines[index])
             if resolved != "\n".join(lines):
-                raise RuntimeError(f"{rel}: guard of {row[0] if row else 'no row'} does not resolve")
-    return guards, skipped
-
-
-def split_guard(guarded):
-    """New and old expressions of a guard."""
-    body = guarded[guarded.index(" ? (") + 4:-1]
-    depth = 0
-    for i, ch in enumerate(body):
-        depth += (ch == "(") - (ch == ")")
-        if depth < 0 and body[i:].startswith(") : ("):
-            return body[:i], body[i + 5:-1]
-    raise RuntimeError(f"guard not understood: {guarded}")
+                raise RuntimeError(f"{rel}: guard of {selected[0] if selected else 'no row'} does not resolve")
+        (tree / rel).write_text(text)
+        guarded |= {p[2][0] for p in placed}
+    (tree.parent / "guards.txt").write_text("".join(line + "\n" for line in sorted(listing)))
+    return guarded, own
 
 
 # ----------------------------------------------------------------------------
 # Running
 # ----------------------------------------------------------------------------
 
-def known_failures():
-    if not known.exists():
-        return set()
-    return {l.strip() for l in known.read_text().splitlines()
-            if l.strip() and not l.startswith("#")}
-
-
-def read_reasons(path):
-    reasons = {}
-    if path.exists():
-        for l in path.read_text().splitlines():
-            if l.strip() and not l.startswith("#"):
-                mid, reason = l.split("\t", 1)
-                reasons[mid] = reason.strip()
-    return reasons
-
-
 def steps(test, build="build/mutant"):
-    """Row command split into one command per top-level test."""
+    """A row's command, one command per top-level test."""
     command = test.replace("{build}", build)
-    split = re.match(rf"^(.*dv/tb/run\.sh {build})\s+(\S.*)$", command)
+    split = re.match(rf"^(.*{re.escape(TOP_RUN.format(build=build))})\s+(\S.*)$", command)
     if split:
         return [f"{split.group(1)} {name}" for name in split.group(2).split()]
     return [command]
 
 
-def front_end_error(log):
-    """The mutant's own text was rejected, as opposed to a failed compile."""
-    return re.search(r"^%Error(-[A-Z]+)?: (rtl|dv|\S*/rtl)/\S+:\d+", log, re.M) is not None
-
-
-def judge(log, expected_fail):
-    """killed, timeout, nobuild, error or survived, from the runner's output."""
-    if "BUILD ERROR" in log or re.search(r"^build \d+ failed", log, re.M) or \
-       re.search(r"FAIL build of \d+ failed", log):
-        return ("nobuild", "Verilator rejects the mutant") if front_end_error(log) \
+def judge(log):
+    """killed, timeout, nobuild, error or survived, and a detail."""
+    if BUILD_FAILED.search(log):
+        return ("nobuild", "Verilator rejects the mutant") if FRONT_END.search(log) \
             else ("error", "build failed")
     timed_out = []
-    for line in log.splitlines():
-        m = VERDICT.match(line)
-        if not m or m.group(2) != "FAIL":
-            continue
-        name, reason = m.group(1).split(":")[-1], m.group(3).strip()
-        if name in expected_fail:
+    for match in VERDICT.finditer(log):
+        name, verdict, reason = match.group(1).split(":")[-1], match.group(2), match.group(3).strip()
+        if verdict == "PASS":
             continue
         if TIMEOUT.search(reason):
             timed_out.append(name)
-            continue
-        return "killed", f"{name} {reason}"[:160]
+        else:
+            return "killed", f"{name} {reason}"[:160]
     if re.search(r"^RUN \S+ FAIL", log, re.M):
         first = re.search(r"^(?:\[\d+\] )?(%Error: \S+|ERROR .*)$", log, re.M)
         return "killed", "unit testbench: " + (first.group(1) if first else "run failed")[:120]
@@ -444,89 +361,58 @@ def judge(log, expected_fail):
     return "survived", ""
 
 
-def cache_env(env):
-    """Compiler cache and optimization of a mutant build.
-
-    The model is flattened into one root class, and a one-line fault changes
-    the header that every generated file includes, so the model objects always
-    recompile and the shared cache saves the Verilator runtime objects. The
-    model is compiled at -O0.
-    """
-    extra = {"OPT_FAST": env.get("OPT_FAST", "-O0"), "OPT_SLOW": env.get("OPT_SLOW", "-O0")}
-    if "OBJCACHE" not in env and shutil.which("ccache"):
-        extra["OBJCACHE"] = "ccache"
-    if extra.get("OBJCACHE", env.get("OBJCACHE")):
-        extra["CCACHE_DIR"] = env.get("CCACHE_DIR", str(work.parent / "ccache"))
-        extra["CCACHE_BASEDIR"] = str(work)
-        extra["CCACHE_NOHASHDIR"] = "1"
-        extra["CCACHE_SLOPPINESS"] = env.get(
-            "CCACHE_SLOPPINESS", "include_file_mtime,include_file_ctime,pch_defines,time_macros")
-    return extra
-
-
-def row_env(jobs):
+def row_env(jobs, **extra):
     env = {k: v for k, v in os.environ.items() if k not in ("RTL_DIR", "BUILD_DIR")}
-    env.update(JOBS=str(jobs), BUILD_PARALLEL="1")
-    env.update(cache_env(env))
+    env.update(JOBS=str(jobs), BUILD_PARALLEL="1", OPT_FAST=env.get("OPT_FAST", "-O0"),
+               OPT_SLOW=env.get("OPT_SLOW", "-O0"), **extra)
     return env
 
 
-def execute(commands, tree, env, expected_fail, stop, build):
-    log = ""
-    verdict, detail = "survived", ""
-    for step in commands:
-        res = subprocess.run(step, shell=True, cwd=tree, env=env,
-                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-        log += f"$ {step}\n{res.stdout}"
+def execute(commands, tree, build, env):
+    """Run a row's commands until one kills the mutant or cannot run."""
+    log, verdict, detail = "", "survived", ""
+    for command in commands:
+        status, output = run_shell(command, tree, env)
+        log += output
         for build_log in build.glob("*/build.log"):
             if "%Error" in build_log.read_text(errors="replace"):
                 log += build_log.read_text(errors="replace")[-4000:]
-        if res.returncode:
+        if status:
             for run_log in build.glob("*/run.log"):
-                log += "".join(l + "\n" for l in run_log.read_text(errors="replace").splitlines()
-                               if re.match(r"^(ERROR|%Error|\[\d+\] %Error)", l))[:2000]
-        verdict, detail = judge(log, expected_fail)
-        if verdict in stop:
+                errors = [line for line in run_log.read_text(errors="replace").splitlines()
+                          if re.match(r"^(ERROR|%Error|\[\d+\] %Error)", line)]
+                log += "".join(line + "\n" for line in errors)[:2000]
+        verdict, detail = judge(log)
+        if verdict in ("killed", "nobuild", "error"):
             break
     return verdict, detail, log
 
 
-def baseline(rows, expected_fail, jobs, tree):
-    """Row tests on the schema copy with no row selected: the tests that fail."""
-    top, other = [], []
-    for row in rows:
-        for step in steps(row[8]):
-            target = top if "dv/tb/run.sh build/mutant" in step else other
-            if step not in target:
-                target.append(step)
-    commands = other[:]
+def baseline(rows, tree, env):
+    """Build the schema models and run every row test with no row selected.
+    Returns the commands that fail on the unmodified design."""
+    commands = list(dict.fromkeys(step for row in rows for step in steps(row[8])))
+    top = [c for c in commands if TOP_RUN.format(build="build/mutant") in c]
+    failing, log = set(), ""
+    for command in [c for c in commands if c not in top]:
+        status, output = run_shell(command, tree, env)
+        log += output
+        if status:
+            failing.add(command)
     if top:
-        names = " ".join(dict.fromkeys(s.split()[-1] for s in top))
-        commands.append(f"bash dv/tb/run.sh build/mutant {names}")
-    env = row_env(jobs)
-    env["BUILD_PARALLEL"] = "1"
-    failing = set()
-    log = ""
-    for step in commands:
-        res = subprocess.run(step, shell=True, cwd=tree, env=env,
-                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-        log += f"$ {step}\n{res.stdout}"
-        verdict, _ = judge(f"$ {step}\n{res.stdout}", expected_fail)
-        if verdict in ("nobuild", "error"):
-            failing.add("*")
-        failed = {m.group(1) for m in map(VERDICT.match, res.stdout.splitlines())
-                  if m and m.group(2) == "FAIL"}
-        failing |= failed
-        if step in other and (failed or res.returncode):
-            failing.add(step)
+        names = " ".join(c.split()[-1] for c in top)
+        status, output = run_shell(f"bash {TOP_RUN.format(build='build/mutant')} {names}", tree, env)
+        log += output
+        failed = {m.group(1) for m in VERDICT.finditer(output) if m.group(2) == "FAIL"}
+        failing |= {c for c in top if c.split()[-1] in failed or (status and not failed)}
     (work / "baseline.txt").write_text(log)
     return failing
 
 
 def link_models(source, target):
-    """Hard links to the schema models, so that rows run side by side."""
+    """The schema models under a row's own build folder."""
     for path in source.rglob("*"):
-        if path.name in ("tb", "wd_rvt_tb", "rtl_dir", "stamp") and path.is_file():
+        if path.is_file() and path.name in ("tb", "wd_rvt_tb", "rtl_dir", "stamp"):
             link = target / path.relative_to(source)
             link.parent.mkdir(parents=True, exist_ok=True)
             if path.name in ("tb", "wd_rvt_tb"):
@@ -535,69 +421,58 @@ def link_models(source, target):
                 shutil.copy2(path, link)
 
 
-def run_row(row, expected_fail, jobs, failing, listed, schema):
-    mid, rel, test = row[0], row[2], row[8]
-    dest = work / mid
+def run_row(row, listed, jobs, guarded, failing, schema):
+    """Verdict, detail, line and seconds of one row."""
+    mid, rel = row[0], row[2]
     start = time.time()
-    if dest.exists():
-        shutil.rmtree(dest)
+    dest = work / mid
+    shutil.rmtree(dest, ignore_errors=True)
     tree = dest / "tree"
-    guarded = mid in schema["guards"]
-    try:
-        if guarded:
-            shutil.copytree(root / "rtl", tree / "rtl")
-        else:
-            prepare(tree)
-    except (OSError, RuntimeError) as err:
-        return "error", str(err), None, time.time() - start
-    path = tree / rel
-    index = None
-    if path.exists():
-        lines = path.read_text().splitlines()
-        index = locate(row, lines)
+    if mid in guarded:
+        shutil.copytree(root / "rtl", tree / "rtl")
+    else:
+        copy_tree(tree)
+    lines = (tree / rel).read_text().splitlines() if (tree / rel).exists() else []
+    index = locate(row, lines)
     if index is None:
         shutil.rmtree(tree, ignore_errors=True)
         return "gone", f"{rel}: old text not found", None, time.time() - start
     lines[index] = mutate(row, lines[index])
-    path.write_text("\n".join(lines) + "\n")
+    (tree / rel).write_text("\n".join(lines) + "\n")
 
-    # The mutant must also pass slang, the other front end of make lint
+    # slang, the other front end of make lint, must accept the mutant
     if rel.startswith("rtl/"):
         res = subprocess.run(["slang", "--quiet", "--top", "wd_lsu", "-F", "rtl/wd_lsu.f"],
                              cwd=tree, capture_output=True, text=True)
-        errors = [l for l in (res.stdout + res.stderr).splitlines() if " error: " in l]
+        errors = [line for line in (res.stdout + res.stderr).splitlines() if " error: " in line]
         if res.returncode or errors:
             shutil.rmtree(tree, ignore_errors=True)
             return "nobuild", ("slang: " + (errors[0] if errors else f"exit {res.returncode}"))[:160], \
                 index + 1, time.time() - start
 
-    # Tests that fail unmodified cannot judge the row
-    commands = steps(test)
-    bad = [c for c in commands if c in failing or c.split()[-1] in failing or "*" in failing]
+    commands = steps(row[8])
+    bad = [c.split()[-1] for c in commands if c in failing]
     if bad:
         shutil.rmtree(tree, ignore_errors=True)
-        return "error", "fails unmodified: " + " ".join(c.split()[-1] for c in bad), \
-            index + 1, time.time() - start
+        return "error", "fails unmodified: " + " ".join(bad), index + 1, time.time() - start
 
     # A guarded row runs the schema models with its own select
-    env = row_env(jobs)
-    if guarded:
+    if mid in guarded:
         shutil.rmtree(tree, ignore_errors=True)
-        tree = schema["tree"]
-        build = tree / "build" / mid
+        tree, build = schema, schema / "build" / mid
         shutil.rmtree(build, ignore_errors=True)
-        link_models(tree / "build/mutant", build)
-        commands = steps(test, f"build/{mid}")
-        env["PLUSARGS"] = f"+MUTANT={int(mid[1:])}"
+        link_models(schema / "build/mutant", build)
+        commands = steps(row[8], f"build/{mid}")
+        env = row_env(jobs, PLUSARGS=f"+MUTANT={int(mid[1:])}")
+    else:
+        build, env = tree / "build/mutant", row_env(jobs)
 
-    # A row listed as not building only needs its build
+    # A row listed as not building needs only its build
     if listed == "nobuild":
         commands = commands[:1]
-    verdict, detail, log = execute(commands, tree, env, expected_fail,
-                                   ("killed", "nobuild", "error"),
-                                   build if guarded else tree / "build/mutant")
+    verdict, detail, log = execute(commands, tree, build, env)
     (dest / "log.txt").write_text(log)
-    if not guarded:
+    if mid not in guarded:
         shutil.rmtree(tree, ignore_errors=True)
     return verdict, detail, index + 1, time.time() - start
 
@@ -606,56 +481,46 @@ def removal_kind(reason):
     text = reason.lower()
     if "line gone" in text or "line is gone" in text:
         return "gone"
-    if "build" in text:
-        return "nobuild"
-    return None
+    return "nobuild" if "build" in text else None
 
 
 def run(selection):
     begin = time.time()
-    rows = read_table()
-    if selection:
-        rows = [r for r in rows if r[0] in selection or r[1] in selection]
+    rows = [r for r in read_rows(table) if not selection or r[0] in selection or r[1] in selection]
     if not rows:
         print("mutants: no row selected")
         return 1
-
-    waived = read_reasons(waivers)
-    left = read_reasons(removed)
+    waived, left = read_reasons(waivers), read_reasons(removed)
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
         return 1
-
-    cpus = os.cpu_count() or 2
     jobs = int(os.environ.get("JOBS", "2"))
-    workers = int(os.environ.get("MUTANT_JOBS", str(max(1, cpus // jobs))))
-    expected_fail = known_failures()
-    work.mkdir(parents=True, exist_ok=True)
+    workers = int(os.environ.get("MUTANT_JOBS", str(max(1, (os.cpu_count() or 2) // jobs))))
 
     # One copy holds every row that can be guarded, and the others get their own
+    schema = work / "schema/tree"
+    shutil.rmtree(schema.parent, ignore_errors=True)
+    work.mkdir(parents=True, exist_ok=True)
     live = [r for r in rows if r[0] not in left]
-    schema = {"tree": work / "schema/tree"}
-    shutil.rmtree(work / "schema", ignore_errors=True)
-    schema["guards"], own = build_schema(live, schema["tree"])
-    print(f"mutants: {len(schema['guards'])} rows guarded in one copy, each resolving to "
+    guarded, own = build_schema(live, schema)
+    print(f"mutants: {len(guarded)} rows guarded in one copy, each resolving to "
           f"its own new line and the unmodified file; own copies: "
           + ", ".join(f"{mid} ({reason})" for mid, reason in sorted(own.items())))
 
-    failing = baseline(live, expected_fail, jobs, schema["tree"]) if live else set()
+    failing = baseline(live, schema, row_env(jobs)) if live else set()
     if failing:
-        print("mutants: fails unmodified: " + " ".join(sorted(failing)))
+        print("mutants: fails unmodified: " + " ".join(sorted(c.split()[-1] for c in failing)))
     with ThreadPoolExecutor(max_workers=workers) as pool:
-        verdicts = list(pool.map(
-            lambda r: run_row(r, expected_fail, jobs, failing,
-                              removal_kind(left.get(r[0], "")), schema),
-            rows))
+        verdicts = list(pool.map(lambda r: run_row(r, removal_kind(left.get(r[0], "")), jobs,
+                                                   guarded, failing, schema), rows))
 
-    counts = {}
-    failures = 0
-    report = []
+    # Verdicts
+    names = {"killed": "killed", "survived": "SURVIVED", "waived": "survived, waived",
+             "timeout": "SURVIVED (time-out, not a kill)", "nobuild": "NO-BUILD",
+             "gone": "LINE-GONE", "left": "left the table", "error": "CANNOT RUN"}
+    counts, failures, report = {}, 0, []
     for row, (verdict, detail, line, seconds) in zip(rows, verdicts):
-        mid, unit, rel, num = row[0], row[1], row[2], row[3]
-        where = f"{rel}:{line or num}"
+        mid, unit = row[0], row[1]
         listed = removal_kind(left.get(mid, ""))
         ok = verdict == "killed"
         if verdict == "survived" and mid in waived:
@@ -666,10 +531,8 @@ def run(selection):
             detail = f"listed as removed ({left[mid]}), but {verdict}: {detail}"
         failures += not ok
         counts[verdict] = counts.get(verdict, 0) + 1
-        text = {"killed": "killed", "survived": "SURVIVED", "waived": "survived, waived",
-                "timeout": "SURVIVED (time-out, not a kill)", "nobuild": "NO-BUILD",
-                "gone": "LINE-GONE", "left": "left the table", "error": "CANNOT RUN"}[verdict]
-        print(f"{mid} {unit:5} {text:31} {seconds:5.0f} s  {where}  {detail}")
+        where = f"{row[2]}:{line or row[3]}"
+        print(f"{mid} {unit:5} {names[verdict]:31} {seconds:5.0f} s  {where}  {detail}")
         report.append("\t".join([mid, unit, verdict, where, f"{seconds:.0f}", detail]))
     (work / "results.tsv").write_text("\n".join(report) + "\n")
 
@@ -683,14 +546,15 @@ def run(selection):
 
 
 if __name__ == "__main__":
-    args = sys.argv[2:]
-    only = None
-    if args[:1] == ["--class"] and len(args) > 1 and args[1] in ("control", "data"):
-        only, args = args[1], args[2:]
-    if len(args) >= 4 and sys.argv[1] == "draw":
-        draw(args[0], int(args[1]), args[2], args[3:], only)
-    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
-        sys.exit(run(sys.argv[2:]))
-    else:
-        print(__doc__)
-        sys.exit(2)
+    args = sys.argv[1:]
+    if args[:1] == ["draw"]:
+        only = None
+        if args[1:2] == ["--class"] and len(args) > 2 and args[2] in ("control", "data"):
+            only, args = args[2], args[2:]
+        if len(args) >= 5:
+            draw(args[1], int(args[2]), args[3], args[4:], only)
+            sys.exit(0)
+    elif args[:1] == ["run"]:
+        sys.exit(run(args[1:]))
+    print(USAGE)
+    sys.exit(2)
