@@ -344,6 +344,7 @@ def judge(log):
     if BUILD_FAILED.search(log):
         return ("nobuild", "Verilator rejects the mutant") if FRONT_END.search(log) \
             else ("error", "build failed")
+    # A run that stops with no verdict and no error message has crashed
     timed_out = []
     for match in VERDICT.finditer(log):
         name, verdict, reason = match.group(1).split(":")[-1], match.group(2), match.group(3).strip()
@@ -351,11 +352,15 @@ def judge(log):
             continue
         if TIMEOUT.search(reason):
             timed_out.append(name)
+        elif reason.startswith("no verdict") and not re.search(r"%Error|Assertion failed", reason):
+            return "error", f"{name} stopped without a verdict: {reason}"[:160]
         else:
             return "killed", f"{name} {reason}"[:160]
     if re.search(r"^RUN \S+ FAIL", log, re.M):
-        first = re.search(r"^(?:\[\d+\] )?(%Error: \S+|ERROR .*)$", log, re.M)
-        return "killed", "unit testbench: " + (first.group(1) if first else "run failed")[:120]
+        first = re.search(r"^(?:\[\d+\] )?(%Error: .*|ERROR .*)$", log, re.M)
+        if not first:
+            return "error", "unit testbench stopped without a verdict"
+        return "killed", "unit testbench: " + first.group(1)[:120]
     if timed_out:
         return "timeout", "wall-clock time-out in " + " ".join(timed_out)
     return "survived", ""
