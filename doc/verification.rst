@@ -850,9 +850,10 @@ row finds its line by the old text, so it follows the line when other edits
 move it. When the text occurs more than once in the file, the line is mapped
 from the file as it was when the row was drawn. A mutant is killed by a test
 failure, the testbench cycle watchdog or a failed assertion. A build error or
-a wall-clock time-out kills nothing. A mutant that Verilator or slang rejects
-does not build, and every mutant is put through slang on a copy of the RTL
-holding that row alone.
+a wall-clock time-out kills nothing, and a test that stops with neither a
+verdict nor an error message, as after a crash, cannot judge its row and fails
+the run. A mutant that Verilator or slang rejects does not build, and every
+mutant is put through slang on a copy of the RTL holding that row alone.
 
 5.1 Mutant schema
 -----------------
