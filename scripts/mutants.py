@@ -69,7 +69,7 @@ def read_reasons(path):
     return {row[0]: "\t".join(row[1:]).strip() for row in read_rows(path) if row[0].strip()}
 
 
-def run_shell(command, cwd, env=None):
+def run_shell(command, cwd, env):
     res = subprocess.run(command, shell=True, cwd=cwd, env=env, text=True,
                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
     return res.returncode, f"$ {command}\n{res.stdout}"
