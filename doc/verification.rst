@@ -1216,8 +1216,9 @@ ports, qualifiers, and every field of a struct that has no one-bit field.
 Control outputs must be 0 or 1 in the last reset cycle and in every idle
 cycle. An output whose name ends in ``ready`` must also be 0 while reset is
 asserted. The check fails on any unknown control bit, a ready output that is
-not low in reset, a width mismatch, a build error or a missing netlist. Icarus is limited to 6 GB of
-virtual memory (``GATE_MEMORY_GB``).
+not low in reset, a width mismatch, a build error, a simulation that ends
+without a verdict or a missing netlist. Icarus is limited to 6 GB of virtual
+memory (``GATE_MEMORY_GB``).
 
 The check was run on a copy of the stack-cache netlist in which the reset pin
 of every flop was tied high. It failed, with valid and ready outputs unknown
