@@ -1044,9 +1044,10 @@ row finds its line by the old text, so it follows the line when other edits
 move it. When the text occurs more than once in the file, the line is mapped
 from the file as it was when the row was drawn. A mutant is killed by a test
 failure, the testbench cycle watchdog or a failed assertion. A build error or
-a wall-clock time-out kills nothing. A mutant that Verilator or slang rejects
-does not build, and every mutant is put through slang on a copy of the RTL
-holding that row alone.
+a wall-clock time-out kills nothing, and a test that stops with neither a
+verdict nor an error message, as after a crash, cannot judge its row and fails
+the run. A mutant that Verilator or slang rejects does not build, and every
+mutant is put through slang on a copy of the RTL holding that row alone.
 
 5.1 Mutant schema
 -----------------
@@ -1088,7 +1089,8 @@ waived. The run prints one line for each row with its verdict and wall time,
 then a total.
 
 Mutant builds leave out the coverage counters of the test builds, which no
-verdict reads, and compile the model at ``-O0``.
+verdict reads, and compile the top-level model at ``-O0``. The tracker unit
+testbench keeps the optimization of its own build script.
 
 5.2 Results
 -----------
@@ -1418,8 +1420,9 @@ ports, qualifiers, and every field of a struct that has no one-bit field.
 Control outputs must be 0 or 1 in the last reset cycle and in every idle
 cycle. An output whose name ends in ``ready`` must also be 0 while reset is
 asserted. The check fails on any unknown control bit, a ready output that is
-not low in reset, a width mismatch, a build error or a missing netlist. Icarus is limited to 6 GB of
-virtual memory (``GATE_MEMORY_GB``).
+not low in reset, a width mismatch, a build error, a simulation that ends
+without a verdict or a missing netlist. Icarus is limited to 6 GB of virtual
+memory (``GATE_MEMORY_GB``).
 
 The check was run on a copy of the stack-cache netlist in which the reset pin
 of every flop was tied high. It failed, with valid and ready outputs unknown
