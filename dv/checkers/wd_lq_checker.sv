@@ -19,6 +19,10 @@ module wd_lq_checker
     input lq_ptr_t                                          head_q,
     input lq_ptr_t                                          tail_q,
     input wd_kill_t                                         rvt_lq_kill,
+    input wd_recover_t                                      core_lq_recover,
+    input logic                                             core_lq_flush_valid,
+    input wd_result_t       [              NUM_RESULTS-1:0] result_raw,
+    input logic             [              NUM_RESULTS-1:0] result_kill,
     input lq_ptr_t                                          occupancy,
     input logic             [                          2:0] group_loads,
     input logic                                             alloc_fire,
@@ -289,6 +293,42 @@ module wd_lq_checker
           && lq_rvt_learn[port].value == lq_core_result[port].data
           && lq_rvt_learn[port].rd != '0);
   end
+
+  // Each result kill, selected from bits found a cycle ahead, must equal the
+  // direct compare of the result's place from the head with this cycle's
+  // restored tail or, in a flush, with the loads committed in the cycle.
+  logic [NUM_RESULTS-1:0] result_kill_direct;
+
+  always_comb begin
+    for (int port = 0; port < NUM_RESULTS; port++) begin
+      entry_t  from_head;
+      lq_ptr_t place;
+      from_head = entry_of(result_raw[port].lq_idx) - head_q[ENTRY_W-1:0];
+      place = lq_ptr_t'(from_head);
+      if (rvt_lq_kill.flush) begin
+        result_kill_direct[port] = place >= lq_ptr_t'(core_lq_commit.ld_count);
+      end else if (rvt_lq_kill.recover) begin
+        result_kill_direct[port] = place >= lq_ptr_t'(rvt_lq_kill.tails.lq - head_q);
+      end else begin
+        result_kill_direct[port] = 1'b0;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_RESULTS; port++) begin : g_result_kill
+    result_kill_matches_direct :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_raw[port].valid |-> result_kill[port] == result_kill_direct[port]);
+  end
+
+  kill_sources_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rvt_lq_kill.flush == core_lq_flush_valid
+    && rvt_lq_kill.recover == (core_lq_recover.valid && !core_lq_flush_valid));
+
+  recover_names_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rvt_lq_kill.recover |-> core_lq_recover.ckpt_id < CKPT_W'(NUM_CKPTS));
 
   for (genvar first = 0; first < NUM_RESULTS; first++) begin : g_pair
     for (genvar second = first + 1; second < NUM_RESULTS; second++) begin : g_other

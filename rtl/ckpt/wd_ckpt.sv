@@ -26,7 +26,10 @@ module wd_ckpt
     // Recovery read
     input  ckpt_id_t     rvt_ckpt_rd_id,
     output wd_ckpt_row_t ckpt_rvt_rd_row,
-    output logic         ckpt_rvt_rd_valid
+    output logic         ckpt_rvt_rd_valid,
+
+    // Load-queue tail of every row as it stands next cycle
+    output lq_ptr_t [NUM_CKPT-1:0] ckpt_rvt_lq_tails_next
 );
 
   // ==========================================================================
@@ -100,6 +103,8 @@ module wd_ckpt
     end
 
     assign row_tails[ckpt] = tails_q;
+    assign ckpt_rvt_lq_tails_next[ckpt] =
+        row_we[ckpt] ? rvt_ckpt_wr_row_t2[row_wr_slot[ckpt]].tails.lq : tails_q.lq;
 
     // Base state, with capture of pending producers from the learn ports. A
     // learn squashed by a recovery of this cycle can only match the row of a

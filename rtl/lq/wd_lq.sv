@@ -62,8 +62,11 @@ module wd_lq
     output logic           [               LQ_ENTRIES-1:0] lq_mhu_settled,
 
     // Kill and commit
-    input wd_kill_t   rvt_lq_kill,
-    input wd_commit_t core_lq_commit,
+    input wd_kill_t                    rvt_lq_kill,
+    input lq_ptr_t     [NUM_CKPTS-1:0] rvt_lq_ckpt_tails_next,
+    input wd_recover_t                 core_lq_recover,
+    input logic                        core_lq_flush_valid,
+    input wd_commit_t                  core_lq_commit,
 
     // Results and replay
     output wd_result_t    [NUM_RESULTS-1:0] lq_core_result,
@@ -796,6 +799,81 @@ module wd_lq
   );
 
   // ==========================================================================
+  // Result kill, found a cycle ahead
+  // ==========================================================================
+
+  // Each result port keeps one kill bit per checkpoint row, computed against
+  // the head and the row tails as they will stand when the result leaves, so
+  // a recovery only selects a bit. This keeps the checkpoint read and the
+  // pointer compare off the path from the flush port to the result port.
+  localparam int unsigned MAX_COMMIT_LOADS = 4;
+
+  lq_idx_t [NUM_RESULTS-1:0]                       result_idx_next;
+  lq_ptr_t [  NUM_CKPTS-1:0]                       row_from_next;
+  logic    [NUM_RESULTS-1:0][       NUM_CKPTS-1:0] result_row_kill_d;
+  logic    [NUM_RESULTS-1:0][       NUM_CKPTS-1:0] result_row_kill_q;
+  logic    [NUM_RESULTS-1:0][MAX_COMMIT_LOADS-1:0] result_place_d;
+  logic    [NUM_RESULTS-1:0][MAX_COMMIT_LOADS-1:0] result_place_q;
+
+  always_comb begin
+    for (int port = 0; port < NUM_SC_PORTS; port++) begin
+      result_idx_next[port] = early_result_d[port].lq_idx;
+    end
+    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
+      result_idx_next[NUM_SC_PORTS+pipe] = pipe_update[pipe].lq_idx;
+    end
+
+    for (int row = 0; row < NUM_CKPTS; row++) begin
+      row_from_next[row] = rvt_lq_ckpt_tails_next[row] - head_d;
+    end
+
+    for (int port = 0; port < NUM_RESULTS; port++) begin
+      lq_ptr_t place;
+      place = from_head(entry_of(result_idx_next[port]), head_d);
+      for (int row = 0; row < NUM_CKPTS; row++) begin
+        result_row_kill_d[port][row] = place >= row_from_next[row];
+      end
+      for (int rank = 0; rank < MAX_COMMIT_LOADS; rank++) begin
+        result_place_d[port][rank] = place == lq_ptr_t'(rank);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_row_kill_q <= '0;
+      result_place_q    <= '0;
+    end else begin
+      result_row_kill_q <= result_row_kill_d;
+      result_place_q    <= result_place_d;
+    end
+  end
+
+  // recovery select and flush keep
+  logic [       NUM_CKPTS-1:0] recover_select;
+  logic [MAX_COMMIT_LOADS-1:0] commit_select;
+  logic [     NUM_RESULTS-1:0] result_kill;
+
+  always_comb begin
+    for (int row = 0; row < NUM_CKPTS; row++) begin
+      recover_select[row] = core_lq_recover.ckpt_id == ckpt_id_t'(row);
+    end
+    for (int rank = 0; rank < MAX_COMMIT_LOADS; rank++) begin
+      commit_select[rank] = commit_count > 3'(rank);
+    end
+
+    // A load can complete and commit in one cycle, so a flush keeps the
+    // result of a load committed with it.
+    for (int port = 0; port < NUM_RESULTS; port++) begin
+      if (core_lq_flush_valid) begin
+        result_kill[port] = !(|(result_place_q[port] & commit_select));
+      end else begin
+        result_kill[port] = core_lq_recover.valid && (|(result_row_kill_q[port] & recover_select));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Result ports
   // ==========================================================================
 
@@ -815,8 +893,7 @@ module wd_lq
       entry_t idx;
       idx = entry_of(result_raw[port].lq_idx);
       lq_core_result[port] = result_raw[port];
-      lq_core_result[port].valid = result_raw[port].valid &&
-          !killed(idx, head_q, kill_any, kill_from);
+      lq_core_result[port].valid = result_raw[port].valid && !result_kill[port];
 
       lq_rvt_learn[port] = '0;
       lq_rvt_learn[port].valid    = lq_core_result[port].valid && !result_raw[port].exc

@@ -35,6 +35,7 @@ module wd_rvt
 
     // Results
     output wd_kill_t                       rvt_all_kill,
+    output lq_ptr_t     [    NUM_CKPT-1:0] rvt_lq_ckpt_tails_next,
     output wd_elim_t    [DECODE_SLOTS-1:0] rvt_core_elim_t2,
     output wd_t2_mem_t  [DECODE_SLOTS-1:0] rvt_eau_mem_t2,
     output wd_evt_rvt_t                    rvt_regs_evt
@@ -514,16 +515,17 @@ module wd_rvt
       .DECODE_SLOTS  (DECODE_SLOTS),
       .LEARN_PORTS   (LEARN_PORTS)
   ) u_ckpt (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .rvt_ckpt_wr_valid_t2(ckpt_wr_valid),
-      .rvt_ckpt_wr_id_t2   (ckpt_wr_id),
-      .rvt_ckpt_wr_row_t2  (ckpt_wr_row),
-      .rvt_ckpt_learn      (learn),
-      .rvt_ckpt_flush      (flush_valid),
-      .rvt_ckpt_rd_id      (core_rvt_recover.ckpt_id),
-      .ckpt_rvt_rd_row     (ckpt_rvt_rd_row),
-      .ckpt_rvt_rd_valid   (ckpt_rvt_rd_valid)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .rvt_ckpt_wr_valid_t2  (ckpt_wr_valid),
+      .rvt_ckpt_wr_id_t2     (ckpt_wr_id),
+      .rvt_ckpt_wr_row_t2    (ckpt_wr_row),
+      .rvt_ckpt_learn        (learn),
+      .rvt_ckpt_flush        (flush_valid),
+      .rvt_ckpt_rd_id        (core_rvt_recover.ckpt_id),
+      .ckpt_rvt_rd_row       (ckpt_rvt_rd_row),
+      .ckpt_rvt_rd_valid     (ckpt_rvt_rd_valid),
+      .ckpt_rvt_lq_tails_next(rvt_lq_ckpt_tails_next)
   );
 
   // ==========================================================================

@@ -125,6 +125,7 @@ module wd_lsu
 
   wd_ctrl_t                          regs_all_ctrl;
   wd_kill_t                          rvt_all_kill;
+  lq_ptr_t    [NUM_CKPTS-1:0]        rvt_lq_ckpt_tails_next;
   wd_t2_mem_t [DEC_WIDTH-1:0]        rvt_eau_mem_t2;
   wd_evt_rvt_t                       rvt_regs_evt;
   wd_evt_eau_t                       eau_regs_evt;
@@ -220,21 +221,22 @@ module wd_lsu
   wd_rvt #(
     .TRACK_ALL_GPRS (TRACK_ALL_GPRS)
   ) u_rvt (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .core_rvt_dec_fire_d (dec_fire_d),
-    .core_rvt_dec_uop_d  (core_lsu_dec_uop_d),
-    .alloc_rvt_alloc_d   (alloc_d),
-    .alloc_rvt_tails_d   (tails_d),
-    .all_rvt_learn       (learn),
-    .core_rvt_commit     (core_lsu_commit),
-    .core_rvt_recover    (core_lsu_recover),
-    .core_rvt_flush      (core_lsu_flush),
-    .regs_rvt_ctrl       (regs_all_ctrl),
-    .rvt_all_kill        (rvt_all_kill),
-    .rvt_core_elim_t2    (lsu_core_elim_t2),
-    .rvt_eau_mem_t2      (rvt_eau_mem_t2),
-    .rvt_regs_evt        (rvt_regs_evt)
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .core_rvt_dec_fire_d    (dec_fire_d),
+    .core_rvt_dec_uop_d     (core_lsu_dec_uop_d),
+    .alloc_rvt_alloc_d      (alloc_d),
+    .alloc_rvt_tails_d      (tails_d),
+    .all_rvt_learn          (learn),
+    .core_rvt_commit        (core_lsu_commit),
+    .core_rvt_recover       (core_lsu_recover),
+    .core_rvt_flush         (core_lsu_flush),
+    .regs_rvt_ctrl          (regs_all_ctrl),
+    .rvt_all_kill           (rvt_all_kill),
+    .rvt_lq_ckpt_tails_next (rvt_lq_ckpt_tails_next),
+    .rvt_core_elim_t2       (lsu_core_elim_t2),
+    .rvt_eau_mem_t2         (rvt_eau_mem_t2),
+    .rvt_regs_evt           (rvt_regs_evt)
   );
 
   // ==========================================================================
@@ -320,6 +322,9 @@ module wd_lsu
     .lq_mhu_miss_idx         (lq_mhu_miss_idx),
     .lq_mhu_settled          (lq_mhu_settled),
     .rvt_lq_kill             (rvt_all_kill),
+    .rvt_lq_ckpt_tails_next  (rvt_lq_ckpt_tails_next),
+    .core_lq_recover         (core_lsu_recover),
+    .core_lq_flush_valid     (core_lsu_flush.valid),
     .core_lq_commit          (core_lsu_commit),
     .lq_core_result          (lsu_core_result),
     .lq_rvt_learn            (lq_rvt_learn),
