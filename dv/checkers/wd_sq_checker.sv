@@ -45,9 +45,12 @@ module wd_sq_checker
     input wd_sq_pipe_res_t                 res_e3,
     input logic                            res_kill,
     input wd_sq_done_t                     atom_done,
+    input logic                            atom_done_accept,
+    input logic                            atom_done_kill,
+    input logic                            atom_done_drop,
     input wd_sq_cmpl_t                     cmpl_stage2_q,
     input logic                            cmpl_keep,
-    input wd_sq_entry_t                    entry_q        [ENTRIES],
+    input wd_sq_entry_t                    entry_q         [ENTRIES],
     input wd_sq_move_t                     move_q,
     input logic                            merge_accept,
     input logic                            cb_empty,
@@ -166,8 +169,14 @@ module wd_sq_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     live[res_e3.idx] |-> (res_kill == !keep[res_e3.idx]));
 
+  // The completion keep comes from bits found a cycle ahead, and the
+  // sequencer's completion drop likewise. Each must equal the direct compare.
   a_cmpl_keep_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_keep == keep[cmpl_stage2_q.idx]);
+
+  a_atom_drop_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atom_done_accept |-> (atom_done_drop == atom_done_kill));
 
   // ==========================================================================
   // Commit and completion

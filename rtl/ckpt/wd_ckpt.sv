@@ -28,8 +28,9 @@ module wd_ckpt
     output wd_ckpt_row_t ckpt_rvt_rd_row,
     output logic         ckpt_rvt_rd_valid,
 
-    // Load-queue tail of every row as it stands next cycle
-    output lq_ptr_t [NUM_CKPT-1:0] ckpt_rvt_lq_tails_next
+    // Queue tails of every row as they stand next cycle
+    output lq_ptr_t [NUM_CKPT-1:0] ckpt_rvt_lq_tails_next,
+    output sq_ptr_t [NUM_CKPT-1:0] ckpt_rvt_sq_tails_next
 );
 
   // ==========================================================================
@@ -105,6 +106,8 @@ module wd_ckpt
     assign row_tails[ckpt] = tails_q;
     assign ckpt_rvt_lq_tails_next[ckpt] =
         row_we[ckpt] ? rvt_ckpt_wr_row_t2[row_wr_slot[ckpt]].tails.lq : tails_q.lq;
+    assign ckpt_rvt_sq_tails_next[ckpt] =
+        row_we[ckpt] ? rvt_ckpt_wr_row_t2[row_wr_slot[ckpt]].tails.sq : tails_q.sq;
 
     // Base state, with capture of pending producers from the learn ports. A
     // learn squashed by a recovery of this cycle can only match the row of a

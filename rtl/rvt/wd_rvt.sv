@@ -36,6 +36,7 @@ module wd_rvt
     // Results
     output wd_kill_t                       rvt_all_kill,
     output lq_ptr_t     [    NUM_CKPT-1:0] rvt_lq_ckpt_tails_next,
+    output sq_ptr_t     [    NUM_CKPT-1:0] rvt_sq_ckpt_tails_next,
     output wd_elim_t    [DECODE_SLOTS-1:0] rvt_core_elim_t2,
     output wd_t2_mem_t  [DECODE_SLOTS-1:0] rvt_eau_mem_t2,
     output wd_evt_rvt_t                    rvt_regs_evt
@@ -525,7 +526,8 @@ module wd_rvt
       .rvt_ckpt_rd_id        (core_rvt_recover.ckpt_id),
       .ckpt_rvt_rd_row       (ckpt_rvt_rd_row),
       .ckpt_rvt_rd_valid     (ckpt_rvt_rd_valid),
-      .ckpt_rvt_lq_tails_next(rvt_lq_ckpt_tails_next)
+      .ckpt_rvt_lq_tails_next(rvt_lq_ckpt_tails_next),
+      .ckpt_rvt_sq_tails_next(rvt_sq_ckpt_tails_next)
   );
 
   // ==========================================================================

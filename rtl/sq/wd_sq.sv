@@ -77,11 +77,17 @@ module wd_sq
     // Kill, commit and start
     // Ages come from the restored tail, not the ROB tag
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wd_kill_t      rvt_sq_kill,
+    input  wd_kill_t                      rvt_sq_kill,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wd_commit_t    core_sq_commit,
-    output wd_start_req_t sq_core_start_req,
-    input  logic          core_sq_start_grant,
+    input  sq_ptr_t       [NUM_CKPTS-1:0] rvt_sq_ckpt_tails_next,
+    // The branch tag is not needed, since the tails give the ages
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wd_recover_t                   core_sq_recover,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          core_sq_flush_valid,
+    input  wd_commit_t                    core_sq_commit,
+    output wd_start_req_t                 sq_core_start_req,
+    input  logic                          core_sq_start_grant,
 
     // Registers
     output wd_buserr_t sq_regs_buserr
@@ -324,8 +330,8 @@ module wd_sq
   assign head_idx = head_q[SQ_IDX_W-1:0];
 
   // Kill of the sequencer's uop, compared for its own index rather than
-  // selected from the kill mask, so the tails reach the completion through
-  // one range compare
+  // selected from the kill mask. It reaches the sequencer state only, and
+  // the completion port takes the bit found a cycle ahead.
   assign atom_done_kill = kill_any & ~kill_survives(
       atom_done.idx, head_q, cmt_q, core_sq_commit.st_count, rvt_sq_kill.flush, rvt_sq_kill.tails.sq
   );
@@ -423,20 +429,84 @@ module wd_sq
     end
   end
 
-  // Completion kill, as at E3. The port is arbitrated without the kill, so a
-  // completion killed in this cycle leaves the port idle.
-  assign cmpl_keep = live[cmpl_stage2_q.idx[ENTRY_W-1:0]] & (~kill_any | kill_survives(
-      cmpl_stage2_q.idx,
-      head_q,
-      cmt_q,
-      core_sq_commit.st_count,
-      rvt_sq_kill.flush,
-      rvt_sq_kill.tails.sq
-  ));
-  assign cmpl_pending = cmpl_stage2_q.valid & live[cmpl_stage2_q.idx[ENTRY_W-1:0]];
+  // Completion kill, found a cycle ahead for the uop of completion stage 2
+  // and for the sequencer's uop, per checkpoint row and for a flush, against
+  // the pointers as they will stand. A recovery then only selects a bit, so
+  // the checkpoint read and the range compare stay off the completion port.
+  // The sequencer's uop is loaded only when it is idle, at least two cycles
+  // before it can complete, so its current index serves.
+  localparam int unsigned DONE_SOURCES = 2;
+  localparam int unsigned MAX_COMMIT_STORES = 4;
+
+  sq_idx_t [DONE_SOURCES-1:0]                        done_idx_next;
+  logic    [DONE_SOURCES-1:0][        NUM_CKPTS-1:0] done_row_kill_d;
+  logic    [DONE_SOURCES-1:0][        NUM_CKPTS-1:0] done_row_kill_q;
+  logic    [DONE_SOURCES-1:0]                        done_before_d;
+  logic    [DONE_SOURCES-1:0]                        done_before_q;
+  logic    [DONE_SOURCES-1:0][MAX_COMMIT_STORES-1:0] done_rank_d;
+  logic    [DONE_SOURCES-1:0][MAX_COMMIT_STORES-1:0] done_rank_q;
+
+  always_comb begin
+    done_idx_next[0] = cmpl_stage1_q.valid ? cmpl_stage1_q.idx : cmpl_stage2_q.idx;
+    done_idx_next[1] = atom_done.idx;
+    for (int source = 0; source < DONE_SOURCES; source++) begin
+      sq_idx_t rank;
+      for (int row = 0; row < NUM_CKPTS; row++) begin
+        done_row_kill_d[source][row] =
+            !sq_idx_in_range(done_idx_next[source], head_d, rvt_sq_ckpt_tails_next[row]);
+      end
+      done_before_d[source] = sq_idx_in_range(done_idx_next[source], head_d, cmt_d);
+      rank = sq_idx_offset(done_idx_next[source], cmt_d[SQ_IDX_W-1:0], ENTRY_COUNT);
+      for (int place = 0; place < MAX_COMMIT_STORES; place++) begin
+        done_rank_d[source][place] = rank == SQ_IDX_W'(place);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_row_kill_q <= '0;
+      done_before_q   <= '0;
+      done_rank_q     <= '0;
+    end else begin
+      done_row_kill_q <= done_row_kill_d;
+      done_before_q   <= done_before_d;
+      done_rank_q     <= done_rank_d;
+    end
+  end
+
+  // recovery select and flush keep
+  logic [        NUM_CKPTS-1:0] done_recover_select;
+  logic [MAX_COMMIT_STORES-1:0] done_commit_select;
+  logic [     DONE_SOURCES-1:0] done_kill;
+  logic                         atom_done_drop;
+
+  always_comb begin
+    for (int row = 0; row < NUM_CKPTS; row++) begin
+      done_recover_select[row] = core_sq_recover.ckpt_id == ckpt_id_t'(row);
+    end
+    for (int place = 0; place < MAX_COMMIT_STORES; place++) begin
+      done_commit_select[place] = core_sq_commit.st_count > 3'(place);
+    end
+    for (int source = 0; source < DONE_SOURCES; source++) begin
+      if (core_sq_flush_valid) begin
+        done_kill[source] = !done_before_q[source]
+                         && !(|(done_rank_q[source] & done_commit_select));
+      end else begin
+        done_kill[source] = core_sq_recover.valid
+                         && (|(done_row_kill_q[source] & done_recover_select));
+      end
+    end
+  end
+
+  // The port is arbitrated without the kill, so a completion killed in this
+  // cycle leaves the port idle.
+  assign cmpl_keep             = live[cmpl_stage2_q.idx[ENTRY_W-1:0]] & ~done_kill[0];
+  assign atom_done_drop        = done_kill[1];
+  assign cmpl_pending          = cmpl_stage2_q.valid & live[cmpl_stage2_q.idx[ENTRY_W-1:0]];
 
   // The store pipe owns the completion port; the sequencer waits for a gap
-  assign atom_done_accept = atom_done.valid & ~cmpl_pending;
+  assign atom_done_accept      = atom_done.valid & ~cmpl_pending;
   assign atom_data_wake_accept = atom_data_wake.valid & ~res_first_data;
 
   // A fence completes at the head once every older store is in a cache, and
@@ -480,7 +550,7 @@ module wd_sq
       sq_core_st_done.rob_tag = head_entry.rob_tag;
       sq_core_st_done.sq_idx  = head_idx;
     end else if (atom_done_accept) begin
-      sq_core_st_done.valid = ~atom_done_kill;
+      sq_core_st_done.valid = ~atom_done_drop;
       sq_core_st_done.rob_tag = atom_done.rob_tag;
       sq_core_st_done.sq_idx = atom_done.idx;
       sq_core_st_done.has_data = atom_done.has_data & ~atom_done.exc;
@@ -489,7 +559,7 @@ module wd_sq
       sq_core_st_done.cause = atom_done.cause;
       sq_core_st_done.tval = atom_done.exc ? atom_done.tval : '0;
       sq_rvt_learn.valid       = atom_done.has_data & ~atom_done.exc & (atom_done.rd != '0)
-                               & ~atom_done_kill;
+                               & ~atom_done_drop;
       sq_rvt_learn.rob_tag = atom_done.rob_tag;
       sq_rvt_learn.rd = atom_done.rd;
       sq_rvt_learn.value = atom_done.data;

@@ -126,6 +126,7 @@ module wd_lsu
   wd_ctrl_t                          regs_all_ctrl;
   wd_kill_t                          rvt_all_kill;
   lq_ptr_t    [NUM_CKPTS-1:0]        rvt_lq_ckpt_tails_next;
+  sq_ptr_t    [NUM_CKPTS-1:0]        rvt_sq_ckpt_tails_next;
   wd_t2_mem_t [DEC_WIDTH-1:0]        rvt_eau_mem_t2;
   wd_evt_rvt_t                       rvt_regs_evt;
   wd_evt_eau_t                       eau_regs_evt;
@@ -234,6 +235,7 @@ module wd_lsu
     .regs_rvt_ctrl          (regs_all_ctrl),
     .rvt_all_kill           (rvt_all_kill),
     .rvt_lq_ckpt_tails_next (rvt_lq_ckpt_tails_next),
+    .rvt_sq_ckpt_tails_next (rvt_sq_ckpt_tails_next),
     .rvt_core_elim_t2       (lsu_core_elim_t2),
     .rvt_eau_mem_t2         (rvt_eau_mem_t2),
     .rvt_regs_evt           (rvt_regs_evt)
@@ -382,6 +384,9 @@ module wd_lsu
     .mhu_sq_nc_ready         (mhu_sq_nc_ready),
     .mhu_sq_nc_rsp           (mhu_all_nc_rsp),
     .rvt_sq_kill             (rvt_all_kill),
+    .rvt_sq_ckpt_tails_next  (rvt_sq_ckpt_tails_next),
+    .core_sq_recover         (core_lsu_recover),
+    .core_sq_flush_valid     (core_lsu_flush.valid),
     .core_sq_commit          (core_lsu_commit),
     .sq_core_start_req       (sq_top_start_req),
     .core_sq_start_grant     (core_lsu_start_grant),
