@@ -248,6 +248,10 @@ module wd_mhu_mshr
   logic      [MSHR_ENTRIES-1:0] want_wake;
   logic      [MSHR_ENTRIES-1:0] want_ack;
   mshr_idx_t                    request_rr_q;
+  mshr_idx_t                    lookup_dc_rr_q;
+  mshr_idx_t                    lookup_sc_rr_q;
+  mshr_idx_t                    wake_rr_q;
+  mshr_idx_t                    ack_rr_q;
 
   // The other cache is looked up for a migration and the requesting cache
   // itself for the S hint. They are different ports, so one MSHR never has
@@ -283,7 +287,8 @@ module wd_mhu_mshr
     return found;
   endfunction
 
-  // Requests rotate from the entry after the last one sent
+  // Lookups, requests, wakes and acknowledgements each rotate from the entry
+  // after the last one served, so a requester waits for 15 others at most.
   function automatic mshr_idx_t rotate_pick(logic [MSHR_ENTRIES-1:0] mask, mshr_idx_t start);
     logic      [2*MSHR_ENTRIES-1:0] doubled;
     logic      [  MSHR_ENTRIES-1:0] shifted;
@@ -300,8 +305,8 @@ module wd_mhu_mshr
   mshr_idx_t wake_idx;
   mshr_idx_t ack_idx;
 
-  assign lookup_dc_idx = first_set(want_lookup_dc);
-  assign lookup_sc_idx = first_set(want_lookup_sc);
+  assign lookup_dc_idx = rotate_pick(want_lookup_dc, lookup_dc_rr_q);
+  assign lookup_sc_idx = rotate_pick(want_lookup_sc, lookup_sc_rr_q);
   // A request or acknowledgement offered and not taken is offered again
   logic      get_held_q;
   mshr_idx_t get_held_idx_q;
@@ -309,8 +314,8 @@ module wd_mhu_mshr
   mshr_idx_t ack_held_idx_q;
 
   assign request_idx = get_held_q ? get_held_idx_q : rotate_pick(want_request, request_rr_q);
-  assign wake_idx    = first_set(want_wake);
-  assign ack_idx     = ack_held_q ? ack_held_idx_q : first_set(want_ack);
+  assign wake_idx    = rotate_pick(want_wake, wake_rr_q);
+  assign ack_idx     = ack_held_q ? ack_held_idx_q : rotate_pick(want_ack, ack_rr_q);
 
   always_comb begin
     mshr_coh_lookup_dc       = '0;
@@ -347,13 +352,29 @@ module wd_mhu_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_rr_q   <= '0;
+      lookup_dc_rr_q <= '0;
+      lookup_sc_rr_q <= '0;
+      wake_rr_q      <= '0;
+      ack_rr_q       <= '0;
       get_held_q     <= 1'b0;
       get_held_idx_q <= '0;
       ack_held_q     <= 1'b0;
       ack_held_idx_q <= '0;
     end else begin
+      if (mshr_coh_lookup_dc.valid && coh_mshr_lookup_dc_taken) begin
+        lookup_dc_rr_q <= lookup_dc_idx + 1'b1;
+      end
+      if (mshr_coh_lookup_sc.valid && coh_mshr_lookup_sc_taken) begin
+        lookup_sc_rr_q <= lookup_sc_idx + 1'b1;
+      end
       if (mshr_l2_get.valid && l2_mshr_get_taken) begin
         request_rr_q <= request_idx + 1'b1;
+      end
+      if (mshr_all_wake.valid) begin
+        wake_rr_q <= wake_idx + 1'b1;
+      end
+      if (mshr_l2_ack.valid && l2_mshr_ack_taken) begin
+        ack_rr_q <= ack_idx + 1'b1;
       end
       get_held_q     <= mshr_l2_get.valid && !l2_mshr_get_taken;
       get_held_idx_q <= request_idx;
