@@ -163,15 +163,27 @@ module wd_mhu_wb
   wb_idx_t send_idx;
   logic    two_beats;
 
+  // Evictions rotate from the entry after the last one sent
+  wb_idx_t drain_rr_q;
+
   always_comb begin
-    pending_any = 1'b0;
-    pending_idx = '0;
+    logic [  WB_ENTRIES-1:0] pending;
+    logic [2*WB_ENTRIES-1:0] doubled;
+    logic [  WB_ENTRIES-1:0] shifted;
+    wb_idx_t                 offset;
+    for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+      pending[idx] = (entry_q[idx].phase == WB_PENDING);
+    end
+    doubled = {pending, pending};
+    shifted = WB_ENTRIES'(doubled >> drain_rr_q);
+    offset  = '0;
     for (int idx = WB_ENTRIES - 1; idx >= 0; idx--) begin
-      if (entry_q[idx].phase == WB_PENDING) begin
-        pending_any = 1'b1;
-        pending_idx = wb_idx_t'(idx);
+      if (shifted[idx]) begin
+        offset = wb_idx_t'(idx);
       end
     end
+    pending_any = |pending;
+    pending_idx = drain_rr_q + offset;
   end
 
   assign start_answer = live_i && !second_q && (held_q ? !held_is_wb_q : snoop_wb_answer.valid);
@@ -214,7 +226,11 @@ module wd_mhu_wb
       held_q         <= 1'b0;
       held_is_wb_q   <= 1'b0;
       held_idx_q     <= '0;
+      drain_rr_q     <= '0;
     end else begin
+      if (fire && start_wb) begin
+        drain_rr_q <= send_idx + 1'b1;
+      end
       if (fire) begin
         second_q       <= !mhu_l2_srsp.last;
         second_is_wb_q <= use_wb;
