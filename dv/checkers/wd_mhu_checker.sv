@@ -57,6 +57,12 @@ module wd_mhu_checker
 
     // Internal
     input logic           snoop_all_busy,
+    input logic           snoop_all_accept,
+    input logic           wb_mshr_fill_dc_ok,
+    input logic           wb_mshr_fill_sc_ok,
+    input logic           coh_mshr_lookup_dc_taken,
+    input logic           coh_mshr_lookup_sc_taken,
+    input logic           l2_mshr_get_taken,
     input logic           mshr_all_fill_dc_busy,
     input logic           mshr_all_fill_sc_busy,
     input snoop_probe_t   snoop_all_probe,
@@ -263,6 +269,156 @@ module wd_mhu_checker
   a_inval_slots_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snoop_all_inval.valid |-> !sc_mhu_victim.valid);
+
+  // ==========================================================================
+  // Rotating picks over the MSHRs
+  // ==========================================================================
+
+  // Each counter holds the cycles in which an MSHR asked and its resource
+  // served some MSHR, or for the fill ports was free and not held back. The
+  // MSHR itself is served in the cycle after its count reaches 15 at the
+  // latest.
+  localparam int unsigned PickBound = MSHR_ENTRIES;
+
+  typedef logic [7:0] wait_count_t;
+
+  logic        [MSHR_ENTRIES-1:0] fill_wait_dc;
+  logic        [MSHR_ENTRIES-1:0] fill_wait_sc;
+  logic        [MSHR_ENTRIES-1:0] lookup_wait_dc;
+  logic        [MSHR_ENTRIES-1:0] lookup_wait_sc;
+  logic        [MSHR_ENTRIES-1:0] request_wait;
+  logic        [MSHR_ENTRIES-1:0] wake_wait;
+  logic        [MSHR_ENTRIES-1:0] ack_wait;
+  logic                           fill_open_dc;
+  logic                           fill_open_sc;
+  wait_count_t [MSHR_ENTRIES-1:0] fill_count_q;
+  wait_count_t [MSHR_ENTRIES-1:0] lookup_dc_count_q;
+  wait_count_t [MSHR_ENTRIES-1:0] lookup_sc_count_q;
+  wait_count_t [MSHR_ENTRIES-1:0] request_count_q;
+  wait_count_t [MSHR_ENTRIES-1:0] wake_count_q;
+  wait_count_t [MSHR_ENTRIES-1:0] ack_count_q;
+
+  // A fill port is held back by a snoop accepted or looking up the caches,
+  // and by a writeback buffer without room for the victim
+  assign fill_open_dc = live_q && !mshr_all_fill_dc_busy && wb_mshr_fill_dc_ok
+                     && !snoop_all_busy && !snoop_all_accept;
+  assign fill_open_sc = live_q && STACK_CACHE && !mshr_all_fill_sc_busy && wb_mshr_fill_sc_ok
+                     && !snoop_all_busy && !snoop_all_accept;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      fill_wait_dc[idx]   = (u_mshr.entry_q[idx].phase == MS_FILL) && !u_mshr.entry_q[idx].to_stack;
+      fill_wait_sc[idx]   = (u_mshr.entry_q[idx].phase == MS_FILL) && u_mshr.entry_q[idx].to_stack;
+      lookup_wait_dc[idx] = u_mshr.want_lookup_dc[idx];
+      lookup_wait_sc[idx] = u_mshr.want_lookup_sc[idx];
+      request_wait[idx]   = u_mshr.want_request[idx]
+                         || (u_mshr.get_held_q && (u_mshr.get_held_idx_q == mshr_idx_t'(idx)));
+      wake_wait[idx]      = u_mshr.entry_q[idx].wake_due;
+      ack_wait[idx]       = u_mshr.entry_q[idx].ack_due;
+    end
+  end
+
+  function automatic wait_count_t count_next(wait_count_t count, logic asking, logic served);
+    if (!asking) begin
+      return '0;
+    end
+    if (served && (count != '1)) begin
+      return count + 1'b1;
+    end
+    return count;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_count_q      <= '0;
+      lookup_dc_count_q <= '0;
+      lookup_sc_count_q <= '0;
+      request_count_q   <= '0;
+      wake_count_q      <= '0;
+      ack_count_q       <= '0;
+    end else begin
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        fill_count_q[idx] <= count_next(
+            fill_count_q[idx],
+            fill_wait_dc[idx] || fill_wait_sc[idx],
+            fill_wait_dc[idx] ? fill_open_dc : fill_open_sc
+        );
+        lookup_dc_count_q[idx] <= count_next(
+            lookup_dc_count_q[idx], lookup_wait_dc[idx], coh_mshr_lookup_dc_taken
+        );
+        lookup_sc_count_q[idx] <= count_next(
+            lookup_sc_count_q[idx], lookup_wait_sc[idx], coh_mshr_lookup_sc_taken
+        );
+        request_count_q[idx] <= count_next(
+            request_count_q[idx], request_wait[idx], l2_mshr_get_taken
+        );
+        wake_count_q[idx] <= count_next(wake_count_q[idx], wake_wait[idx], mhu_all_wake.valid);
+        ack_count_q[idx] <= count_next(
+            ack_count_q[idx], ack_wait[idx], mhu_l2_ack.valid && l2_mhu_ack_ready
+        );
+      end
+    end
+  end
+
+  // A line in the fill buffer, from a grant or a migration, starts its fill
+  // by the 16th cycle in which its port is free and not held back
+  for (genvar idx = 0; idx < MSHR_ENTRIES; idx++) begin : g_pick_bound
+    a_fill_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fill_wait_dc[idx] && fill_open_dc) || (fill_wait_sc[idx] && fill_open_sc)
+        |-> fill_count_q[idx] < PickBound);
+
+    a_lookup_dc_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_wait_dc[idx] && coh_mshr_lookup_dc_taken |-> lookup_dc_count_q[idx] < PickBound);
+
+    a_lookup_sc_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_wait_sc[idx] && coh_mshr_lookup_sc_taken |-> lookup_sc_count_q[idx] < PickBound);
+
+    a_request_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_wait[idx] && l2_mshr_get_taken |-> request_count_q[idx] < PickBound);
+
+    a_wake_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wake_wait[idx] |-> wake_count_q[idx] < PickBound);
+
+    a_ack_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ack_wait[idx] && l2_mhu_ack_ready |-> ack_count_q[idx] < PickBound);
+  end
+
+  // An eviction waits for the other seven at most, counted in PutM and
+  // eviction notices started
+  logic        [WB_ENTRIES-1:0] evict_wait;
+  logic                         evict_start;
+  wait_count_t [WB_ENTRIES-1:0] evict_count_q;
+
+  assign evict_start = srsp_fire && !mhu_l2_srsp.beat
+                    && (mhu_l2_srsp.op inside {SRSP_PUTM, SRSP_EVICT});
+
+  always_comb begin
+    for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+      evict_wait[idx] = (u_wb.entry_q[idx].phase == WB_PENDING);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_count_q <= '0;
+    end else begin
+      for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+        evict_count_q[idx] <= count_next(evict_count_q[idx], evict_wait[idx], evict_start);
+      end
+    end
+  end
+
+  for (genvar idx = 0; idx < WB_ENTRIES; idx++) begin : g_evict_bound
+    a_evict_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evict_wait[idx] && evict_start |-> evict_count_q[idx] < WB_ENTRIES);
+  end
 
   // ==========================================================================
   // Exclusivity at the cache ports
