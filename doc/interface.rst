@@ -939,6 +939,26 @@ detailed rules of the protocol, and the model runs behind them, are in the
 Coherence Protocol document. ``lsu_l2_rsp_ready`` is always high outside reset, because
 every MSHR owns a fill buffer.
 
+A line waits in its MSHR's fill buffer from the cycle after the last beat of
+its grant (or after its migration read) until its fill to the cache starts.
+Each cache has one fill port, and the waiting MSHRs take it in round-robin
+order from the MSHR after the last one filled on that port. A waiting line
+therefore starts its fill no later than the 16th cycle of its wait in which
+the port is free and not held back. The port is free while no fill to its
+cache is offered or in flight. It is held back in a cycle in which a snoop is
+accepted or has a cache lookup outstanding, and in a cycle in which the
+writeback buffer has no entry for the fill's victim. The stack-cache port
+needs two free entries unless a data-cache fill already holds one. A fill keeps
+its port for as long as its cache takes to install the line, which grows while
+coherence lookups and commit-buffer writes use the cache, so the bound counts
+free cycles and not clock cycles. A snoop invalidation that cancels a migration
+ends the wait of its line.
+
+Grant acknowledgements are offered in the same round-robin order, starting
+from the MSHR after the last one acknowledged. An acknowledgement is offered
+from the cycle after its line is installed and is taken no later than the 16th
+cycle with ``l2_lsu_ack_ready`` high, counted from that cycle.
+
 An L2 error on a fill leaves the line uncached and fails every load waiting on
 it with an access fault, a claimed early load included. A committed store
 whose GetM fails cannot trap precisely, so its commit-buffer entry is dropped,
