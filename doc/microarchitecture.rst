@@ -470,3 +470,84 @@ change of privilege or satp flushes the micro-TLB and steps the generation.
 The number of entries is the parameter ``ENTRIES`` of ``wd_dtlb``, 48 at the
 block. The unit alone can be built with 2 to 48 entries for layout at reduced
 size, and the round-robin victim wraps at the last entry.
+
+5. Arbitration
+==============
+
+Every place where several requesters that stay asserted compete for one
+resource uses one of three orders. A rotating pick serves from the requester
+after the last one served, so a requester waits for each other one at most
+once. An age pick serves the oldest uop first, so the oldest requester always
+makes progress. A fixed pick is used only where the requesters that can
+outrank a waiting one are limited, either because each drops after one grant
+and cannot return soon, or because they belong to the instruction window,
+which stops refilling while the waiting access holds up commit.
+
+The picks are listed in the table below. A choice among free resources (a
+free MSHR, writeback entry, commit-buffer entry, TLB entry or cache way) and a
+pick among matches that are one-hot by construction (a line has one MSHR at
+most) are not arbitration and are left out.
+
+========================  ===========  ============  ====================================================
+Pick                      Unit         Order         Why no requester waits without bound
+========================  ===========  ============  ====================================================
+MSHR lookups, each cache  wd_mhu       rotating      at most 15 other lookups are taken first
+GetS and GetM             wd_mhu       rotating      at most 15 other requests are taken first, and an
+                                                     offered request stays offered until the L2 takes it
+Fill port, each cache     wd_mhu       rotating      at most 15 other fills start first (Interface
+                                                     Specification, section 7)
+MSHR wakes                wd_mhu       rotating      a wake is sent every cycle, so a due wake is sent
+                                                     within 16 cycles
+Grant acknowledgements    wd_mhu       rotating      at most 15 other acknowledgements are taken first
+                                                     (Interface Specification, section 7)
+Writeback-buffer drain    wd_mhu       rotating      at most 7 other evictions start first
+Miss allocation           wd_mhu       lowest port   a refused miss is replayed or retried, the ports
+                                                     ahead of it carry loads and stores of the window,
+                                                     and load pipe 0 carries the oldest ready load
+Coherence port            wd_mhu       snoop first   a snoop holds one of two slots until it is
+                                                     answered, so snoops take the port in at most two
+                                                     cycles in a row
+L2 request channel        wd_mhu       non-          a non-cacheable access belongs to the oldest
+                                       cacheable     uncommitted uop, so at most one is outstanding, and
+                                       first         the next is not offered before its response
+                                                     returns and its uop commits
+Snoop-response channel    wd_mhu       answer first  at most two snoops are open, and every message
+                                                     boundary without an answer ready starts an
+                                                     eviction. An L2 that keeps both snoop slots busy
+                                                     can hold evictions back, and no bound is given for
+                                                     that case
+Snoop slot finish         wd_mhu       lowest slot   the two slots finish in acceptance order, and each
+                                                     leaves the pick when it finishes
+Shared tag port           wd_dc        coherence     coherence as above; fills and commit-buffer writes
+                                       first         or atomics take turns, and an atomic starts only
+                                                     with the commit buffer empty
+Data banks                wd_dc        shared op,    the losing load is replayed; the shared-port ops
+                                       then pipe 0   ahead of it are limited as above, and pipe 0
+                                                     carries the oldest ready load
+Load reissue              wd_lq        age           pipe 0 takes the oldest ready load and pipe 1 the
+                                                     youngest; reissues go ahead of new issues, which
+                                                     are younger and come from the window
+Early data-cache loads    wd_lq        back end      an EIQ load takes an E2 slot that no issue or
+                                       first         reissue uses; its claimed load holds up commit, so
+                                                     the back-end issues from the window run out
+Replay port               wd_lq_order  age           the oldest marked load is shown, and the core
+                                                     flushes from it
+Stack-cache read ports    wd_sc        back end      as for early data-cache loads, and the EIQ offers
+                                       first         its oldest stack loads
+Stack-cache bank reads    wd_sc        coherence,    coherence as above; a fill takes the banks for one
+                                       fill, write   line, and the fill and write ports take turns
+Early-issue queue         wd_eau       age           the oldest entry is offered to each port
+Micro-TLB refill          wd_eau       age           a lookup is asked once, and a load that misses is
+                                                     dropped to the normal path and does not wait
+Store-pipe retry          wd_sq        lowest index  a retried store asks again only after another DTLB
+                                                     miss and walk; the new issues ahead of it come from
+                                                     the window, which stops refilling while the store
+                                                     is unfinished
+Commit-buffer drain       wd_cb        rotating      at most 7 other entries drain a part first; within
+                                                     an entry the lowest pending doubleword goes first,
+                                                     and an entry holds 8
+Bus-error report          wd_cb        lowest entry  each dropped entry reports once, and the buffer
+                                                     holds 8
+DTLB walk start           wd_dtlb      rotating      a miss waits for at most one walk of each other
+                                                     port
+========================  ===========  ============  ====================================================
