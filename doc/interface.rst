@@ -955,9 +955,9 @@ free cycles and not clock cycles. A snoop invalidation that cancels a migration
 ends the wait of its line.
 
 Grant acknowledgements are offered in the same round-robin order, starting
-from the MSHR after the last one acknowledged. An acknowledgement is offered
-from the cycle after its line is installed and is taken no later than the 16th
-cycle with ``l2_lsu_ack_ready`` high, counted from that cycle.
+from the MSHR after the last one acknowledged. An acknowledgement becomes due
+in the cycle after its line is installed. It is taken no later than the 16th
+cycle, counted from that one, in which ``l2_lsu_ack_ready`` is high.
 
 An L2 error on a fill leaves the line uncached and fails every load waiting on
 it with an access fault, a claimed early load included. A committed store
