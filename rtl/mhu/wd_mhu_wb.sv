@@ -167,10 +167,10 @@ module wd_mhu_wb
   wb_idx_t drain_rr_q;
 
   always_comb begin
-    logic [  WB_ENTRIES-1:0] pending;
-    logic [2*WB_ENTRIES-1:0] doubled;
-    logic [  WB_ENTRIES-1:0] shifted;
-    wb_idx_t                 offset;
+    logic    [  WB_ENTRIES-1:0] pending;
+    logic    [2*WB_ENTRIES-1:0] doubled;
+    logic    [  WB_ENTRIES-1:0] shifted;
+    wb_idx_t                    offset;
     for (int idx = 0; idx < WB_ENTRIES; idx++) begin
       pending[idx] = (entry_q[idx].phase == WB_PENDING);
     end
