@@ -298,7 +298,10 @@ at least one cycle before its answer is offered, and an eviction at least one
 cycle before its PutM or eviction notice is offered. An event seen in cycle c
 marks every load it meets, however many, and the mark stays with the load
 until the load is squashed, except as given below for a claimed load whose
-read returns no data. A load in E3 or E4 in cycle c is marked if it performs.
+read returns no data. A store resolution sets its marks in c. A snoop
+invalidation or an eviction sets them in c+1 and still meets every load that
+performed in c, including a load claimed in c. A load in E3 or E4 in cycle c
+is marked if it performs.
 
 A load performs when a read returns its data. A claimed load counts as
 performed from its claim at D+4, because its stack-cache read may be in that
@@ -315,8 +318,10 @@ The second part of a line-crossing load keeps the state its first part left.
 does not commit in that cycle. A load committed in cycle t is therefore never
 shown in t, and the next oldest marked load is shown in its place. The port is
 driven from flops and from ``core_lsu_commit.ld_count`` of the same cycle. A
-load marked in cycle c is shown from c+1 (from c+2 when it was in E3 in c, the
-cycle its result leaves) until it is squashed, unless an older marked load is
+load met by a store resolution seen in cycle c is shown from c+1, and a load
+met by a snoop invalidation or an eviction seen in c is shown from c+2. A load
+that was in E3 in c is shown from c+2 in both cases, because its result leaves
+then. It stays shown until it is squashed, unless an older marked load is
 shown. The core keeps two rules:
 
 1. It commits no load in cycle t+1 that is the load shown in cycle t or is
@@ -325,14 +330,21 @@ shown. The core keeps two rules:
    commit.
 
 With these rules a load that owes a replay is never committed with the data
-it has. The event is ordered after the commits of cycles c and c+1, so a load
-the core commits in either of them keeps its data and owes nothing. A load
-still uncommitted at the end of c+1 is committed only after a flush from it or
-from an older load. A load that performed before a snoop invalidation was
-accepted and that the core has not committed when the snoop answer is offered
-is always replayed. In the cycle a recovery or flush squashes the shown load
-the replay may still be shown, and the core ignores it, as it ignores a replay
-younger than one it is already handling.
+it has. A store resolution seen in cycle c is ordered after the commits of
+cycles c and c+1, and a snoop invalidation or an eviction seen in c after the
+commits of cycles c, c+1 and c+2. A load the core commits in one of those
+cycles keeps its data and owes nothing, and a load still uncommitted after
+them is committed only after a flush from it or from an older load. A load
+that performed before a snoop invalidation was accepted and that the core has
+not committed by the end of the cycle after the one in which the snoop answer
+is first offered is always replayed. The same holds for a load of an evicted
+line and the PutM or eviction notice of that line. The snoop answer and the
+notice are not held back for the replay. A line given up in cycle o comes back
+to this cache only through a fill after o, so no load reads data written after
+the answer before the end of o+1, and a load committed in o+1 with its old data
+keeps load-load order. In the cycle a recovery or flush squashes the shown
+load the replay may still be shown, and the core ignores it, as it ignores a
+replay younger than one it is already handling.
 
 3.6 Ordered start
 -----------------
