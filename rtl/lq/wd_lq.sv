@@ -787,7 +787,6 @@ module wd_lq
       .lq_order_sc_empty    (sc_empty),
       .mhu_order_inval      (mhu_lq_inval),
       .sq_order_resolve     (sq_lq_resolve),
-      .eau_order_claim      (eau_lq_claim_d4),
       .pipe_order_update    (pipe_update),
       .pipe_order_e3_hit    (pipe_e3_hit),
       .pipe_order_e3_idx    (pipe_e3_idx),

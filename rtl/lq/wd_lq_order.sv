@@ -26,7 +26,6 @@ module wd_lq_order
     // Events
     input wd_line_inval_t [   NUM_INVAL-1:0] mhu_order_inval,
     input wd_st_resolve_t                    sq_order_resolve,
-    input wd_claim_ld_t   [   DEC_WIDTH-1:0] eau_order_claim,
     input wd_lq_update_t  [NUM_LD_PIPES-1:0] pipe_order_update,
     input logic           [NUM_LD_PIPES-1:0] pipe_order_e3_hit,
     input lq_idx_t        [NUM_LD_PIPES-1:0] pipe_order_e3_idx,
@@ -43,14 +42,43 @@ module wd_lq_order
     return idx[ENTRY_W-1:0];
   endfunction
 
-  logic [ENTRIES-1:0] inval_hit;
-  logic [ENTRIES-1:0] resolve_hit;
-  logic [ENTRIES-1:0] inflight_hit;
-  logic [ENTRIES-1:0] e3_hit;
-  logic [ENTRIES-1:0] marked;
-  logic [ENTRIES-1:0] pending_d;
-  logic [ENTRIES-1:0] pending_q;
-  logic [ENTRIES-1:0] at_or_after_head;
+  logic       [  ENTRIES-1:0] inval_hit;
+  logic       [  ENTRIES-1:0] resolve_hit;
+  logic       [  ENTRIES-1:0] inflight_hit;
+  logic       [  ENTRIES-1:0] e3_hit;
+  logic       [  ENTRIES-1:0] marked;
+  logic       [  ENTRIES-1:0] pending_d;
+  logic       [  ENTRIES-1:0] pending_q;
+  logic       [  ENTRIES-1:0] at_or_after_head;
+
+  // ==========================================================================
+  // Invalidation and eviction notices
+  // ==========================================================================
+
+  // Notices are compared one cycle after they arrive, so that the snoop
+  // pipeline of the miss-handling unit never feeds the far search. A load that
+  // performs in the arrival cycle, in E4 or by a claim, has its performed bit
+  // set by the compare cycle and is met there like any older load.
+  logic       [NUM_INVAL-1:0] inval_valid_q;
+  line_addr_t [NUM_INVAL-1:0] inval_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inval_valid_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_INVAL; port++) begin
+        inval_valid_q[port] <= mhu_order_inval[port].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < NUM_INVAL; port++) begin
+      if (mhu_order_inval[port].valid) begin
+        inval_line_q[port] <= mhu_order_inval[port].line;
+      end
+    end
+  end
 
   // ==========================================================================
   // Search of performed loads
@@ -78,13 +106,13 @@ module wd_lq_order
       load_high = load_low + {3'b0, size_bytes(lq_order_static[entry].size)};
       performed = lq_order_ctrl[entry].valid && lq_order_ctrl[entry].perf;
 
-      // snoop invalidation or eviction
+      // snoop invalidation or eviction of the previous cycle
       inval_hit[entry] = 1'b0;
       for (int port = 0; port < NUM_INVAL; port++) begin
-        inval_hit[entry] |= performed && mhu_order_inval[port].valid
-            && (line_a == mhu_order_inval[port].line
+        inval_hit[entry] |= performed && inval_valid_q[port]
+            && (line_a == inval_line_q[port]
                 || (lq_order_ctrl[entry].line_b_valid
-                    && lq_order_data[entry].line_b == mhu_order_inval[port].line));
+                    && lq_order_data[entry].line_b == inval_line_q[port]));
       end
 
       // Older store resolved over it; the second part starts at line offset 0.
@@ -106,22 +134,13 @@ module wd_lq_order
   // Accesses in flight in this cycle
   // ==========================================================================
 
-  // A claim reads the stack cache in the cycle it is made, so it is checked
-  // against this cycle's invalidations before its performed bit is visible.
   // A load in E4 is marked whatever its outcome, and the mark is kept only if
-  // the load performs there.
+  // the load performs there. A claim needs no check of its own. One made in
+  // the notice cycle has its performed bit set by the compare, and a later one
+  // reads a cache that dropped the line before the notice.
   always_comb begin
     inflight_hit = '0;
     e3_hit       = '0;
-    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      for (int port = 0; port < NUM_INVAL; port++) begin
-        if (eau_order_claim[slot].valid && mhu_order_inval[port].valid
-            && eau_order_claim[slot].paddr[PALEN-1:LINE_OFF_W] == mhu_order_inval[port].line)
-        begin
-          inflight_hit[entry_of(eau_order_claim[slot].lq_idx)] = 1'b1;
-        end
-      end
-    end
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
       if (pipe_order_update[pipe].valid && pipe_order_update[pipe].replay) begin
         inflight_hit[entry_of(pipe_order_update[pipe].lq_idx)] = 1'b1;
@@ -151,12 +170,6 @@ module wd_lq_order
     for (int entry = 0; entry < ENTRIES; entry++) begin
       performed_before[entry] = lq_order_ctrl[entry].valid && lq_order_ctrl[entry].perf;
     end
-    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      idx = entry_of(eau_order_claim[slot].lq_idx);
-      if (eau_order_claim[slot].valid && lq_order_ctrl[idx].valid) begin
-        performed_before[idx] = 1'b1;
-      end
-    end
 
     performed_e4 = '0;
     in_e4        = '0;
@@ -184,10 +197,11 @@ module wd_lq_order
   // Whether a load in E4 performs is known only late in the cycle, behind the
   // store queue's forwarding answer. The far search therefore leaves this
   // cycle's E4 loads out and reads only marks settled early, and each E4 load
-  // is carried into the next cycle in a slot of its own.
+  // is carried into the next cycle in a slot of its own. The in-flight marks
+  // fall on E4 loads only, so they are not read here.
   logic [ENTRIES-1:0] search_marked;
 
-  assign search_marked = (pending_q | inval_hit | resolve_hit | inflight_hit)
+  assign search_marked = (pending_q | inval_hit | resolve_hit)
                        & performed_before & ~lq_order_sc_empty & ~in_e4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
