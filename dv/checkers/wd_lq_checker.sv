@@ -54,7 +54,9 @@ module wd_lq_checker
     input wd_lq_update_t    [             NUM_LD_PIPES-1:0] pipe_update,
     input wd_cache_rd_rsp_t [             NUM_LD_PIPES-1:0] dc_lq_rsp_e4,
     input wd_cache_rd_rsp_t [             NUM_SC_PORTS-1:0] sc_lq_rd_rsp,
-    input logic             [                  ENTRIES-1:0] replay_pending
+    input logic             [                  ENTRIES-1:0] replay_pending,
+    input wd_lq_data_t      [                  ENTRIES-1:0] entry_data_q,
+    input wd_line_inval_t   [                NUM_INVAL-1:0] mhu_lq_inval
 );
 
 
@@ -443,5 +445,97 @@ module wd_lq_checker
   cover_dual_early :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     lq_core_result[0].valid && lq_core_result[1].valid);
+
+  // ==========================================================================
+  // Replays owed to invalidation and eviction notices
+  // ==========================================================================
+
+  // Worked out from the notices, the entries and the E4 outcomes alone. A
+  // notice of cycle c meets every load performed by the end of c, claims of c
+  // included, and every load that performs in E4 in c+1. A load it meets may
+  // commit in c+2 at the latest unless its replay has been shown.
+  logic       [NUM_INVAL-1:0] notice_valid_q;
+  line_addr_t [NUM_INVAL-1:0] notice_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_valid_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_INVAL; port++) begin
+        notice_valid_q[port] <= mhu_lq_inval[port].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < NUM_INVAL; port++) begin
+      if (mhu_lq_inval[port].valid) begin
+        notice_line_q[port] <= mhu_lq_inval[port].line;
+      end
+    end
+  end
+
+  logic [ENTRIES-1:0] notice_meets;
+  logic [ENTRIES-1:0] inval_owed_q;
+  logic [ENTRIES-1:0] inval_fresh_q;
+  logic [ENTRIES-1:0] inval_shown_q;
+  logic [ENTRIES-1:0] inval_owed;
+  logic [ENTRIES-1:0] inval_shown;
+
+  always_comb begin
+    notice_meets = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      line_addr_t line_a;
+      line_a = entry_data_q[entry].paddr[PALEN-1:LINE_OFF_W];
+      for (int port = 0; port < NUM_INVAL; port++) begin
+        if (notice_valid_q[port] && entry_valid[entry] && entry_ctrl_q[entry].perf
+            && (line_a == notice_line_q[port]
+                || (entry_ctrl_q[entry].line_b_valid
+                    && entry_data_q[entry].line_b == notice_line_q[port]))) begin
+          notice_meets[entry] = 1'b1;
+        end
+      end
+    end
+
+    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
+      entry_t e4_entry;
+      e4_entry = entry_of(pipe_update[pipe].lq_idx);
+      for (int port = 0; port < NUM_INVAL; port++) begin
+        if (notice_valid_q[port] && pipe_update[pipe].valid
+            && (pipe_update[pipe].kind inside {OUT_DONE, OUT_PART})
+            && entry_valid[e4_entry] && !entry_ctrl_q[e4_entry].finish
+            && pipe_update[pipe].paddr[PALEN-1:LINE_OFF_W] == notice_line_q[port]) begin
+          notice_meets[e4_entry] = 1'b1;
+        end
+      end
+    end
+
+    notice_meets = notice_meets & ~commit_mask & ~kill_mask;
+  end
+
+  // A read that returns no data clears the performed bit, and the debt with it
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      inval_owed[entry]  = inval_owed_q[entry] && entry_valid[entry] && entry_ctrl_q[entry].perf;
+      inval_shown[entry] = lq_core_replay.valid && replay_match[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inval_owed_q  <= '0;
+      inval_fresh_q <= '0;
+      inval_shown_q <= '0;
+    end else begin
+      inval_owed_q  <= (inval_owed | notice_meets) & ~commit_mask & ~kill_mask;
+      inval_fresh_q <= notice_meets & ~inval_owed;
+      inval_shown_q <= (inval_owed | notice_meets) & (inval_shown_q | inval_shown);
+    end
+  end
+
+  // Commits in the two cycles after the notice keep their data
+  inval_owed_replay_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (commit_mask & inval_owed & ~inval_fresh_q & ~inval_shown_q) == '0);
 
 endmodule
