@@ -556,7 +556,9 @@ class wd_tb_snoopgap extends wd_tb_review;
     end
 
     // The second agent spins on the lock while the data GetM is open, and
-    // reads it once more after the AMO has completed
+    // reads it once more after the AMO has completed. The spin pauses in
+    // between, because a downgrade taken right after each grant of the lock
+    // line restarts the atomic every time and it never completes.
     if (r.first_amo != null && r.free_seen < 0 && (r.data_visible < 0 || r.amo_done >= 0) &&
         cycle - r.last_spin >= SPIN_CYCLES && !l2.snoop_pending(r.lock_line)) begin
       l2.inject_snoop(r.lock_line, SNP_DOWN, 0);
