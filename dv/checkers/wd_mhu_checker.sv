@@ -78,7 +78,12 @@ module wd_mhu_checker
     input logic             [MSHR_ENTRIES-1:0] mshr_all_waiting,
     input logic             [MSHR_ENTRIES-1:0] mshr_all_release,
     input line_addr_t       [MSHR_ENTRIES-1:0] mshr_all_line,
-    input logic             [MSHR_ENTRIES-1:0] mshr_all_to_stack
+    input logic             [MSHR_ENTRIES-1:0] mshr_all_to_stack,
+
+    // Atomic snoop hold
+    input logic       sq_mhu_atomic_done,
+    input logic       mshr_snoop_hold,
+    input line_addr_t mshr_snoop_hold_line
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -269,6 +274,44 @@ module wd_mhu_checker
   a_inval_slots_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snoop_all_inval.valid |-> !sc_mhu_victim.valid);
+
+  // ==========================================================================
+  // Atomic snoop hold
+  // ==========================================================================
+
+  // Cycles the hold has stayed on one line
+  int         hold_age;
+  int         hold_age_q;
+  logic       hold_prev_q;
+  line_addr_t hold_prev_line_q;
+
+  assign hold_age = (hold_prev_q && (mshr_snoop_hold_line == hold_prev_line_q)) ? hold_age_q : 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_age_q       <= 0;
+      hold_prev_q      <= 1'b0;
+      hold_prev_line_q <= '0;
+    end else begin
+      hold_age_q       <= mshr_snoop_hold ? hold_age + 1 : 0;
+      hold_prev_q      <= mshr_snoop_hold;
+      hold_prev_line_q <= mshr_snoop_hold_line;
+    end
+  end
+
+  // No snoop to the held line is accepted
+  a_hold_keeps_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_fire && mshr_snoop_hold |-> l2_mhu_snp.line != mshr_snoop_hold_line);
+
+  a_hold_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_snoop_hold |-> hold_age < int'(ATOMIC_HOLD));
+
+  // The atomic completes, and so has written its line, before the hold runs out
+  a_atomic_done_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_snoop_hold && (hold_age == int'(ATOMIC_HOLD) - 1) |-> sq_mhu_atomic_done);
 
   // ==========================================================================
   // Rotating picks over the MSHRs

@@ -168,6 +168,8 @@ module wd_mhu
   line_addr_t [MSHR_ENTRIES-1:0] mshr_all_line;
   logic [MSHR_ENTRIES-1:0] mshr_all_to_stack;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                    mshr_snoop_hold;
+  line_addr_t              mshr_snoop_hold_line;
 
   wd_mhu_mshr #(
       .STACK_CACHE(STACK_CACHE),
@@ -191,6 +193,8 @@ module wd_mhu
       .mshr_all_release        (mshr_all_release),
       .mshr_all_line           (mshr_all_line),
       .mshr_all_to_stack       (mshr_all_to_stack),
+      .mshr_snoop_hold         (mshr_snoop_hold),
+      .mshr_snoop_hold_line    (mshr_snoop_hold_line),
       .mshr_coh_lookup_dc      (mshr_coh_lookup_dc),
       .coh_mshr_lookup_dc_taken(coh_mshr_lookup_dc_taken),
       .mshr_coh_lookup_sc      (mshr_coh_lookup_sc),
@@ -251,6 +255,8 @@ module wd_mhu
       .coh_mshr_lookup_dc_rsp  (coh_mshr_lookup_dc_rsp),
       .coh_mshr_lookup_sc_rsp  (coh_mshr_lookup_sc_rsp),
       .mshr_snoop_fill_busy    (mshr_all_fill_dc_busy || mshr_all_fill_sc_busy),
+      .mshr_snoop_hold         (mshr_snoop_hold),
+      .mshr_snoop_hold_line    (mshr_snoop_hold_line),
       .snoop_all_busy          (snoop_all_busy),
       .snoop_all_accept        (snoop_all_accept),
       .snoop_mshr_open         (snoop_mshr_open),

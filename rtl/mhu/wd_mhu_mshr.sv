@@ -32,6 +32,8 @@ module wd_mhu_mshr
     output logic           [             MSHR_ENTRIES-1:0] mshr_all_release,
     output line_addr_t     [             MSHR_ENTRIES-1:0] mshr_all_line,
     output logic           [             MSHR_ENTRIES-1:0] mshr_all_to_stack,
+    output logic                                           mshr_snoop_hold,
+    output line_addr_t                                     mshr_snoop_hold_line,
 
     // Lookups of the other cache
     output mshr_lookup_t mshr_coh_lookup_dc,
@@ -752,6 +754,56 @@ module wd_mhu_mshr
       mshr_all_free <= freed_any || refuse_retry;
     end
   end
+
+  // ==========================================================================
+  // Snoop hold for an installed atomic
+  // ==========================================================================
+
+  // A line installed for an atomic keeps snoops to it off the port until the
+  // atomic completes or ATOMIC_HOLD cycles have passed. Without it, a snoop
+  // waiting behind the grant takes the line before the read-modify-write and
+  // the atomic can restart forever.
+  logic                     hold_start;
+  line_addr_t               hold_start_line;
+  logic                     hold_q;
+  logic [ATOMIC_HOLD_W-1:0] hold_count_q;
+  line_addr_t               hold_line_q;
+
+  always_comb begin
+    hold_start      = 1'b0;
+    hold_start_line = '0;
+    if (dc_mhu_fill_done.valid && (entry_q[dc_mhu_fill_done.mshr].waiter == WAITER_ATOMIC)
+        && (entry_d[dc_mhu_fill_done.mshr].phase == MS_HOLD)) begin
+      hold_start      = 1'b1;
+      hold_start_line = entry_q[dc_mhu_fill_done.mshr].line;
+    end else if (sc_mhu_fill_done.valid
+                 && (entry_q[sc_mhu_fill_done.mshr].waiter == WAITER_ATOMIC)
+                 && (entry_d[sc_mhu_fill_done.mshr].phase == MS_HOLD)) begin
+      hold_start      = 1'b1;
+      hold_start_line = entry_q[sc_mhu_fill_done.mshr].line;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q       <= 1'b0;
+      hold_count_q <= '0;
+      hold_line_q  <= '0;
+    end else begin
+      if (hold_start) begin
+        hold_q       <= 1'b1;
+        hold_count_q <= ATOMIC_HOLD_W'(ATOMIC_HOLD - 1);
+        hold_line_q  <= hold_start_line;
+      end else if (hold_q && (sq_mshr_atomic_done || (hold_count_q == '0))) begin
+        hold_q <= 1'b0;
+      end else if (hold_q) begin
+        hold_count_q <= hold_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign mshr_snoop_hold      = hold_q;
+  assign mshr_snoop_hold_line = hold_line_q;
 
   // ==========================================================================
   // Line buffers

@@ -19,6 +19,10 @@ package wd_mhu_pkg;
   localparam int unsigned COH_DEPTH = 4;
   localparam int unsigned COH_PTR_W = 2;
 
+  // Snoops to the line of an atomic held after its install, in cycles
+  localparam int unsigned ATOMIC_HOLD = 32;
+  localparam int unsigned ATOMIC_HOLD_W = 5;
+
   // Commit-buffer writes in flight at one store port
   localparam int unsigned WR_TRACK_DEPTH = 4;
   localparam int unsigned WR_TRACK_W = 2;

@@ -34,6 +34,8 @@ module wd_mhu_snoop
 
     // Fills and snoops never overlap
     input  logic mshr_snoop_fill_busy,
+    input  logic       mshr_snoop_hold,
+    input  line_addr_t mshr_snoop_hold_line,
     output logic snoop_all_busy,
     output logic snoop_all_accept,
 
@@ -80,7 +82,8 @@ module wd_mhu_snoop
   logic                          sc_take;
 
   assign snoop_offer = live_i && l2_mhu_snp.valid && (count_q < slot_count_t'(SNOOP_SLOTS))
-                    && !mshr_snoop_fill_busy;
+                    && !mshr_snoop_fill_busy
+                    && !(mshr_snoop_hold && (l2_mhu_snp.line == mshr_snoop_hold_line));
   assign sc_open = !STACK_CACHE || sc_mhu_coh_ready;
   assign dc_snoop = snoop_offer && sc_open;
   assign sc_snoop = STACK_CACHE && dc_snoop && dc_mhu_coh_ready;
