@@ -34,10 +34,12 @@ module wd_mhu_snoop
 
     // Fills and snoops never overlap
     input  logic mshr_snoop_fill_busy,
-    input  logic       mshr_snoop_hold,
-    input  line_addr_t mshr_snoop_hold_line,
     output logic snoop_all_busy,
     output logic snoop_all_accept,
+
+    // Line held for an installed atomic
+    input logic       mshr_snoop_hold,
+    input line_addr_t mshr_snoop_hold_line,
 
     // Lines of the snoops not yet answered
     output logic       [SNOOP_SLOTS-1:0] snoop_mshr_open,
