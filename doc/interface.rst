@@ -898,13 +898,17 @@ bank                                         from the load queue
 commit-buffer entry                          that entry's address or the one it held
 load and line fill or snoop read             the fill or snoop takes all banks and the load is
                                              replayed
-snoop and store drain or atomic of one line  the snoop goes first
+snoop and store drain or atomic of one line  the snoop goes first, except for an atomic that holds its
+                                             installed line (next row)
+snoop and atomic holding its installed line  the atomic goes first: the snoop is not accepted until
+                                             the atomic completes, for at most 32 cycles (section 7)
 SC and snoop invalidation of its line        the SC succeeds only if it is performed before the
                                              invalidation, and fails otherwise
 LR and invalidation of its line in one       the reservation is not set
 cycle
 atomic and snoop or eviction between its     the atomic's write is dropped and the atomic starts
-read and its write                           again
+read and its write                           again (a snoop can meet it only after the hold of
+                                             section 7 has run out)
 LR and a reservation already set             the LR's line replaces the reservation
 sfence.vma or satp write and a walk in       the walk's response is taken and its entry is not
 flight                                       installed (sections 3.7 and 3.8)
@@ -970,6 +974,21 @@ Grant acknowledgements are offered in the same round-robin order, starting
 from the MSHR after the last one acknowledged. An acknowledgement becomes due
 in the cycle after its line is installed. It is taken no later than the 16th
 cycle, counted from that one, in which ``l2_lsu_ack_ready`` is high.
+
+A line installed for the miss of an AMO, LR or SC is held for that atomic.
+From the cycle after the install, ``lsu_l2_snp_ready`` is low while the
+offered snoop is for that line, until the cycle in which the atomic completes
+(``lsu_core_st_done``) or for 32 cycles, whichever ends first. Snoops of
+other lines are accepted as usual. The 8-cycle answer bound counts from
+acceptance, so a snoop kept waiting by the hold does not count against it.
+The atomic performs its write and completes within the 32 cycles, so it
+completes on the first grant of its line in M even while a snoop of the line
+waits behind every grant. Because the acknowledgement is taken no earlier than
+the cycle after the install, a test can check the rule at the ports: the
+atomic completes no later than 31 cycles after its grant acknowledgement is
+taken, and no snoop of its line is accepted in between. A line installed in
+S for an atomic with write intent is not held, since the atomic waits for the
+grant of its upgrade.
 
 An L2 error on a fill leaves the line uncached and fails every load waiting on
 it with an access fault, a claimed early load included. A committed store
