@@ -25,6 +25,8 @@ class wd_tb_core;
   int              alu_latency_max  = 3;
   int              grant_delay_max  = 3;
   int              interrupt_before_grant_pct = 0;
+  // Keep decoding while an sfence.vma or satp write waits for done
+  bit              decode_in_sfence = 0;
   int              rob_limit        = 160;
   int              lq_budget        = 0;
   int              sq_budget        = 0;
@@ -600,7 +602,7 @@ class wd_tb_core;
   endfunction
 
   function bit holdoff_blocks();
-    return sfence_open;
+    return sfence_open && !decode_in_sfence;
   endfunction
 
   // EARLY_EN for a claim decided in a cycle, and ELIM_EN for a group with its
@@ -1349,7 +1351,9 @@ class wd_tb_core;
       end
   endfunction
 
-  // Necessary conditions of a claim that the testbench can see
+  // Necessary conditions of a claim that the testbench can see. An LR counts
+  // as a load here: a younger load of its word may be claimed, and a snoop
+  // before the load commits replays it.
   function void check_claim(wd_tb_uop uop);
     if (!early_at(cycle)) log.error("claim", $sformatf("claim with EARLY_EN clear: %s", uop.describe()));
     if (holdoff_seq >= 0 && cycle > holdoff_start)
@@ -1359,7 +1363,7 @@ class wd_tb_core;
       logic [63:0] start;
       int          length;
       if (older.seq >= uop.seq) break;
-      if (!older.has_address() || older.committed) continue;
+      if (!older.has_address() || older.dec.op == OP_LR || older.committed) continue;
       if (!fed) begin
         log.error("claim", $sformatf("claim with an older store in flight (FED off): %s", uop.describe()));
         break;
@@ -1622,10 +1626,12 @@ class wd_tb_core;
     if (pred.res_possible) begin
       int     bytes = 1 << uop.insn.size;
       int     sure_drop = pred.res_certain && !uop.squashed ? 0 : 1;
-      // The hold-off is judged at D+4, the current cycle; its first and last
-      // cycles are left open
+      // The hold-off is judged at D+4, the current cycle. It starts in the
+      // cycle after the decode of the OP_TLBSYS uop, and the two cycles from
+      // its end are left open, since the flush that follows may squash the
+      // load in its D+4 cycle.
       if (holdoff_seq >= 0 && cycle > holdoff_start) model_holdoff[sure_drop]++;
-      else if (cycle == holdoff_start || cycle >= holdoff_end && cycle <= holdoff_end + 1) begin
+      else if (cycle >= holdoff_end && cycle <= holdoff_end + 1) begin
         model_holdoff[1]++;
         if (pred.vaddr[63:6] != (pred.vaddr + 64'(bytes - 1)) >> 6) model_cross[1]++;
       end else if (pred.vaddr[63:6] != (pred.vaddr + 64'(bytes - 1)) >> 6) model_cross[sure_drop]++;
