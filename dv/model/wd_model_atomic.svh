@@ -7,7 +7,8 @@ class wd_model_atomic;
   localparam int LOAD_ACCESS_FAULT  = 5;
   localparam int STORE_ACCESS_FAULT = 7;
 
-  // One reservation, by line
+  // One reservation, by physical line. Callers pass the physical location of
+  // the access, so two virtual lines of one physical line share it.
   bit          reserved;
   logic [63:0] reserved_line;
 

@@ -176,7 +176,7 @@ class wd_tb_gen;
   function int lr(int rd, int rs1, int size = 3);
     logic [63:0] address = regs[rs1];
     logic [63:0] raw = read_memory(address, size);
-    atomics.load_reserved(address);
+    atomics.load_reserved(backing(address));
     return emit("lr", size == 3 ? "lr.d" : "lr.w", rd, rs1, 0, 0, size, 1,
                 wd_tb_core::extend(raw, size, 1), address, raw);
   endfunction
@@ -184,7 +184,7 @@ class wd_tb_gen;
   function int sc(int rd, int rs1, int rs2, int size = 3);
     logic [63:0] address = regs[rs1];
     logic [63:0] value = size == 3 ? regs[rs2] : regs[rs2] & 64'hffff_ffff;
-    bit          success = atomics.store_conditional(address);
+    bit          success = atomics.store_conditional(backing(address));
     if (success) write_memory(address, size, value);
     return emit("sc", size == 3 ? "sc.d" : "sc.w", rd, rs1, rs2, 0, size, 1, success ? 0 : 1,
                 address, value);
