@@ -454,9 +454,8 @@ class wd_tb_rules extends wd_tb_killmeet;
     pause(gen);
     void'(gen.addi(8, 2, 0));
 
-    // A user page read in S mode: whether the micro-TLB keeps a translation
-    // that faults is not specified, so the fault and micro-TLB drops are
-    // checked as one sum
+    // A user page read in S mode. The micro-TLB keeps a translation that
+    // faults, so after two passes the loads count as fault drops.
     pause(gen);
     void'(gen.load_address(8, user_page));
     for (int pass = 0; pass < 2; pass++) begin
@@ -470,12 +469,12 @@ class wd_tb_rules extends wd_tb_killmeet;
       void'(gen.load_fault(12, 8, 8 * g, 13));
       void'(gen.load_fault(13, 8, 512 + 8 * g, 13));
     end
-    segment.drops = '{"DROP_UTLB_MISS", "DROP_FAULT"};
-    segment.main = '{"joint"};
+    segment.drops = '{"DROP_FAULT"};
+    segment.main = '{"DROP_FAULT"};
     segment.burst_end = gen.trace.insns.size();
     segments.push_back(segment);
 
-    // Device memory, the same sum with the non-cacheable drops
+    // Device memory, kept in the micro-TLB as well
     pause(gen);
     void'(gen.load_address(8, io));
     warm(gen, 8, io_offsets);
@@ -486,8 +485,8 @@ class wd_tb_rules extends wd_tb_killmeet;
       void'(gen.load(12, 8, 8 * g));
       void'(gen.load(13, 8, 128 + 8 * g));
     end
-    segment.drops = '{"DROP_UTLB_MISS", "DROP_NONCACHE"};
-    segment.main = '{"joint"};
+    segment.drops = '{"DROP_NONCACHE"};
+    segment.main = '{"DROP_NONCACHE"};
     segment.burst_end = gen.trace.insns.size();
     segments.push_back(segment);
     pause(gen);
