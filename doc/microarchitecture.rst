@@ -257,7 +257,9 @@ Signal                 Dir  Meaning
 =====================  ===  ==========================================================
 lq_mhu_miss_idx[4]     in   load-queue index behind load miss ports 0, 1, 3 and 4, in
                             the cycle of the miss, and 0 in a cycle with no cache
-                            response on the port
+                            response on the port. It is payload, qualified by
+                            ``valid`` of the cache's miss request on the same port
+                            (``dc_mhu_miss[0:1]``, ``sc_mhu_miss[0:1]``)
 lq_mhu_settled[64]     in   entry has its data or fault or the first part of a
                             line-crossing load, waits for store data, or is free
 cb_mhu_dc_write        in   line of a commit-buffer write taken by the data cache
