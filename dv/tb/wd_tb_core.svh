@@ -1351,9 +1351,10 @@ class wd_tb_core;
       end
   endfunction
 
-  // Necessary conditions of a claim that the testbench can see. An LR counts
-  // as a load here: a younger load of its word may be claimed, and a snoop
-  // before the load commits replays it.
+  // Necessary conditions of a claim that the testbench can see. With the
+  // disambiguator an LR counts as a load: a younger load of its word may be
+  // claimed, and a snoop before the load commits replays it. Without it an
+  // LR in flight is a store in flight like any other.
   function void check_claim(wd_tb_uop uop);
     if (!early_at(cycle)) log.error("claim", $sformatf("claim with EARLY_EN clear: %s", uop.describe()));
     if (holdoff_seq >= 0 && cycle > holdoff_start)
@@ -1363,11 +1364,12 @@ class wd_tb_core;
       logic [63:0] start;
       int          length;
       if (older.seq >= uop.seq) break;
-      if (!older.has_address() || older.dec.op == OP_LR || older.committed) continue;
+      if (!older.has_address() || older.committed) continue;
       if (!fed) begin
         log.error("claim", $sformatf("claim with an older store in flight (FED off): %s", uop.describe()));
         break;
       end
+      if (older.dec.op == OP_LR) continue;
       if (older.wrong_path || uop.wrong_path) continue;
       uop.claim_stores.push_back(older);
     end
