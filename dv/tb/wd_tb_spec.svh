@@ -75,15 +75,16 @@ class wd_tb_spec extends wd_tb_review;
   endfunction
 
   // ==========================================================================
-  // A load of the word of an older LR in flight is claimed
+  // Loads of the word of an older LR in flight
   // ==========================================================================
 
-  // An LR counts as a load for the claim conditions (section 5.2). Each round
-  // holds commit on a slow uop, so the LR waits for its start while two
-  // younger loads of its line, one of its own word, are decided at D+4. In
-  // every fourth round the LR's base is late, so the LR is unresolved when
-  // the loads are decided, and in another a snoop invalidates the line after
-  // the loads have read it, so the core model requires their replay.
+  // With the disambiguator an LR counts as a load for the claim conditions
+  // (section 5.2), and without it an LR in flight is a store in flight. Each
+  // round holds commit on a slow uop, so the LR waits for its start while
+  // two younger loads of its line, one of its own word, are decided at D+4.
+  // In every fourth round the LR's base is late, so the LR is unresolved
+  // when the loads are decided, and in another a snoop invalidates the line
+  // after the loads have read it, so the core model requires their replay.
   task test_lr_claim();
     wd_tb_gen gen = new("spec_lr_claim");
     int       targets[$];
@@ -140,14 +141,18 @@ class wd_tb_spec extends wd_tb_review;
       end
       decided++;
       if (uop.claimed) claimed++;
-      else log.error("claim", $sformatf("load behind an LR in flight not claimed at D+4 %0d: %s",
-                                        uop.d_cycle + 4, uop.describe()));
+      if (uop.claimed != fed)
+        log.error("claim", $sformatf("load behind an LR in flight claimed %0d at D+4 %0d, expected %0d: %s",
+                                     uop.claimed, uop.d_cycle + 4, fed, uop.describe()));
     end
     $display("measure: %0d loads behind an LR in flight decided, %0d claimed, %0d rounds snooped, %0d replays",
              decided, claimed, snooped, core.replays);
     expect_at_least("loads decided", decided, targets.size());
-    expect_at_least("replays", core.replays, snooped);
+    if (fed) expect_at_least("replays", core.replays, snooped);
     finish_counters();
+    if (!fed && longint'(counters["DROP_UNRESOLVED"]) < longint'(decided))
+      log.error("counters", $sformatf("DROP_UNRESOLVED %0d, %0d loads dropped behind an LR in flight",
+                                      counters["DROP_UNRESOLVED"], decided));
   endtask
 
   // ==========================================================================
