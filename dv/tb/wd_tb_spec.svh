@@ -294,8 +294,8 @@ class wd_tb_spec extends wd_tb_review;
   // that older loads are decided at D+4 in each cycle from four before the
   // sfence's decode to four after it. The core keeps decoding while the
   // request is open, so younger loads are decided in each cycle around
-  // done. In odd rounds the sfence sits on a mispredicted path, and the
-  // loads decoded after the recovery are decided from R+5 on.
+  // done. In every third round the sfence sits on a mispredicted path, and
+  // the loads decoded after the recovery are decided from R+5 on.
   task test_holdoff_bounds();
     wd_tb_gen gen = new("spec_holdoff_bounds");
     longint   offsets[$] = '{-8, -520, -1032, -1544};
@@ -314,8 +314,8 @@ class wd_tb_spec extends wd_tb_review;
     void'(gen.load_address(19, WALK_PAGES));
     warm(gen, 2, offsets);
 
-    for (int round = 0; round < 8; round++) begin
-      bit squashed = round % 2 == 1;
+    for (int round = 0; round < 12; round++) begin
+      bit squashed = round % 3 == 2;
       pause(gen);
       warm(gen, 2, offsets);
       pause(gen);
