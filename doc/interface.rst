@@ -254,8 +254,9 @@ AMOs, LR and SC return their rd value in ``data`` with ``has_data`` set (SC
 returns 0 on success and 1 on failure). A store to non-cacheable memory that is
 not naturally aligned, and an AMO or SC to non-cacheable memory, raise a store
 access fault, and an LR to non-cacheable memory a load access fault. A load
-from non-cacheable memory that crosses a line also raises a load access fault,
-because device memory is never read in two parts. Results have no ready. A result is
+from non-cacheable memory that is not naturally aligned raises a load access
+fault, whether it stays inside a line or crosses one, because device memory is
+read only by single, naturally aligned accesses. Results have no ready. A result is
 never given for a uop in or after the cycle in which it is squashed.
 
 3.5 Writeback, commit, recovery and flush
@@ -287,7 +288,10 @@ oldest uncommitted one. At most 4 loads are committed in a cycle. The core
 flushes every younger uop after a privilege
 change, after a write to satp, SUM, MXR or MPRV, and when an sfence.vma
 completes. The core never presents a writeback of a squashed uop in the
-recovery or flush cycle or later. A recovery arrives no earlier than D+7 of the
+recovery or flush cycle or later. The writeback of a uop is presented no later
+than the cycle in which that uop commits, because its ROB tag can be given to
+a new uop after the commit. A writeback in the commit cycle is learned like
+any other. A recovery arrives no earlier than D+7 of the
 branch. Commits in a flush cycle are applied before the flush.
 
 A performed, uncommitted load owes a replay when one of these events meets it
@@ -354,9 +358,12 @@ and not at all when the uop is squashed in that report's cycle (a branch that
 commits in its own recovery cycle, for example). A recovery therefore never
 meets a raised request of its own squashed uop, and only a full flush can
 squash a uop whose request is up. The request is low in the cycle of that
-flush. After granting, the core takes no
-interrupt and no flush, and the LSU requests no replay of that uop, until the
-uop has returned its result or its exception and committed.
+flush. The core never raises a flush in the cycle of a grant, and an interrupt
+that arrives in that cycle waits like one that arrives later. From the grant
+cycle on, the core takes no interrupt and no flush, and the LSU requests no
+replay of that uop, until the uop has returned its result or its exception
+and committed. A core that takes an interrupt while a request waits flushes
+instead of granting, and the request is then low in the flush cycle.
 
 3.7 System and registers
 ------------------------
@@ -382,11 +389,37 @@ and the commit buffer and has been written to a cache, flushes the matching
 entries of the DTLB and the micro-TLB, and advances the TLB generation. A walk
 that started before the flush is not installed. Early issue and early store
 resolution are held off from the decode of an ``OP_TLBSYS`` uop until done, or
-until that uop is squashed.
+until that uop is squashed. The hold-off is a state in time and holds off
+every load and store, older or younger than the uop. Its bounds, with S the
+decode cycle of the uop and E the cycle of its done, or of the recovery or
+flush that squashes it, are listed below.
+
+=========================================  ========================================
+Claim decided at D+4                       Outcome
+=========================================  ========================================
+in S or earlier                            not held off
+from S+1 to E                              held off, counted in DROP_HOLDOFF
+after E                                    not held off
+=========================================  ========================================
+
+Because the core flushes every younger uop when the request completes
+(section 3.5), a load decided after a done is either squashed by that flush or
+decoded after it.
 
 Accesses are translated when ``satp`` selects Sv39 or Sv48 and the effective
 privilege is U or S. In Bare mode, and with effective privilege M, the
-physical address is the virtual address and no walk is requested.
+physical address is the virtual address and no walk is requested. Such an
+access whose address bits 63:44 are not all zero lies outside the physical
+address space and raises an access fault. ``satp.MODE`` is a WARL field that
+the core holds at Bare, Sv39 or Sv48, so no other mode is ever presented on
+``core_lsu_sys``.
+
+``core_lsu_sys`` changes only in the cycle of a full flush, except for a satp
+write, which presents the new satp with its ``core_lsu_sfence`` request. A
+write of the privilege, SUM, MXR or MPRV shows its new value in the cycle of
+the flush that follows it (the uop's commit cycle, section 3.5). That flush
+squashes every uop decoded with the old value, so each access the block
+translates afterwards belongs to a uop decoded with the new value in place.
 
 3.8 Page walk
 -------------
@@ -402,7 +435,8 @@ ptw_lsu_rsp         in   wd_ptw_rsp_t  leaf PTE and level, or page or access fau
 ==================  ===  ============  ====================================================
 
 At most one walk is outstanding, and the walker gives exactly one response for
-each request it accepts. A walk is never cancelled. When the load that needed
+each request it accepts, at the earliest in the cycle after it accepts the
+request. A walk is never cancelled. When the load that needed
 it is squashed, or the DTLB is flushed while it is in flight, the response is
 still taken. The walker reads memory through its own path,
 so it never sees the store queue or the commit buffer, and section 3.7 makes the
@@ -638,6 +672,12 @@ The x0 idioms are add, or, xor and sub with x0 as rs2 (copy of rs1), add and
 or with x0 as rs1 (copy of rs2), and and with x0 (zero). A copy follows the
 state of its source exactly like addi with immediate zero.
 
+A jal or jalr with a link register is one OP_AUIPC uop, with ``branch`` set
+for jalr. Its elimination gives only the link value. The core still executes
+the jump, and a jalr still takes its checkpoint and may recover to it. That
+checkpoint holds the state after the link is written, so the link register is
+KNOWN after the recovery.
+
 4.2 Register states
 -------------------
 
@@ -743,28 +783,57 @@ returns later on any result port.
 5.2 Claim conditions
 --------------------
 
-A load with an early address is claimed at D+4 when all of the following hold,
-and is otherwise dropped and left to the core. The first failing condition in
-this order is counted as its cause.
+A load with an early address is claimed at D+4 when every condition below
+holds, and is otherwise dropped and left to the core. The conditions are
+checked in the order of the table, and the first one that fails gives the
+counter of the drop (section 9).
 
-1. Early issue is enabled (``CTRL.EARLY_EN``).
-2. Early issue is not held off (section 3.7).
-3. The access neither crosses a line nor a page.
-4. The micro-TLB hits.
-5. The translation has no fault.
-6. The physical address is cacheable (bit 43 clear).
-7. Every older store in flight has a resolved address (FED builds), or no
-   store is in flight (FED-off builds).
-8. No older resolved store and no commit-buffer entry overlaps the load.
-9. The disambiguator has not overflowed.
-10. A stack-cache port or an EIQ entry is free.
+===  ============================================================  ===============
+No.  Condition                                                     Drop counter
+===  ============================================================  ===============
+1    early issue is enabled (``CTRL.EARLY_EN``)                    DROP_DISABLED
+2    early issue is not held off (section 3.7)                     DROP_HOLDOFF
+3    the access crosses neither a line nor a page                  DROP_CROSS
+4    the micro-TLB hits                                            DROP_UTLB_MISS
+5    the translation has no fault                                  DROP_FAULT
+6    the physical address is cacheable (bit 43 clear)              DROP_NONCACHE
+7    every older store in flight has a resolved address (FED       DROP_UNRESOLVED
+     builds), or no store is in flight (FED-off builds)
+8    no older resolved store and no commit-buffer entry overlaps   DROP_OVERLAP
+     the load
+9    the disambiguator has not overflowed                          DROP_OVERFLOW
+10   a stack-cache port or an EIQ entry is free                    DROP_EIQ_FULL
+===  ============================================================  ===============
+
+In FED builds a store in conditions 7 and 8 is a store, an AMO or an SC, and
+an LR counts as a load. It need not be resolved and never overlaps a load, so
+a younger load of the word of an LR in flight is claimed when the other
+conditions hold, and reads before the LR performs. The LR writes no byte, and
+a snoop invalidation of the line before the load commits replays the load
+(section 3.5).
+
+FED-off builds compare no addresses, so in condition 7 every store-queue uop
+with an address counts as a store in flight, an LR included. A load dropped
+there counts in DROP_UNRESOLVED, whether or not the address of the uop in
+flight is known. Conditions 8 and 9 are not checked, so DROP_OVERLAP and
+DROP_OVERFLOW stay zero.
+
+The micro-TLB keeps every translation it takes from the DTLB, including one
+whose permissions fault the access and one of non-cacheable memory. A load to
+such a page counts in DROP_FAULT or DROP_NONCACHE once the page is in the
+micro-TLB, and in DROP_UTLB_MISS before. A walk that ends in a page fault or
+an access fault installs nothing.
 
 The disambiguator has 32 entries. A store-queue uop takes one at decode when
 one is free and gives it back when it leaves the store queue. A store-queue
 uop decoded while all 32 are taken gets none, and the disambiguator is
 overflowed until every such uop has left the store queue or been squashed.
 While at most 32 store-queue uops are in the store queue, it never
-overflows.
+overflows. Condition 9 is judged on the state of the disambiguator in the D+4
+cycle and not on age. A store-queue uop that gets no entry drops every load
+decided from the cycle after its decode until the overflow ends, including
+loads older than itself that are decided in that time. A load decided in the
+decode cycle of that uop is not dropped by it.
 
 5.3 Back-end path
 -----------------
@@ -835,11 +904,18 @@ buffer and has been written to a cache, and the core has granted the start
 (section 3.6). AMOs run in the data cache with the line held in M. The LR
 reservation is kept by physical address in the data cache and covers the
 64-byte line of the LR. A later LR replaces it, and an SC succeeds only when
-the reservation is set and the SC is to the reserved line. It is cleared by
+the reservation is set and the SC is to the reserved line. Two virtual lines
+that map to one physical line share the reservation, so an SC through either
+succeeds after an LR through the other. It is cleared by
 SC, by a snoop invalidation of its line, by an eviction of its line to the
 L2 and by an atomic whose fill returns an L2 error (section 7). Migration of
 the line between the two caches does not clear it, so an LR/SC loop whose
 line is touched by the core's own stack accesses still succeeds.
+
+A misaligned store that crosses a line is written as two parts, each to its
+own line, after the store commits. The two writes are not one atomic access,
+so a snoop of either line may see that line's part with or without the other
+part written. A snoop never sees a part of a store that has not committed.
 
 6.2 Meeting points
 ------------------
