@@ -363,7 +363,7 @@ that arrives in that cycle waits like one that arrives later. From the grant
 cycle on, the core takes no interrupt and no flush, and the LSU requests no
 replay of that uop, until the uop has returned its result or its exception
 and committed. A core that takes an interrupt while a request waits flushes
-instead of granting, and the request is then low in the flush cycle.
+instead of granting.
 
 3.7 System and registers
 ------------------------
