@@ -216,6 +216,33 @@ Test                               Stimulus
                                    cycles after its issue and its second
                                    part missing, with a younger load of the
                                    first line
+``spec_lr_claim``                  loads of the word and of the line of an
+                                   LR in flight, the LR's base KNOWN or late,
+                                   the line invalidated before the loads
+                                   commit in some rounds
+``spec_lr_alias``                  LR and SC through two virtual lines of one
+                                   physical line, and SC to another frame or
+                                   to another line
+``spec_link_elim``                 jal and jalr links eliminated, jalr
+                                   mispredicted and recovered
+``spec_holdoff_bounds``            claims decided in each cycle around the
+                                   decode of an sfence.vma and around its
+                                   done, and after a recovery that squashes
+                                   it
+``spec_nc_cross``                  non-cacheable loads that cross a line
+``spec_nc_misaligned``             non-cacheable loads misaligned inside a
+                                   line
+``spec_walk_first``                every walk answered in the cycle after
+                                   its request
+``spec_wb_commit``                 writebacks in the commit cycle of their
+                                   uop, then uses of the learned register
+``spec_cross_store_snoop``         snoops of both lines of line-crossing
+                                   stores at spread delays
+``spec_overflow_cycle``            claims decided in each cycle around the
+                                   decode of the store that overflows the
+                                   disambiguator
+``spec_bare_high``                 accesses with address bits 63:44 set in
+                                   Bare mode and with privilege M
 =================================  ===========================================
 
 The ``killmeet`` tests hold each round's branch and place the recovery, the
@@ -305,10 +332,11 @@ between its events after the write and those events plus the events of the
 write cycle, with T2 events at D+2 and claim events at D+4. Loads are counted
 from the reference model's resolution at T2 and from the claim port, and each
 burst is built so that its unclaimed loads have one drop cause. The
-specification does not say whether the micro-TLB keeps a translation that
-faults or a non-cacheable one, so ``DROP_FAULT`` and ``DROP_NONCACHE`` are
-each checked as a sum with ``DROP_UTLB_MISS``. In builds without the
-disambiguator a store in flight fails claim condition 7, which is counted in
+micro-TLB keeps a translation that faults and one of non-cacheable memory
+(Interface Specification, section 5.2), so after two passes over their pages
+the fault and device bursts are checked exactly against ``DROP_FAULT`` and
+``DROP_NONCACHE``, with ``DROP_UTLB_MISS`` at zero. In builds without the
+disambiguator a store in flight fails claim condition 7 and counts in
 ``DROP_UNRESOLVED``.
 
 ``buserr_clear_drop`` takes the drop cycle from rounds without an earlier
@@ -353,6 +381,37 @@ every test passed except ``counter_clear_event`` on 100, for want of claims
 around that burst, and ``fed_overflow_rule`` on 011 and 001, which failed as
 111 and 101 did before the gap. The present form has not run on those six
 builds.
+
+The ``spec`` tests check, at the ports, the points of the Interface
+Specification that were settled last. ``spec_lr_claim`` decides 32 loads of
+an LR's line, half of them of its word, while the LR waits for its start, with
+the LR's base KNOWN in 12 rounds and late in 4. Each must be claimed with the
+disambiguator and dropped without it, where it must count in
+``DROP_UNRESOLVED`` (section 5.2). In 4 rounds the line is invalidated after
+the loads have read it, and the core model requires their replay.
+``spec_holdoff_bounds`` decodes single-uop groups around an sfence.vma of an
+unrelated page, so that loads are decided at D+4 in each cycle from 3 before
+to 3 after its decode and up to its done. A load must be claimed exactly when
+it is decided in the decode cycle or earlier, or after done. In the full
+build every load decided 4 to 12 cycles after the hold-off ends, by done or by
+a recovery that squashes the sfence, must be claimed.
+``spec_overflow_cycle`` decides loads in each cycle from one before to two
+after the decode of the store that overflows the disambiguator, and a load
+must be claimed exactly when it is decided in that decode cycle or earlier. ``spec_walk_first``
+answers every walk in the cycle after its request transfer, with the walker
+ready whenever no walk is open. ``spec_wb_commit`` presents at least 12
+writebacks in the commit cycle of their uop, after which the learned register
+must give eliminations and claims. ``spec_cross_store_snoop`` snoops both
+lines of 24 line-crossing stores at spread delays, and the L2 model checks
+every byte of each answer with data against the values that byte may hold.
+``spec_lr_alias`` expects 8 SCs to succeed through the other virtual line of
+the reserved physical line and 8 to fail. ``spec_link_elim`` requires every
+link of 16 jal and jalr uops to be eliminated with its PC plus 4, and 4
+mispredicted jalr to recover. ``spec_bare_high`` expects access faults for 30
+loads and stores above the physical address space, in Bare mode and with
+privilege M. ``spec_nc_cross`` and ``spec_nc_misaligned`` expect load access
+faults for 22 non-cacheable loads each, crossing a line or misaligned inside
+one, between aligned loads that must return data.
 
 2.2 Cover points
 ----------------
