@@ -280,7 +280,8 @@ class wd_tb_spec extends wd_tb_review;
     end
     $display("measure: %0d links, %0d eliminated, %0d jalr mispredicted, %0d recoveries",
              links.size(), eliminated, mispredicted, rule_recoveries.size());
-    expect_at_least("links eliminated", eliminated, links.size());
+    // Without tracking of all registers a link may be eliminated, but need not be
+    if (track_all) expect_at_least("links eliminated", eliminated, links.size());
     expect_at_least("recoveries of eliminated jalr", rule_recoveries.size(), mispredicted);
     expect_at_least("uops committed", core.committed, gen.trace.insns.size());
     finish_counters();
@@ -325,6 +326,11 @@ class wd_tb_spec extends wd_tb_review;
       for (int i = 0; i < 6; i++) begin
         group_from(gen, gen.trace.insns.size(), 1);
         void'(gen.load(12 + i % 4, 2, -8 - 8 * i));
+      end
+      // Every other round shifts the younger loads by one cycle against done
+      if (round % 2 == 1) begin
+        group_from(gen, gen.trace.insns.size(), 1);
+        void'(gen.addi(16, 16, 1));
       end
       group_from(gen, gen.trace.insns.size(), 1);
       if (squashed) begin
