@@ -391,7 +391,8 @@ disambiguator and dropped without it, where it must count in
 the loads have read it, and the core model requires their replay.
 ``spec_holdoff_bounds`` decodes single-uop groups around an sfence.vma of an
 unrelated page, so that loads are decided at D+4 in each cycle from 3 before
-to 3 after its decode and up to its done. A load must be claimed exactly when
+to 3 after its decode, and in the cycles up to its done, shifted by one cycle
+in every other round. A load must be claimed exactly when
 it is decided in the decode cycle or earlier, or after done. In the full
 build every load decided 4 to 12 cycles after the hold-off ends, by done or by
 a recovery that squashes the sfence, must be claimed.
@@ -406,8 +407,9 @@ lines of 24 line-crossing stores at spread delays, and the L2 model checks
 every byte of each answer with data against the values that byte may hold.
 ``spec_lr_alias`` expects 8 SCs to succeed through the other virtual line of
 the reserved physical line and 8 to fail. ``spec_link_elim`` requires every
-link of 16 jal and jalr uops to be eliminated with its PC plus 4, and 4
-mispredicted jalr to recover. ``spec_bare_high`` expects access faults for 30
+link of 16 jal and jalr uops to be eliminated with its PC plus 4 in builds
+that track all registers, any link eliminated elsewhere to carry that value,
+and 4 mispredicted jalr to recover. ``spec_bare_high`` expects access faults for 30
 loads and stores above the physical address space, in Bare mode and with
 privilege M. ``spec_nc_cross`` and ``spec_nc_misaligned`` expect load access
 faults for 22 non-cacheable loads each, crossing a line or misaligned inside
