@@ -15,7 +15,6 @@ class wd_tb_spec extends wd_tb_review;
 
   // Port events of a run
   longint      spec_done[$];
-  longint      spec_flushes[$];
   longint      spec_walk_accept[$];
   longint      spec_walk_response[$];
   bit          spec_oldest_valid;
@@ -50,7 +49,6 @@ class wd_tb_spec extends wd_tb_review;
   virtual function void observe();
     super.observe();
     if (vif.lsu_core_sfence_done) spec_done.push_back(cycle);
-    if (vif.core_lsu_flush.valid) spec_flushes.push_back(cycle);
     if (vif.lsu_ptw_req.valid && vif.ptw_lsu_req_ready) spec_walk_accept.push_back(cycle);
     if (vif.ptw_lsu_rsp.valid) spec_walk_response.push_back(cycle);
 
