@@ -415,6 +415,17 @@ privilege M. ``spec_nc_cross`` and ``spec_nc_misaligned`` expect load access
 faults for 22 non-cacheable loads each, crossing a line or misaligned inside
 one, between aligned loads that must return data.
 
+On the current RTL every ``spec`` test passed on each of the eight builds,
+run alone with ``dv/tb/run.sh``, except ``spec_nc_misaligned``, which failed
+on all eight. A non-cacheable load misaligned inside a line is sent to the L2
+as one read that is not naturally aligned and returns data, where section 3.4
+of the Interface Specification requires a load access fault. With them,
+``counter_clear_event``, ``fed_overflow_rule``, the LR and SC tests, the
+sfence.vma tests and ``killmeet_start_recover`` passed on all eight builds.
+On build 100 ``spec_holdoff_bounds`` ran, and passed, only before its rounds
+were shifted by one cycle. ``make test`` and ``make ci`` have not been run
+with them.
+
 2.2 Cover points
 ----------------
 
