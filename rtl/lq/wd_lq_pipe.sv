@@ -367,11 +367,16 @@ module wd_lq_pipe
   xlen_t                                  e4_value;
   logic                                   e4_data_ready;
   logic                                   e4_mshr_done;
+  logic             [               3:0]  e4_low_mask;
+  logic                                   e4_misaligned;
 
   assign e4_static = lq_pipe_static[entry_of(e4_q.lq_idx)];
   assign e4_ctrl   = lq_pipe_ctrl[entry_of(e4_q.lq_idx)];
   assign e4_data   = lq_pipe_data[entry_of(e4_q.lq_idx)];
   assign e4_rsp    = (STACK_CACHE && e4_q.steer_sc) ? sc_pipe_rsp : dc_pipe_rsp_e4;
+
+  assign e4_low_mask   = size_bytes(e4.size) - 4'd1;
+  assign e4_misaligned = |(e4.vaddr[2:0] & e4_low_mask[2:0]);
 
   always_comb begin
     e4 = e4_q;
@@ -457,8 +462,8 @@ module wd_lq_pipe
       update.kind   = (e4.dtlb_woken || dtlb_pipe_wake) ? OUT_READY : OUT_WAIT;
       update.cause  = WAIT_DTLB;
     end else if (e4.noncache) begin
-      // device memory is never accessed in two parts
-      if (e4.split) begin
+      // device memory is accessed only naturally aligned
+      if (e4.split || e4_misaligned) begin
         update.kind    = OUT_EXC;
         result_d.exc   = 1'b1;
         result_d.cause = EXC_LD_ACCESS;
