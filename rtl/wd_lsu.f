@@ -25,6 +25,7 @@ lq/wd_lq.sv
 lq/wd_lq_nc.sv
 lq/wd_lq_order.sv
 lq/wd_lq_pipe.sv
+lq/wd_lq_result.sv
 mhu/wd_mhu.sv
 mhu/wd_mhu_mshr.sv
 mhu/wd_mhu_snoop.sv

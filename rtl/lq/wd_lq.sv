@@ -382,36 +382,33 @@ module wd_lq
   assign lq_eau_sc_busy = pipe_sc_busy;
 
   // ==========================================================================
-  // Early stack-cache responses
+  // Early responses and result ports
   // ==========================================================================
 
-  logic       [NUM_SC_PORTS-1:0] early_take;
-  wd_result_t [NUM_SC_PORTS-1:0] early_result_d;
-  logic       [NUM_SC_PORTS-1:0] early_result_valid_q;
-  wd_result_t [NUM_SC_PORTS-1:0] early_result_q;
+  logic [NUM_SC_PORTS-1:0] early_take;
 
-  always_comb begin
-    for (int port = 0; port < NUM_SC_PORTS; port++) begin
-      entry_t                     idx;
-      wd_lq_static_t              attrs;
-      logic          [2*XLEN-1:0] window;
-      xlen_t                      raw;
-      idx = entry_of(sc_lq_rd_rsp[port].tag.lq_idx);
-      attrs = entry_static_q[idx];
-      window = sc_lq_rd_rsp[port].data >> {entry_data_q[idx].paddr[2:0], 3'b000};
-      raw = window[XLEN-1:0];
-
-      // taken even when squashed now, since the kill clears the entry
-      early_take[port] = STACK_CACHE && sc_lq_rd_rsp[port].valid && sc_lq_rd_rsp[port].tag.early
-                      && entry_ctrl_q[idx].valid && entry_ctrl_q[idx].state == ST_EARLY;
-
-      early_result_d[port] = '0;
-      early_result_d[port].valid = early_take[port] && sc_lq_rd_rsp[port].hit;
-      early_result_d[port].rob_tag = attrs.rob_tag;
-      early_result_d[port].lq_idx = lq_idx_t'(idx);
-      early_result_d[port].data = extend_load(raw, attrs.size, attrs.mem_unsigned, attrs.fp);
-    end
-  end
+  wd_lq_result #(
+      .STACK_CACHE(STACK_CACHE),
+      .ENTRIES    (ENTRIES)
+  ) u_result (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .lq_result_static          (entry_static_q),
+      .lq_result_ctrl            (entry_ctrl_q),
+      .lq_result_data            (entry_data_q),
+      .lq_result_kill            (kill_mask),
+      .lq_result_head_next       (head_d),
+      .lq_result_commit_count    (commit_count),
+      .rvt_result_ckpt_tails_next(rvt_lq_ckpt_tails_next),
+      .core_result_recover       (core_lq_recover),
+      .core_result_flush_valid   (core_lq_flush_valid),
+      .sc_result_rsp             (sc_lq_rd_rsp),
+      .result_lq_early_take      (early_take),
+      .pipe_result_update        (pipe_update),
+      .pipe_result_raw           (pipe_result),
+      .result_core_result        (lq_core_result),
+      .result_rvt_learn          (lq_rvt_learn)
+  );
 
   // ==========================================================================
   // Reads that returned no data
@@ -439,25 +436,6 @@ module wd_lq
       if (pipe_update[pipe].valid && !entry_ctrl_q[idx].part
           && (pipe_update[pipe].kind inside {OUT_WAIT, OUT_READY})) begin
         read_empty[idx] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      early_result_valid_q <= '0;
-    end else begin
-      for (int port = 0; port < NUM_SC_PORTS; port++) begin
-        early_result_valid_q[port] <= early_result_d[port].valid &&
-            !kill_mask[entry_of(early_result_d[port].lq_idx)];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int port = 0; port < NUM_SC_PORTS; port++) begin
-      if (early_result_d[port].valid) begin
-        early_result_q[port] <= early_result_d[port];
       end
     end
   end
@@ -796,111 +774,5 @@ module wd_lq
       .order_core_replay    (lq_core_replay),
       .order_lq_pending     (replay_pending)
   );
-
-  // ==========================================================================
-  // Result kill, found a cycle ahead
-  // ==========================================================================
-
-  // Each result port keeps one kill bit per checkpoint row, computed against
-  // the head and the row tails as they will stand when the result leaves, so
-  // a recovery only selects a bit. This keeps the checkpoint read and the
-  // pointer compare off the path from the flush port to the result port.
-  localparam int unsigned MAX_COMMIT_LOADS = 4;
-
-  lq_idx_t [NUM_RESULTS-1:0]                       result_idx_next;
-  lq_ptr_t [  NUM_CKPTS-1:0]                       row_from_next;
-  logic    [NUM_RESULTS-1:0][       NUM_CKPTS-1:0] result_row_kill_d;
-  logic    [NUM_RESULTS-1:0][       NUM_CKPTS-1:0] result_row_kill_q;
-  logic    [NUM_RESULTS-1:0][MAX_COMMIT_LOADS-1:0] result_place_d;
-  logic    [NUM_RESULTS-1:0][MAX_COMMIT_LOADS-1:0] result_place_q;
-
-  always_comb begin
-    for (int port = 0; port < NUM_SC_PORTS; port++) begin
-      result_idx_next[port] = early_result_d[port].lq_idx;
-    end
-    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
-      result_idx_next[NUM_SC_PORTS+pipe] = pipe_update[pipe].lq_idx;
-    end
-
-    for (int row = 0; row < NUM_CKPTS; row++) begin
-      row_from_next[row] = rvt_lq_ckpt_tails_next[row] - head_d;
-    end
-
-    for (int port = 0; port < NUM_RESULTS; port++) begin
-      lq_ptr_t place;
-      place = from_head(entry_of(result_idx_next[port]), head_d);
-      for (int row = 0; row < NUM_CKPTS; row++) begin
-        result_row_kill_d[port][row] = place >= row_from_next[row];
-      end
-      for (int rank = 0; rank < MAX_COMMIT_LOADS; rank++) begin
-        result_place_d[port][rank] = place == lq_ptr_t'(rank);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_row_kill_q <= '0;
-      result_place_q    <= '0;
-    end else begin
-      result_row_kill_q <= result_row_kill_d;
-      result_place_q    <= result_place_d;
-    end
-  end
-
-  // recovery select and flush keep
-  logic [       NUM_CKPTS-1:0] recover_select;
-  logic [MAX_COMMIT_LOADS-1:0] commit_select;
-  logic [     NUM_RESULTS-1:0] result_kill;
-
-  always_comb begin
-    for (int row = 0; row < NUM_CKPTS; row++) begin
-      recover_select[row] = core_lq_recover.ckpt_id == ckpt_id_t'(row);
-    end
-    for (int rank = 0; rank < MAX_COMMIT_LOADS; rank++) begin
-      commit_select[rank] = commit_count > 3'(rank);
-    end
-
-    // A load can complete and commit in one cycle, so a flush keeps the
-    // result of a load committed with it.
-    for (int port = 0; port < NUM_RESULTS; port++) begin
-      if (core_lq_flush_valid) begin
-        result_kill[port] = !(|(result_place_q[port] & commit_select));
-      end else begin
-        result_kill[port] = core_lq_recover.valid && (|(result_row_kill_q[port] & recover_select));
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Result ports
-  // ==========================================================================
-
-  wd_result_t [NUM_RESULTS-1:0] result_raw;
-
-  always_comb begin
-    for (int port = 0; port < NUM_SC_PORTS; port++) begin
-      result_raw[port]       = early_result_q[port];
-      result_raw[port].valid = early_result_valid_q[port];
-    end
-    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
-      result_raw[NUM_SC_PORTS+pipe] = pipe_result[pipe];
-    end
-
-    // squashed loads return nothing
-    for (int port = 0; port < NUM_RESULTS; port++) begin
-      entry_t idx;
-      idx = entry_of(result_raw[port].lq_idx);
-      lq_core_result[port] = result_raw[port];
-      lq_core_result[port].valid = result_raw[port].valid && !result_kill[port];
-
-      lq_rvt_learn[port] = '0;
-      lq_rvt_learn[port].valid    = lq_core_result[port].valid && !result_raw[port].exc
-                                 && !entry_static_q[idx].fp && entry_static_q[idx].rd != '0;
-      lq_rvt_learn[port].rob_tag = result_raw[port].rob_tag;
-      lq_rvt_learn[port].rd = entry_static_q[idx].rd;
-      lq_rvt_learn[port].value = result_raw[port].data;
-    end
-  end
 
 endmodule
