@@ -16,9 +16,14 @@ module wd_binds;
     .STACK_CACHE (STACK_CACHE)
   ) u_checker (.*);
   bind wd_fed wd_fed_checker u_checker (.*);
+  // the result kill and the raw results are found in the result block
   bind wd_lq wd_lq_checker #(
     .ENTRIES (ENTRIES)
-  ) u_checker (.*);
+  ) u_checker (
+    .*,
+    .result_raw  (u_result.result_raw),
+    .result_kill (u_result.result_kill)
+  );
   bind wd_sq wd_sq_checker #(
     .ENTRIES (ENTRIES)
   ) u_checker (.*);

@@ -1,7 +1,7 @@
 // ============================================================================
 // wd_lq_checker.sv  Load-queue pointer, result and handshake assertions
 // ============================================================================
-// bind wd_lq wd_lq_checker u_checker (.*);
+// bind wd_lq wd_lq_checker u_checker (.*, .result_raw(u_result.result_raw), .result_kill(u_result.result_kill));
 
 // Entry and port structs are read field by field
 /* verilator lint_off UNUSEDSIGNAL */
