@@ -109,6 +109,16 @@ The kill reaches flop inputs and port valids only. Picks and searches run over
 the state at the start of the cycle, and work picked from an entry killed in
 that cycle is dropped in the next cycle, when the entry is no longer live.
 
+The load-queue result ports and the store-queue completion port take their
+kill from bits registered a cycle ahead. In each cycle the load or store that
+can leave on such a port in the next cycle is placed against the head and
+against the load-queue or store-queue tail of every checkpoint row as they
+will stand then, and one kill bit per row is registered. A recovery therefore
+only decodes its ``ckpt_id`` and selects a bit, which keeps the checkpoint read
+and the pointer compare off the path from the recover input to the port. A
+flush keeps only the result of a load committed in its cycle, and only the
+completion of a store committed before or in its cycle.
+
 The ordered-start requests of the load and store queues are gated by
 ``flush`` alone. A request is raised only for the oldest uncommitted uop, and
 a recovering branch is uncommitted at the start of its recovery cycle, so a
@@ -382,7 +392,8 @@ slot. The load shown for a commit count k is the first one of the nine slots
 that is still live and at least the registered count plus k places behind
 the registered head, so the replay output is a 5-input multiplexer behind
 logic that reads only flops. Neither the kill nor the
-commit count of a cycle reaches the search. A pick squashed in its own cycle
+commit count of a cycle reaches the search, and the far search reads the
+invalidation and eviction notices only from their register. A pick squashed in its own cycle
 is dropped in the next cycle, and because a kill takes every load from some
 place to the tail, no other load is owed in its place. A load squashed in a
 cycle still makes that cycle's cache, translation and forwarding requests. It
@@ -392,11 +403,14 @@ MHU for one cycle. That cycle is right only because both caches present a
 load miss exactly one cycle after its E3 request, which their checkers assert
 (``a_ld_miss_next_cycle`` and ``a_lq_miss_next_cycle``).
 
-A search event in cycle c that hits a performed load, or a load in E4,
+A store resolution in cycle c that hits a performed load, or a load in E4,
 marks it in c and shows its replay in c+1. A hit on a load in E3 shows it in
 c+2. The store queue therefore completes a store no earlier than two cycles after
-its last ``sq_all_resolve`` pulse, and the MHU reports an invalidation at least
-one cycle before the snoop answer leaves. The load queue treats wake events of the
+its last ``sq_all_resolve`` pulse. An invalidation or eviction notice of cycle c
+is registered and compared in c+1, and its replays are shown from c+2. A load
+that performs in c, in E4 or by a claim, has its performed bit set by then and
+is met like any older load. The MHU reports an invalidation at least one cycle
+before the snoop answer leaves. The load queue treats wake events of the
 cycle of a load's E4, and of the cycle before, as already seen, so the MHU
 never reports ``miss_accepted`` with an MSHR whose wake pulsed more than one
 cycle earlier. Non-cacheable read data is right-aligned. 32-bit FP loads are
