@@ -46,6 +46,17 @@ class wd_tb_recovery extends wd_tb_kill;
     int flush_gap;
   } wd_tb_steer_t;
 
+  // A count a test requires at recovery positions first to last
+  typedef struct {
+    int kind;
+    int low;
+    int first;
+    int last;
+  } wd_tb_goal_t;
+
+  // Attempts of one plan entry whose position was missed while short
+  localparam int RETRY_LIMIT = 3;
+
   string event_names[EV_KINDS] = '{"alloc_load", "alloc_store", "lq_full_alloc", "sq_full_alloc",
                                    "claim", "result", "replay", "snoop_inval", "commit",
                                    "store_issue", "walk_start", "killed_alloc", "killed_d4",
@@ -87,6 +98,16 @@ class wd_tb_recovery extends wd_tb_kill;
   longint       snoop_at[$];
   logic [37:0]  snoop_lines[$];
   int           snoops_sent;
+
+  // Position goals, and the judgement of each steered recovery
+  wd_tb_goal_t  goals[$];
+  longint       judge_due = -1;
+  longint       judged_recovery;
+  int           kill_before;
+  int           attempts;
+  bit           repeat_entry;
+  int           retries;
+  int           misses_left_short;
 
   function new(virtual wd_tb_if vif, bit track_all, bit stack_cache, bit fed);
     super.new(vif, track_all, stack_cache, fed);
@@ -131,6 +152,11 @@ class wd_tb_recovery extends wd_tb_kill;
     snoop_at.delete();
     snoop_lines.delete();
     snoops_sent = 0;
+    judge_due = -1;
+    attempts = 0;
+    repeat_entry = 0;
+    retries = 0;
+    misses_left_short = 0;
   endfunction
 
   static function longint event_key(int kind, longint at);
@@ -314,6 +340,10 @@ class wd_tb_recovery extends wd_tb_kill;
         commit_with_recovery++;
       count_killed(0);
       if (steering && branch == steered && flush_gap_armed > 0) flush_due = cycle + flush_gap_armed;
+      if (steering && branch == steered) begin
+        judge_due = cycle + 2;
+        judged_recovery = cycle;
+      end
       // Pages of misses this recovery killed, for the walk count below
       foreach (core.squashed_now[i])
         if (core.squashed_now[i].is_load() && core.squashed_now[i].issued) begin
@@ -399,8 +429,25 @@ class wd_tb_recovery extends wd_tb_kill;
           break;
         end
       if (steered == null) return;
-      current = plan[plan_next % plan.size()];
-      plan_next++;
+
+      // The last entry is judged once its positions after the recovery are seen
+      if (judge_due >= 0) begin
+        if (cycle < judge_due) begin
+          steered = null;
+          return;
+        end
+        judge_attempt();
+        judge_due = -1;
+      end
+      if (repeat_entry) begin
+        attempts++;
+        retries++;
+      end else begin
+        current = plan[plan_next % plan.size()];
+        plan_next++;
+        attempts = 1;
+      end
+      kill_before = kill_snapshot(current);
       steer_start = cycle;
       scheduled = 0;
       flush_gap_armed = current.flush_gap;
@@ -482,6 +529,79 @@ class wd_tb_recovery extends wd_tb_kill;
     scheduled = 1;
   endfunction
 
+  // Event kind and position an entry places its recovery at, if it has one
+  function bit aim_of(wd_tb_steer_t entry, output int kind, output int position);
+    position = entry.delay;
+    case (entry.trigger)
+      TRIG_DECODE_LOAD:  kind = EV_ALLOC_LD;
+      TRIG_DECODE_STORE: kind = EV_ALLOC_ST;
+      TRIG_ISSUE_LOAD: begin
+        kind = EV_KILL_I4;
+        position = entry.delay - 4;
+      end
+      TRIG_ISSUE_STORE:  kind = EV_STORE_ISSUE;
+      TRIG_CLAIM:        kind = EV_CLAIM;
+      TRIG_SNOOP: begin
+        kind = EV_SNOOP_INV;
+        position = entry.delay - 2;
+      end
+      TRIG_REPLAY:       kind = EV_REPLAY;
+      TRIG_WALK:         kind = EV_WALK;
+      TRIG_SLOW_STORE: begin
+        kind = EV_STORE_ISSUE;
+        position = entry.delay - 2;
+      end
+      default: begin
+        kind = -1;
+        return 0;
+      end
+    endcase
+    return position >= -2 && position <= 2;
+  endfunction
+
+  function int kill_snapshot(wd_tb_steer_t entry);
+    int kind;
+    int position;
+    if (!aim_of(entry, kind, position) || kind < EV_KILL_ALLOC) return 0;
+    return kill_count[0][kind][position + 2];
+  endfunction
+
+  // A goal at the position that its count has not met yet
+  function bit goal_short(int kind, int position);
+    int counts[5];
+    foreach (goals[i])
+      if (goals[i].kind == kind && position >= goals[i].first && position <= goals[i].last) begin
+        positions(0, kind, counts);
+        if (counts[position + 2] < goals[i].low) return 1;
+      end
+    return 0;
+  endfunction
+
+  // The position of the last recovery depends on the timing of fills,
+  // snoop answers and replays. An entry whose recovery missed a position
+  // that is still short is tried again on the next branch, with its own
+  // trigger on fresh stimulus, up to RETRY_LIMIT attempts.
+  function void judge_attempt();
+    int kind;
+    int position;
+    bit reached;
+    repeat_entry = 0;
+    if (!aim_of(current, kind, position)) return;
+    if (kind >= EV_KILL_ALLOC) reached = kill_count[0][kind][position + 2] > kill_before;
+    else reached = seen(kind, judged_recovery - longint'(position));
+    if (reached || !goal_short(kind, position)) return;
+    if (attempts < RETRY_LIMIT) repeat_entry = 1;
+    else misses_left_short++;
+  endfunction
+
+  function void add_goal(int kind, int low, int first = -2, int last = 2);
+    goals.push_back('{kind: kind, low: low, first: first, last: last});
+  endfunction
+
+  function void expect_goals();
+    foreach (goals[i]) expect_positions(0, goals[i].kind, goals[i].low, goals[i].first, goals[i].last);
+  endfunction
+
   // A line of a performed load still in flight, or any line the L1 holds
   function bit snoop_line(output logic [37:0] line);
     logic [37:0] lines[$];
@@ -544,6 +664,9 @@ class wd_tb_recovery extends wd_tb_kill;
              fired[9], fired[10], fired[11], timeouts, snoops_sent);
     $display("measure: walks started within 2 cycles of a recovery for a page only killed loads wanted: %0d",
              killed_walks);
+    if (goals.size() > 0)
+      $display("measure: plan entries tried again after a missed position %0d, given up while short %0d",
+               retries, misses_left_short);
   endfunction
 
   // Every listed position must be hit at least low times
@@ -679,27 +802,29 @@ class wd_tb_recovery extends wd_tb_kill;
     add_plan(TRIG_HEAD, 1, 1, 0, 1);
     add_plan(TRIG_DECODE_LOAD, 1, 2, 0, 2);
     add_plan(TRIG_SLOW_STORE, 0, 4);
+    goals.delete();
+    add_goal(EV_ALLOC_LD, 10, -2, -1);
+    add_goal(EV_ALLOC_LD, 10, 1, 2);
+    add_goal(EV_ALLOC_ST, 5, -2, -1);
+    add_goal(EV_ALLOC_ST, 5, 1, 2);
+    add_goal(EV_KILL_ALLOC, 10, 1, 2);
+    add_goal(EV_KILL_D4, 5);
+    add_goal(EV_KILL_I4, 3);
+    if (stack_cache && fed) add_goal(EV_KILL_D6, 3);
+    if (fed) add_goal(EV_CLAIM, 3, 1, 2);
+    add_goal(EV_SNOOP_INV, 3);
+    add_goal(EV_COMMIT, 10);
+    add_goal(EV_STORE_ISSUE, 2);
+    add_goal(EV_RESULT, 10);
+    add_goal(EV_REPLAY, 3);
+    add_goal(EV_WALK, 1, 1, 2);
     start_run(gen);
     core.issue_delay_pct = 5;
     l2.snoop_pct = 8;
     end_run("recovery_positions");
 
     expect_at_least("recoveries", recover_cycles.size(), 150);
-    expect_positions(0, EV_ALLOC_LD, 10, -2, -1);
-    expect_positions(0, EV_ALLOC_LD, 10, 1, 2);
-    expect_positions(0, EV_ALLOC_ST, 5, -2, -1);
-    expect_positions(0, EV_ALLOC_ST, 5, 1, 2);
-    expect_positions(0, EV_KILL_ALLOC, 10, 1, 2);
-    expect_positions(0, EV_KILL_D4, 5);
-    expect_positions(0, EV_KILL_I4, 3);
-    if (stack_cache && fed) expect_positions(0, EV_KILL_D6, 3);
-    if (fed) expect_positions(0, EV_CLAIM, 3, 1, 2);
-    expect_positions(0, EV_SNOOP_INV, 3);
-    expect_positions(0, EV_COMMIT, 10);
-    expect_positions(0, EV_STORE_ISSUE, 2);
-    expect_positions(0, EV_RESULT, 10);
-    expect_positions(0, EV_REPLAY, 3);
-    expect_positions(0, EV_WALK, 1, 1, 2);
+    expect_goals();
     expect_at_least("flushes 1 cycle after a recovery", flush_after[1], 3);
     expect_at_least("flushes 2 cycles after a recovery", flush_after[2], 3);
     expect_at_least("loads allocated in the cycle after a recovery or flush, order checked",
