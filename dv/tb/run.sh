@@ -53,6 +53,7 @@ killmeet_tests="killmeet_start_recover killmeet_start_flush killmeet_store_resol
 rules_tests="counter_clear_event buserr_clear_drop ctrl_enable_timing load_error_before_atomic
   fed_overflow_rule"
 review_tests="review_walk_end_load review_walk_end_store review_ninth_cross"
+review_tests="$review_tests review_squash_l2_error review_squash_snoop review_squash_wait_data"
 full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests $killmeet_tests $rules_tests
   $review_tests"
 # Seeds that failed in make regress, run on the full build only

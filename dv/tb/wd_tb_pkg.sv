@@ -31,5 +31,6 @@ package wd_tb_pkg;
 `include "wd_tb_killmeet.svh"
 `include "wd_tb_rules.svh"
 `include "wd_tb_review.svh"
+`include "wd_tb_review2.svh"
 
 endpackage

@@ -2,6 +2,8 @@
 // wd_tb_tests.svh  Top-level tests
 // ============================================================================
 
+typedef class wd_tb_review2;
+
 class wd_tb_tests extends wd_tb_env;
 
   string trace_dir = "dv/tests/cases/traces";
@@ -58,8 +60,17 @@ class wd_tb_tests extends wd_tb_env;
       "reset_traffic":      test_reset_traffic();
       "early_stack_d6":     test_early_stack_d6();
       "snoop_stress":       test_snoop_stress();
+      "review_squash_l2_error",
+      "review_squash_snoop",
+      "review_squash_wait_data": run_review2(name);
       default: log.error("test", $sformatf("no test named %s", name));
     endcase
+  endtask
+
+  // Review tests of their own class, which drives this object
+  task run_review2(string name);
+    wd_tb_review2 review = new(this);
+    review.run(name);
   endtask
 
   function void busy_system(bit busy);
