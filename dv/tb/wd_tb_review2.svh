@@ -50,6 +50,7 @@ class wd_tb_review2;
   wd_tb_squash_round rounds[$];
   wd_tb_squash_round by_line[logic [37:0]];
   wd_tb_squash_round by_amo[int];
+  wd_tb_squash_round current;
   int                burst_index = -1;
   bit                burst_started;
   bit                open_ids[int];
@@ -156,10 +157,14 @@ class wd_tb_review2;
         wd_tb_uop uop = top.core.by_cycle[cycle][i];
         if (uop.wrong_path && uop.is_load()) begin
           logic [37:0] line = wd_tb_directed::line_of(uop.insn.address);
-          if (by_line.exists(line) && by_line[line].wrong == null) by_line[line].wrong = uop;
+          if (kind == CASE_WAIT) begin
+            if (current != null && current.wrong == null && current.line == line) current.wrong = uop;
+          end else if (by_line.exists(line) && by_line[line].wrong == null) by_line[line].wrong = uop;
         end
-        if (!uop.wrong_path && by_amo.exists(uop.index) && by_amo[uop.index].amo == null)
+        if (!uop.wrong_path && by_amo.exists(uop.index) && by_amo[uop.index].amo == null) begin
           by_amo[uop.index].amo = uop;
+          current = by_amo[uop.index];
+        end
         if (!uop.wrong_path && uop.index == burst_index) burst_started = 1;
       end
 
@@ -352,6 +357,11 @@ class wd_tb_review2;
     end
     top.expect_at_least("GetS and GetM open at once after the rounds", peak_open, MSHRS);
     top.finish_counters();
+
+    // A load's L2 error is never a bus error, which only a dropped store sets
+    if (top.counters["BUSERR_STATUS"][0] !== 1'b0 || top.vif.lsu_core_buserr_irq !== 1'b0)
+      log.error("buserr", $sformatf("BUSERR_STATUS %h, interrupt %b after errors on squashed loads only",
+                                    top.counters["BUSERR_STATUS"], top.vif.lsu_core_buserr_irq));
   endtask
 
   function void judge_miss(wd_tb_squash_round r);
