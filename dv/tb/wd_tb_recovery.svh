@@ -340,7 +340,7 @@ class wd_tb_recovery extends wd_tb_kill;
         commit_with_recovery++;
       count_killed(0);
       if (steering && branch == steered && flush_gap_armed > 0) flush_due = cycle + flush_gap_armed;
-      if (steering && branch == steered) begin
+      if (steering && branch == steered && goals.size() > 0) begin
         judge_due = cycle + 2;
         judged_recovery = cycle;
       end
@@ -430,7 +430,8 @@ class wd_tb_recovery extends wd_tb_kill;
         end
       if (steered == null) return;
 
-      // The last entry is judged once its positions after the recovery are seen
+      // With goals set, the last entry is judged once its positions after
+      // the recovery are seen
       if (judge_due >= 0) begin
         if (cycle < judge_due) begin
           steered = null;

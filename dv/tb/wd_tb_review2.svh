@@ -127,8 +127,9 @@ class wd_tb_review2;
 
   function void report();
     foreach (hits[what]) $display("measure: %s case %s reached %0d times", name, what, hits[what]);
-    $display("measure: %s: %0d rounds, %0d recoveries, most GetS and GetM open at once after the rounds %0d",
-             name, rounds.size(), top.recover_cycles.size(), peak_open);
+    $display("measure: %s: %0d rounds, %0d recoveries", name, rounds.size(), top.recover_cycles.size());
+    if (burst_index >= 0)
+      $display("measure: %s: most GetS and GetM open at once after the rounds %0d", name, peak_open);
   endfunction
 
   // Sixteen loads of fresh lines after the rounds, all issued before the
