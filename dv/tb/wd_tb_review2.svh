@@ -416,10 +416,12 @@ class wd_tb_review2;
 
     top.pause(gen);
     void'(gen.load_address(21, target));
-    void'(top.hold_commit(gen, 60));
+    void'(top.hold_commit(gen, 100));
     r.amo_index = gen.amo("amoadd", 24, 21, 11);
     by_amo[r.amo_index] = r;
-    void'(top.slow_copy(gen, 22, 21, 10));
+    // Without tracking the address of the AMO is known only after the core
+    // executes it, so the load's base comes well after that
+    void'(top.slow_copy(gen, 22, 21, 30));
     branch = gen.branch();
     wrong.regs = gen.regs;
     wrong.pc = gen.pc;
@@ -428,7 +430,7 @@ class wd_tb_review2;
     gen.trace.wrong_path[branch] = wrong.trace.insns;
     gen.trace.mispredict[branch] = 0;
 
-    void'(top.slow_copy(gen, 23, 20, 90));
+    void'(top.slow_copy(gen, 23, 20, 140));
     void'(gen.load(16, 23, 8 * ((number + 5) % 32)));
     void'(gen.load(17, 21, 0));
     void'(gen.alu("add", 25, 16, 17));
