@@ -353,8 +353,10 @@ class wd_tb_snoopgap extends wd_tb_review;
       if (r.shown < 0)
         log.error("gap", $sformatf("%s: result in %0d carried the data from before the invalidation accepted in %0d (answer offered %0d), and no replay was shown for it",
                                    what, r.result, r.accepted, r.offered));
-      else if (r.shown > (r.offered > r.result ? r.offered : r.result))
-        log.error("gap", $sformatf("%s: replay first shown in %0d, after the answer offered in %0d and the result in %0d",
+      // An invalidation is shown by the cycle after its answer is first
+      // offered (Interface Specification, section 3.5)
+      else if (r.shown > (r.offered + 1 > r.result ? r.offered + 1 : r.result))
+        log.error("gap", $sformatf("%s: replay first shown in %0d, after the cycle following the answer offered in %0d and after the result in %0d",
                                    what, r.shown, r.offered, r.result));
       if (r.first.committed)
         log.error("gap", $sformatf("%s: the load committed the data from before the invalidation", what));
