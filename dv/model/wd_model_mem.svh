@@ -73,8 +73,9 @@ class wd_model_mem;
   // Second-agent writes
   // --------------------------------------------------------------------------
 
-  // Performed is the cycle the L2 made the write visible; offered is the
-  // first cycle this L1 offered the answer that gave the line up.
+  // Performed is the cycle the L2 made the write visible. Offered is the
+  // first cycle this L1 offered the answer that gave the line up, or -1 when
+  // the line was taken without an answer.
   function void agent_write(logic [63:0] address, logic [63:0] value, longint performed,
                             longint offered);
     logic [63:0] key = {address[63:3], 3'b000};
@@ -92,28 +93,31 @@ class wd_model_mem;
     return agent_writes.exists(key) ? agent_writes[key].size() : 0;
   endfunction
 
-  // Value of the doubleword that a load committed in this cycle may return.
-  // Write k may be seen once it is performed, and until the L1 offered the
-  // answer that gave the line up for write k+1; a load still uncommitted
-  // then must have been replayed. Returns 0 in the gap between the two.
-  function bit agent_value_at_commit(logic [63:0] address, longint commit, output logic [63:0] value,
-                                     output int index);
+  // Values of the doubleword that a load committed in this cycle may return,
+  // newest first. Write k may be seen once it is performed. When write k+1
+  // took the line through an answer of this L1, write k stays legal through
+  // the cycle after that answer was first offered, so both may be legal in
+  // one cycle. Without an answer it ends when write k+1 is performed. A load
+  // still uncommitted after that must have been replayed. Returns 0 when no
+  // value is legal.
+  function bit agent_value_at_commit(logic [63:0] address, longint commit,
+                                     output logic [63:0] values[$]);
     logic [63:0] key = {address[63:3], 3'b000};
-    value = read_word(key);
-    index = -1;
-    if (!agent_writes.exists(key)) return 1;
+    values.delete();
+    if (!agent_writes.exists(key)) begin
+      values.push_back(read_word(key));
+      return 1;
+    end
     for (int k = agent_writes[key].size() - 1; k >= -1; k--) begin
       longint seen_from = k < 0 ? -1 : agent_writes[key][k].performed;
-      longint seen_until = k + 1 < agent_writes[key].size() ? agent_writes[key][k+1].offered :
-                           64'h7fff_ffff_ffff_ffff;
-      if (commit > seen_from && commit <= seen_until) begin
-        value = k < 0 ? initial_words[key] : agent_writes[key][k].value;
-        index = k;
-        return 1;
-      end
-      if (commit > seen_from) return 0;
+      longint seen_until = 64'h7fff_ffff_ffff_ffff;
+      if (k + 1 < agent_writes[key].size())
+        seen_until = agent_writes[key][k+1].offered < 0 ? agent_writes[key][k+1].performed :
+                     agent_writes[key][k+1].offered + 1;
+      if (commit > seen_from && commit <= seen_until)
+        values.push_back(k < 0 ? initial_words[key] : agent_writes[key][k].value);
     end
-    return 0;
+    return values.size() > 0;
   endfunction
 
   // Which write, if any, gave this doubleword value; -1 is the value before the first
