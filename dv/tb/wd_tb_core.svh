@@ -74,6 +74,7 @@ class wd_tb_core;
   longint          inval_offered[int];
   longint          inval_replayed[int];
   int              owed_inval[int];
+  longint          lost_until[int];
   int              next_inval;
   int              owed_loads;
   int              owed_committed;
@@ -841,9 +842,10 @@ class wd_tb_core;
     if (!uop.is_load()) return;
     if (uop.claimed) check_claim_overlap(uop);
     check_owed_replay(uop);
-    if (uop.inval_cycle >= 0)
-      log.error("order", $sformatf("load performed before the invalidation of its line in %0d committed without replay: %s",
-                                   uop.inval_cycle, uop.describe()));
+    if (uop.inval_cycle >= 0 && cycle > lost_until[uop.seq])
+      log.error("order", $sformatf("load performed before the invalidation of its line in %0d committed in %0d without replay, after %0d: %s",
+                                   uop.inval_cycle, cycle, lost_until[uop.seq], uop.describe()));
+    lost_until.delete(uop.seq);
     if (!agent_expected(uop, expected)) return;
     expected = uop.insn.fp ? expected : extend(expected, uop.insn.size, uop.insn.is_signed);
     if (uop.insn.fp && uop.insn.size == 2) expected = {32'hffff_ffff, expected[31:0]};
@@ -868,19 +870,36 @@ class wd_tb_core;
     for (int b = 0; b < (1 << uop.insn.size); b++) begin
       logic [43:0] paddr;
       logic [63:0] value;
-      int          index;
+      logic [63:0] values[$];
       if (!wd_tb_l2::physical(uop.insn.address + 64'(b), paddr)) continue;
       if (!l2.memory.agent_written(64'(paddr))) continue;
-      if (!l2.memory.agent_value_at_commit(64'(paddr), cycle, value, index)) begin
+      if (!l2.memory.agent_value_at_commit(64'(paddr), cycle, values)) begin
         log.error("order", $sformatf("load committed in %0d while its line was given up for a second-agent write (%s); it must have been replayed: %s",
                                      cycle, l2.memory.agent_history(64'(paddr)), uop.describe()));
         return 0;
       end
+      value = pick_agent_value(uop, paddr, values);
       raw[8*b+:8] = value[8*paddr[2:0]+:8];
       written = 1;
     end
     if (written) agent_loads++;
     return 1;
+  endfunction
+
+  // Where two second-agent values are legal, the one that matches every
+  // byte the load read from this doubleword; else the newest
+  function logic [63:0] pick_agent_value(wd_tb_uop uop, logic [43:0] paddr, logic [63:0] values[$]);
+    foreach (values[i]) begin
+      bit matches = 1;
+      for (int b = 0; b < (1 << uop.insn.size); b++) begin
+        logic [43:0] other;
+        if (!wd_tb_l2::physical(uop.insn.address + 64'(b), other)) continue;
+        if (other[43:3] != paddr[43:3]) continue;
+        if (uop.value[8*b+:8] !== values[i][8*other[2:0]+:8]) matches = 0;
+      end
+      if (matches) return values[i];
+    end
+    return values[0];
   endfunction
 
   // A load whose every byte an older store in the store queue or the commit
@@ -964,10 +983,10 @@ class wd_tb_core;
     if (inval_offered.exists(id) && inval_offered[id] < 0) inval_offered[id] = cycle;
   endfunction
 
-  // The invalidation reaches the load queue no later than the cycle before
+  // The invalidation reaches the load queue no later than two cycles before
   // the first replay of its line, and at least a cycle before its answer
-  // is offered. A load owed a replay may commit only in the cycle after
-  // that report, the cycle in which the replay is shown.
+  // is offered, but never before it is accepted. A load owed a replay may
+  // still commit up to two cycles after that report.
   function void check_owed_replay(wd_tb_uop uop);
     int     id;
     longint reported = -1;
@@ -975,10 +994,11 @@ class wd_tb_core;
     id = owed_inval[uop.seq];
     owed_inval.delete(uop.seq);
     if (!inval_line.exists(id)) return;
-    if (inval_replayed[id] >= 0) reported = inval_replayed[id] - 1;
+    if (inval_replayed[id] >= 0)
+      reported = inval_replayed[id] - 2 < inval_accepted[id] ? inval_accepted[id] : inval_replayed[id] - 2;
     if (inval_offered[id] >= 0 && (reported < 0 || inval_offered[id] - 1 < reported))
       reported = inval_offered[id] - 1;
-    if (reported < 0 || cycle <= reported + 1) begin
+    if (reported < 0 || cycle <= reported + 2) begin
       owed_committed++;
       return;
     end
@@ -987,8 +1007,10 @@ class wd_tb_core;
                                    inval_line[id], inval_accepted[id], reported, cycle, uop.describe()));
   endfunction
 
-  // Every performed, uncommitted load of a line the L1 loses must be replayed
-  function void line_lost(logic [37:0] line, longint cycle);
+  // Every load of a line the L1 loses that performed before the loss and is
+  // still uncommitted after the cycle that follows the first offer of the
+  // answer or notice must be replayed
+  function void line_lost(logic [37:0] line, longint cycle, longint offered);
     foreach (rob[i]) begin
       wd_tb_uop    uop = rob[i];
       logic [63:0] paddr;
@@ -998,6 +1020,7 @@ class wd_tb_core;
       if (paddr[43:6] != line && (paddr + 64'((1 << uop.insn.size) - 1)) >> 6 != 64'(line)) continue;
       if (may_forward(uop)) continue;
       uop.inval_cycle = cycle;
+      lost_until[uop.seq] = offered < 0 ? cycle : offered + 1;
       lost_line_loads++;
     end
   endfunction

@@ -73,6 +73,7 @@ class wd_tb_l2;
   // Snoop-response message being received
   bit              srsp_busy;
   wd_l2_srsp_t     srsp_first;
+  longint          notice_offered = -1;
 
   // Channel state of the previous cycle, for the protocol checker
   wd_l2_req_t      last_req;
@@ -139,6 +140,7 @@ class wd_tb_l2;
     race_open = 0;
     race_drawn = 0;
     srsp_busy = 0;
+    notice_offered = -1;
     id_busy.delete();
     byte_values.delete();
     byte_floor.delete();
@@ -347,8 +349,7 @@ class wd_tb_l2;
     for (int i = 0; i < 8; i++) begin
       logic [43:0] address = {line, 6'(8 * ((first + i) % 8))};
       if (!shared_word.exists(address) || i > 0 && $urandom_range(1) == 0) continue;
-      memory.agent_write(64'(address), {32'($urandom()), 32'($urandom())}, performed,
-                         offered < 0 ? performed : offered);
+      memory.agent_write(64'(address), {32'($urandom()), 32'($urandom())}, performed, offered);
       agent_writes++;
     end
     if (offered >= 0) agent_lines_taken++;
@@ -584,6 +585,8 @@ class wd_tb_l2;
             core.inval_answer_offered(snoop_open[i].inval_id, cycle);
           break;
         end
+    if (srsp.valid && srsp.op inside {SRSP_PUTM, SRSP_EVICT} && notice_offered < 0)
+      notice_offered = cycle;
     if (srsp.valid && vif.l2_lsu_srsp_ready) accept_srsp(srsp, cycle);
 
     // Grant acknowledgements
@@ -738,7 +741,7 @@ class wd_tb_l2;
           end else if (state == MESI_M)
             log.error("l2", $sformatf("snoop of line %h held in M answered without data", line));
           if (snoop.op == SNP_INV && state != MESI_I && core != null)
-            core.line_lost(line, snoop.accepted);
+            core.line_lost(line, snoop.accepted, snoop.offered);
           if (snoop.op == SNP_INV) begin
             holds.delete(line);
             inval_answered[line] = cycle;
@@ -761,7 +764,8 @@ class wd_tb_l2;
           log.error("l2", $sformatf("clean eviction notice for line %h held in M", line));
         if (srsp.op == SRSP_EVICT && dirty_downgraded.exists(line)) dirty_downgrade_notices++;
         dirty_downgraded.delete(line);
-        if (state != MESI_I && core != null) core.line_lost(line, cycle - 1);
+        if (state != MESI_I && core != null) core.line_lost(line, cycle - 1, notice_offered);
+        notice_offered = -1;
         holds.delete(line);
         evict_open[line] = 1;
         evictions++;
