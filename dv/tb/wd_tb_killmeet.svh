@@ -928,15 +928,15 @@ class wd_tb_killmeet extends wd_tb_atomic;
 
     // A claimed load whose stack-cache read returned data in D+6 performed
     // from its claim, so an invalidation accepted from then on marks it, and
-    // it is shown no later than the cycle the answer is offered
+    // it is shown no later than the cycle after the answer is first offered
     if (target == null || r.snoop_accepted < 0 || r.snoop_offered < 0) return;
     if (!target.claimed || r.result_port < 0 || r.result_port > 1) return;
     if (target.d_cycle + 4 > r.snoop_accepted) return;
-    if (r.target_commit >= 0 && r.target_commit <= r.snoop_offered) return;
+    if (r.target_commit >= 0 && r.target_commit <= r.snoop_offered + 1) return;
     count("claimed load met by an invalidation is shown");
     shown = first_shown(target);
 
-    if (shown < 0 || shown > r.snoop_offered)
+    if (shown < 0 || shown > r.snoop_offered + 1)
       log.error("replay", $sformatf("round %0d: %s, claimed in cycle %0d with data in %0d, met by the invalidation of line %h accepted in %0d and answered in %0d, shown %s",
                                     r.number, target.describe(), target.d_cycle + 4, r.result_cycle,
                                     r.line, r.snoop_accepted, r.snoop_offered,

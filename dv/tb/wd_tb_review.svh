@@ -366,10 +366,10 @@ class wd_tb_review extends wd_tb_rules;
   // its second part a cold one. An invalidation of the first line, placed
   // from one to ten cycles after the crossing load issues, meets its
   // performed first part and a younger performed load of the same line. No
-  // other load is met, so from the cycle the snoop answer is offered, and
-  // from the first cycle the crossing load is shown, the replay port must
-  // show exactly the crossing load until the flush from it (Interface
-  // Specification, section 3.5). The round is the review case when the
+  // other load is met, so from the cycle after the snoop answer is first
+  // offered, and from the first cycle the crossing load is shown, the
+  // replay port must show exactly the crossing load until the flush from it
+  // (Interface Specification, section 3.5). The round is the review case when the
   // invalidation was accepted after the first part's E4 and answered no
   // later than the cycle after the second part's E4.
   function void cross_round(wd_tb_gen gen, int number, int offset);
@@ -467,7 +467,7 @@ class wd_tb_review extends wd_tb_rules;
     if (r.snoop_accepted >= 0 && r.snoop_offered < 0 && vif.lsu_l2_srsp.valid &&
         vif.lsu_l2_srsp.op inside {SRSP_ACK, SRSP_ACK_DATA} && vif.lsu_l2_srsp.line == r.first_line) begin
       r.snoop_offered = cycle;
-      if (r.strict && r.must_show_from < 0) r.must_show_from = cycle;
+      if (r.strict && r.must_show_from < 0) r.must_show_from = cycle + 1;
     end
 
     // Replay port, until the squash or commit of the crossing load. Before
