@@ -890,14 +890,14 @@ class wd_tb_core;
   // byte the load read from this doubleword; else the newest
   function logic [63:0] pick_agent_value(wd_tb_uop uop, logic [43:0] paddr, logic [63:0] values[$]);
     foreach (values[i]) begin
-      bit matches = 1;
+      bit agrees = 1;
       for (int b = 0; b < (1 << uop.insn.size); b++) begin
         logic [43:0] other;
         if (!wd_tb_l2::physical(uop.insn.address + 64'(b), other)) continue;
         if (other[43:3] != paddr[43:3]) continue;
-        if (uop.value[8*b+:8] !== values[i][8*other[2:0]+:8]) matches = 0;
+        if (uop.value[8*b+:8] !== values[i][8*other[2:0]+:8]) agrees = 0;
       end
-      if (matches) return values[i];
+      if (agrees) return values[i];
     end
     return values[0];
   endfunction
