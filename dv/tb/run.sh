@@ -54,8 +54,10 @@ rules_tests="counter_clear_event buserr_clear_drop ctrl_enable_timing load_error
   fed_overflow_rule"
 review_tests="review_walk_end_load review_walk_end_store review_ninth_cross"
 snoopgap_tests="snoop_gap_sweep amo_release_order"
+amospin_tests="amo_spin_progress"
 full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests $killmeet_tests $rules_tests
   $review_tests $snoopgap_tests"
+full_tests="$full_tests $amospin_tests"
 # Seeds that failed in make regress, run on the full build only
 seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)
 all_combos="111 110 101 100 011 010 001 000"

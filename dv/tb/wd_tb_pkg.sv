@@ -32,5 +32,6 @@ package wd_tb_pkg;
 `include "wd_tb_rules.svh"
 `include "wd_tb_review.svh"
 `include "wd_tb_snoopgap.svh"
+`include "wd_tb_amospin.svh"
 
 endpackage

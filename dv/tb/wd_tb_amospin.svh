@@ -1,0 +1,347 @@
+// ============================================================================
+// wd_tb_amospin.svh  Atomic progress under a spinning second agent
+// ============================================================================
+
+// One atomic, or one LR/SC pair, on a line the second agent spins on
+class wd_tb_spin_round;
+
+  int          number;
+  string       name;
+  bit          held;
+  int          size;
+  logic [63:0] word_va;
+  logic [37:0] line;
+  logic [43:0] paddr;
+  logic [63:0] expected_memory;
+
+  // Trace entries of the atomics, and what each must return
+  int          entries[$];
+  logic [63:0] expected_rd[$];
+
+  bit          spinning;
+  bit          stopped;
+  longint      last_spin = -100;
+  longint      last_done = -1;
+  int          spins;
+  int          getm;
+  int          grants;
+
+  // Per atomic: oldest, completion and returned value
+  longint      oldest[$];
+  longint      done[$];
+  logic [63:0] value[$];
+  bit          fault[$];
+
+endclass
+
+class wd_tb_amospin extends wd_tb_snoopgap;
+
+  localparam logic [63:0] SPIN_AREA    = wd_tb_ptw::RAM_VA + 64'h0009_8000;
+  localparam logic [63:0] OPERAND_AREA = SPIN_AREA + 64'h2000;
+
+  // Spin shape and limits
+  localparam int SPIN_TAIL    = 40;
+  localparam int SPIN_BOUND   = 1000;
+  localparam int SETTLE_LIMIT = 500;
+
+  bit                spin_watch;
+  bit                spin_drive;
+  wd_tb_spin_round   spin_rounds[$];
+  wd_tb_spin_round   spin_by_entry[int];
+  int                spin_slot[int];
+  longint            spin_oldest_seq[int];
+
+  function new(virtual wd_tb_if vif, bit track_all, bit stack_cache, bit fed);
+    super.new(vif, track_all, stack_cache, fed);
+  endfunction
+
+  virtual task dispatch(string name);
+    case (name)
+      "amo_spin_progress": test_amo_spin_progress();
+      default:             super.dispatch(name);
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Rounds
+  // ==========================================================================
+
+  // x20 points at the word, x22 holds the operand. A line held in S is
+  // brought in by a load, with the L2 granting only S, and the atomic then
+  // upgrades it. A line not held is missed on by the atomic itself.
+  function void spin_round(wd_tb_gen gen, string name, int size, bit held);
+    wd_tb_spin_round r = new();
+    int              number = spin_rounds.size();
+    logic [63:0]     word_va = SPIN_AREA + 64'(128 * number) + 64'(8 * (number % 8));
+    logic [63:0]     paddr;
+    logic [63:0]     operand = {32'($urandom()), 32'($urandom())};
+    int              entry;
+    if (size == 2 && number % 2 == 1) word_va += 4;
+    r.number = number;
+    r.name = {name, size == 3 ? ".d" : ".w"};
+    r.held = held;
+    r.size = size;
+    r.word_va = word_va;
+    void'(wd_tb_ptw::translate(word_va, paddr));
+    r.line = paddr[43:6];
+    r.paddr = paddr[43:0];
+
+    constant(gen, 22, operand, OPERAND_AREA + 64'(8 * number));
+    void'(gen.load_address(20, word_va));
+    if (held) void'(gen.load(16, 20, 0, size));
+    pause(gen);
+
+    if (name == "lrsc") begin
+      entry = gen.lr(23, 20, size);
+      r.entries.push_back(entry);
+      entry = gen.sc(24, 20, 22, size);
+      r.entries.push_back(entry);
+    end else begin
+      entry = gen.amo(name, 23, 20, 22, size);
+      r.entries.push_back(entry);
+    end
+    foreach (r.entries[k]) begin
+      r.expected_rd.push_back(gen.trace.insns[r.entries[k]].rd_value);
+      r.oldest.push_back(-1);
+      r.done.push_back(-1);
+      r.value.push_back('0);
+      r.fault.push_back(0);
+      spin_by_entry[r.entries[k]] = r;
+      spin_slot[r.entries[k]] = k;
+    end
+
+    // The word read back through the core
+    void'(gen.load(25, 20, 0, size));
+    pause(gen);
+    r.expected_memory = gen.memory.read_word({word_va[63:3], 3'b000});
+    spin_rounds.push_back(r);
+  endfunction
+
+  // ==========================================================================
+  // Run loop and monitors
+  // ==========================================================================
+
+  task run_spin(longint limit);
+    longint start = cycle;
+    core.last_commit_cycle = cycle;
+    while (!core.finished()) begin
+      step();
+      track_spin_decodes();
+      if (cycle - start > limit) begin
+        log.error("watchdog", $sformatf("trace not finished after %0d cycles", limit));
+        break;
+      end
+      if (cycle - core.last_commit_cycle > stall_limit) begin
+        log.error("watchdog", $sformatf("no commit for %0d cycles, oldest %s", stall_limit,
+                                        core.rob.size() > 0 ? core.rob[0].describe() : "none"));
+        break;
+      end
+    end
+    repeat (SPIN_TAIL + 10) step();
+  endtask
+
+  // A round spins from the decode of its first atomic
+  function void track_spin_decodes();
+    if (!core.by_cycle.exists(cycle)) return;
+    foreach (core.by_cycle[cycle][i]) begin
+      wd_tb_uop uop = core.by_cycle[cycle][i];
+      if (uop.wrong_path || !spin_by_entry.exists(uop.index)) continue;
+      spin_by_entry[uop.index].spinning = 1;
+    end
+  endfunction
+
+  virtual function void observe();
+    super.observe();
+    if (spin_watch) observe_spin();
+  endfunction
+
+  virtual function void adjust_core_drive(longint cycle);
+    super.adjust_core_drive(cycle);
+    if (spin_drive) drive_spin(cycle);
+  endfunction
+
+  // A downgrade of the line is kept waiting at every moment of the round,
+  // with no pause around the atomic's grants, and one more is sent every
+  // SPIN_CYCLES once the last one is answered
+  function void drive_spin(longint cycle);
+    foreach (spin_rounds[i]) begin
+      wd_tb_spin_round r = spin_rounds[i];
+      if (!r.spinning || r.stopped) continue;
+      if (r.last_done >= 0 && cycle > r.last_done + SPIN_TAIL) begin
+        r.stopped = 1;
+        continue;
+      end
+      if (cycle - r.last_spin < SPIN_CYCLES || l2.snoop_pending(r.line)) continue;
+      l2.inject_snoop(r.line, SNP_DOWN, 0);
+      r.last_spin = cycle;
+      r.spins++;
+    end
+  endfunction
+
+  function void observe_spin();
+    wd_l2_req_t      req = vif.lsu_l2_req;
+    wd_st_done_t     done = vif.lsu_core_st_done;
+    wd_tb_uop        uop;
+    wd_tb_spin_round r;
+    int              k;
+
+    // Requests for the spun lines
+    if (req.valid && vif.l2_lsu_req_ready && req.op == L2_GETM)
+      foreach (spin_rounds[i])
+        if (spin_rounds[i].spinning && spin_rounds[i].line == req.addr[43:6]) spin_rounds[i].getm++;
+    if (vif.l2_lsu_rsp.valid && vif.lsu_l2_rsp_ready && vif.l2_lsu_rsp.last &&
+        vif.l2_lsu_rsp.op == RSP_GRANT_M)
+      foreach (spin_rounds[i])
+        if (spin_rounds[i].spinning && !spin_rounds[i].stopped && spin_rounds[i].getm > 0 &&
+            l2.grant_line.exists(int'(vif.l2_lsu_rsp.id)) &&
+            l2.grant_line[int'(vif.l2_lsu_rsp.id)] == spin_rounds[i].line)
+          spin_rounds[i].grants++;
+
+    // Oldest uncommitted uop, once per instance
+    if (vif.core_lsu_commit.oldest_valid) begin
+      uop = core.find_live(int'(vif.core_lsu_commit.oldest_tag));
+      if (uop != null && !uop.wrong_path && spin_by_entry.exists(uop.index) &&
+          !spin_oldest_seq.exists(uop.seq))
+        spin_oldest_seq[uop.seq] = cycle;
+    end
+
+    // Completion
+    if (!done.valid) return;
+    uop = core.find_live(int'(done.rob_tag));
+    if (uop == null || uop.wrong_path || !spin_by_entry.exists(uop.index)) return;
+    r = spin_by_entry[uop.index];
+    k = spin_slot[uop.index];
+    r.done[k] = cycle;
+    r.oldest[k] = spin_oldest_seq.exists(uop.seq) ? spin_oldest_seq[uop.seq] : -1;
+    r.value[k] = done.data;
+    r.fault[k] = done.exc;
+    if (k == r.entries.size() - 1) r.last_done = cycle;
+  endfunction
+
+  // ==========================================================================
+  // Final state of the spun lines
+  // ==========================================================================
+
+  // Each line is invalidated so that the L2 model holds its last data, then
+  // every spun word is compared with the reference memory
+  task settle_spun_lines();
+    int waited = 0;
+    bit pending = 1;
+    spin_drive = 0;
+    foreach (spin_rounds[i]) l2.inject_snoop(spin_rounds[i].line, SNP_INV, 0);
+    while (pending && waited < SETTLE_LIMIT) begin
+      step();
+      waited++;
+      pending = 0;
+      foreach (spin_rounds[i]) if (l2.snoop_pending(spin_rounds[i].line)) pending = 1;
+    end
+    if (pending)
+      log.error("spin", $sformatf("final invalidations of the spun lines not answered after %0d cycles",
+                                  SETTLE_LIMIT));
+    // A round whose atomics did not all complete is reported once, below
+    foreach (spin_rounds[i]) begin
+      wd_tb_spin_round r = spin_rounds[i];
+      logic [63:0]     held = l2.memory.read_word({20'h0, r.paddr[43:3], 3'b000});
+      if (r.last_done < 0) continue;
+      if (l2.holds.exists(r.line) && l2.holds[r.line] != MESI_I)
+        log.error("spin", $sformatf("round %0d (%s): line %h still listed in %s after its invalidation",
+                                    r.number, r.name, r.line, l2.holds[r.line].name()));
+      if (held !== r.expected_memory)
+        log.error("spin", $sformatf("round %0d (%s): the L2 holds %h at %h, the reference model gives %h",
+                                    r.number, r.name, held, r.paddr, r.expected_memory));
+    end
+  endtask
+
+  // ==========================================================================
+  // Atomics under a downgrade spin
+  // ==========================================================================
+
+  // The second agent reads the line of each atomic by downgrades for as long
+  // as the atomic is in flight, so that a downgrade waits behind every grant
+  // of the line and is presented in the cycle after its acknowledgement
+  // (Interface Specification, sections 6.1 and 6.2). Every atomic must
+  // complete with the old value, SC must succeed because a downgrade leaves
+  // the reservation set, and the L2 must end with the reference value.
+  task test_amo_spin_progress();
+    string    ops[5] = '{"amoswap", "amoadd", "amoor", "amoxor", "lrsc"};
+    wd_tb_gen gen = new("amo_spin_progress");
+    int       worst = -1;
+    string    worst_round = "none";
+    int       completed = 0;
+    int       atomics = 0;
+    int       restarts = 0;
+    watchdog = 600000;
+    gen.setup();
+    seed_page(gen, SPIN_AREA);
+    seed_page(gen, OPERAND_AREA);
+    void'(gen.load_address(20, SPIN_AREA + 64'hfc0));
+    void'(gen.load(16, 20, 0));
+    void'(gen.load_address(20, OPERAND_AREA + 64'hfc0));
+    void'(gen.load(16, 20, 0));
+    pause(gen);
+    for (int held = 1; held >= 0; held--)
+      foreach (ops[i]) begin
+        spin_round(gen, ops[i], 2, held);
+        spin_round(gen, ops[i], 3, held);
+      end
+
+    start_block();
+    busy_system(0);
+    load_program(gen.trace);
+    core.issue_delay_pct = 0;
+    l2.write_pct = 0;
+    l2.grant_e_pct = 0;
+    ptw.ready_percent = 100;
+    spin_watch = 1;
+    spin_drive = 1;
+    run_spin(200000);
+    settle_spun_lines();
+    spin_watch = 0;
+
+    foreach (spin_rounds[i]) begin
+      wd_tb_spin_round r = spin_rounds[i];
+      string           what = $sformatf("round %0d (%s, line %s)", r.number, r.name,
+                                        r.held ? "held in S" : "not held");
+      if (!r.spinning) log.error("spin", $sformatf("%s: the atomic was never decoded", what));
+      if (r.getm > 1) restarts += r.getm - 1;
+      foreach (r.entries[k]) begin
+        string part = r.entries.size() > 1 ? (k == 0 ? " LR" : " SC") : "";
+        int    latency;
+        atomics++;
+        if (r.done[k] < 0) begin
+          log.error("spin", $sformatf("%s%s: never completed (%0d GetM, %0d grants, %0d downgrades sent)",
+                                      what, part, r.getm, r.grants, r.spins));
+          continue;
+        end
+        if (r.fault[k]) begin
+          log.error("spin", $sformatf("%s%s: completed with an exception", what, part));
+          continue;
+        end
+        if (r.value[k] !== r.expected_rd[k])
+          log.error("spin", $sformatf("%s%s: returned %h, the reference model gives %h", what, part,
+                                      r.value[k], r.expected_rd[k]));
+        if (r.oldest[k] < 0) begin
+          log.error("spin", $sformatf("%s%s: completed without being seen oldest", what, part));
+          continue;
+        end
+        completed++;
+        latency = int'(r.done[k] - r.oldest[k]);
+        if (latency > worst) begin
+          worst = latency;
+          worst_round = {what, part};
+        end
+        if (latency > SPIN_BOUND)
+          log.error("spin", $sformatf("%s%s: completed %0d cycles after it became oldest, bound %0d",
+                                      what, part, latency, SPIN_BOUND));
+        $display("measure: %s%s: oldest %0d, done %0d, %0d cycles; %0d GetM, %0d grants, %0d downgrades sent",
+                 what, part, r.oldest[k], r.done[k], latency, r.getm, r.grants, r.spins);
+      end
+    end
+    measure("amo_spin_worst", $sformatf("%0d cycles from oldest to completion (%s), %0d of %0d atomics, %0d GetM restarts",
+                                        worst, worst_round, completed, atomics, restarts));
+    expect_at_least("atomics completed within the bound", completed, atomics);
+    expect_at_least("uops committed", core.committed, gen.trace.insns.size());
+    finish_counters();
+  endtask
+
+endclass
