@@ -192,9 +192,8 @@ class wd_tb_amospin extends wd_tb_snoopgap;
     if (vif.l2_lsu_rsp.valid && vif.lsu_l2_rsp_ready && vif.l2_lsu_rsp.last &&
         vif.l2_lsu_rsp.op == RSP_GRANT_M)
       foreach (spin_rounds[i])
-        if (spin_rounds[i].spinning && !spin_rounds[i].stopped && spin_rounds[i].getm > 0 &&
-            l2.grant_line.exists(int'(vif.l2_lsu_rsp.id)) &&
-            l2.grant_line[int'(vif.l2_lsu_rsp.id)] == spin_rounds[i].line)
+        if (spin_rounds[i].spinning && l2.responses.size() > 0 &&
+            l2.responses[0].line[43:6] == spin_rounds[i].line)
           spin_rounds[i].grants++;
 
     // Oldest uncommitted uop, once per instance
@@ -269,7 +268,7 @@ class wd_tb_amospin extends wd_tb_snoopgap;
     string    worst_round = "none";
     int       completed = 0;
     int       atomics = 0;
-    int       restarts = 0;
+    int       requests = 0;
     watchdog = 600000;
     gen.setup();
     seed_page(gen, SPIN_AREA);
@@ -300,12 +299,15 @@ class wd_tb_amospin extends wd_tb_snoopgap;
 
     foreach (spin_rounds[i]) begin
       wd_tb_spin_round r = spin_rounds[i];
-      string           what = $sformatf("round %0d (%s, line %s)", r.number, r.name,
-                                        r.held ? "held in S" : "not held");
+      string           state = "not held";
+      string           what;
+      if (r.held) state = "held in S";
+      what = $sformatf("round %0d (%s, line %s)", r.number, r.name, state);
       if (!r.spinning) log.error("spin", $sformatf("%s: the atomic was never decoded", what));
-      if (r.getm > 1) restarts += r.getm - 1;
+      requests += r.getm;
       foreach (r.entries[k]) begin
-        string part = r.entries.size() > 1 ? (k == 0 ? " LR" : " SC") : "";
+        string part = "";
+        if (r.entries.size() > 1) part = k == 0 ? " LR" : " SC";
         int    latency;
         atomics++;
         if (r.done[k] < 0) begin
@@ -337,8 +339,8 @@ class wd_tb_amospin extends wd_tb_snoopgap;
                  what, part, r.oldest[k], r.done[k], latency, r.getm, r.grants, r.spins);
       end
     end
-    measure("amo_spin_worst", $sformatf("%0d cycles from oldest to completion (%s), %0d of %0d atomics, %0d GetM restarts",
-                                        worst, worst_round, completed, atomics, restarts));
+    measure("amo_spin_worst", $sformatf("%0d cycles from oldest to completion (%s), %0d of %0d atomics completed, %0d GetM",
+                                        worst, worst_round, completed, atomics, requests));
     expect_at_least("atomics completed within the bound", completed, atomics);
     expect_at_least("uops committed", core.committed, gen.trace.insns.size());
     finish_counters();
