@@ -307,8 +307,8 @@ class wd_tb_amospin extends wd_tb_snoopgap;
       requests += r.getm;
       foreach (r.entries[k]) begin
         string part = "";
-        if (r.entries.size() > 1) part = k == 0 ? " LR" : " SC";
         int    latency;
+        if (r.entries.size() > 1) part = k == 0 ? " LR" : " SC";
         atomics++;
         if (r.done[k] < 0) begin
           log.error("spin", $sformatf("%s%s: never completed (%0d GetM, %0d grants, %0d downgrades sent)",
