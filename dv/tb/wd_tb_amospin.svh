@@ -25,23 +25,27 @@ class wd_tb_spin_round;
   int          spins;
   int          getm;
   int          grants;
+  longint      last_ack = -1;
+  bit          holding;
+  int          worst_hold = -1;
 
   // Per atomic: oldest, completion and returned value
   longint      oldest[$];
   longint      done[$];
   logic [63:0] value[$];
   bit          fault[$];
+  int          acks[$];
 
 endclass
 
-class wd_tb_amospin extends wd_tb_snoopgap;
+class wd_tb_amospin extends wd_tb_spec;
 
   localparam logic [63:0] SPIN_AREA    = wd_tb_ptw::RAM_VA + 64'h0009_8000;
   localparam logic [63:0] OPERAND_AREA = SPIN_AREA + 64'h2000;
 
   // Spin shape and limits
   localparam int SPIN_TAIL    = 40;
-  localparam int SPIN_BOUND   = 1000;
+  localparam int HOLD_BOUND   = 31;
   localparam int SETTLE_LIMIT = 500;
 
   bit                spin_watch;
@@ -106,6 +110,7 @@ class wd_tb_amospin extends wd_tb_snoopgap;
       r.done.push_back(-1);
       r.value.push_back('0);
       r.fault.push_back(0);
+      r.acks.push_back(0);
       spin_by_entry[r.entries[k]] = r;
       spin_slot[r.entries[k]] = k;
     end
@@ -196,6 +201,29 @@ class wd_tb_amospin extends wd_tb_snoopgap;
             l2.responses[0].line[43:6] == spin_rounds[i].line)
           spin_rounds[i].grants++;
 
+    // Grant acknowledgement of a spun line opens its hold
+    if (vif.lsu_l2_ack.valid && vif.l2_lsu_ack_ready && l2.grant_line.exists(int'(vif.lsu_l2_ack.id)))
+      foreach (spin_rounds[i]) begin
+        r = spin_rounds[i];
+        if (!r.spinning || r.last_done >= 0 || l2.grant_line[int'(vif.lsu_l2_ack.id)] != r.line)
+          continue;
+        r.last_ack = cycle;
+        r.holding = 1;
+        foreach (r.entries[j])
+          if (r.done[j] < 0) begin
+            r.acks[j]++;
+            break;
+          end
+      end
+
+    // No snoop of the line is accepted while it is held
+    if (vif.l2_lsu_snp.valid && vif.lsu_l2_snp_ready)
+      foreach (spin_rounds[i])
+        if (spin_rounds[i].holding && spin_rounds[i].line == vif.l2_lsu_snp.line)
+          log.error("spin", $sformatf("round %0d (%s): snoop of line %h accepted in %0d, after the grant acknowledgement in %0d and before the atomic completed",
+                                      spin_rounds[i].number, spin_rounds[i].name, spin_rounds[i].line,
+                                      cycle, spin_rounds[i].last_ack));
+
     // Oldest uncommitted uop, once per instance
     if (vif.core_lsu_commit.oldest_valid) begin
       uop = core.find_live(int'(vif.core_lsu_commit.oldest_tag));
@@ -214,6 +242,14 @@ class wd_tb_amospin extends wd_tb_snoopgap;
     r.oldest[k] = spin_oldest_seq.exists(uop.seq) ? spin_oldest_seq[uop.seq] : -1;
     r.value[k] = done.data;
     r.fault[k] = done.exc;
+    if (r.holding) begin
+      int hold = int'(cycle - r.last_ack);
+      if (hold > r.worst_hold) r.worst_hold = hold;
+      if (hold > HOLD_BOUND)
+        log.error("spin", $sformatf("round %0d (%s): completed %0d cycles after the grant acknowledgement in %0d, bound %0d",
+                                    r.number, r.name, hold, r.last_ack, HOLD_BOUND));
+      r.holding = 0;
+    end
     if (k == r.entries.size() - 1) r.last_done = cycle;
   endfunction
 
@@ -258,9 +294,11 @@ class wd_tb_amospin extends wd_tb_snoopgap;
   // The second agent reads the line of each atomic by downgrades for as long
   // as the atomic is in flight, so that a downgrade waits behind every grant
   // of the line and is presented in the cycle after its acknowledgement
-  // (Interface Specification, sections 6.1 and 6.2). Every atomic must
-  // complete with the old value, SC must succeed because a downgrade leaves
-  // the reservation set, and the L2 must end with the reference value.
+  // (Interface Specification, sections 6.1, 6.2 and 7). Every atomic must
+  // complete on the first grant of its line, within HOLD_BOUND cycles of the
+  // acknowledgement and with no snoop of the line accepted in between. It
+  // returns the old value, SC succeeds because a downgrade leaves the
+  // reservation set, and the L2 ends with the reference value.
   task test_amo_spin_progress();
     string    ops[5] = '{"amoswap", "amoadd", "amoor", "amoxor", "lrsc"};
     wd_tb_gen gen = new("amo_spin_progress");
@@ -269,6 +307,7 @@ class wd_tb_amospin extends wd_tb_snoopgap;
     int       completed = 0;
     int       atomics = 0;
     int       requests = 0;
+    int       worst_hold = -1;
     watchdog = 600000;
     gen.setup();
     seed_page(gen, SPIN_AREA);
@@ -332,16 +371,17 @@ class wd_tb_amospin extends wd_tb_snoopgap;
           worst = latency;
           worst_round = {what, part};
         end
-        if (latency > SPIN_BOUND)
-          log.error("spin", $sformatf("%s%s: completed %0d cycles after it became oldest, bound %0d",
-                                      what, part, latency, SPIN_BOUND));
+        if (r.acks[k] > 1)
+          log.error("spin", $sformatf("%s%s: %0d grants of its line acknowledged before it completed, not the first",
+                                      what, part, r.acks[k]));
+        if (r.worst_hold > worst_hold) worst_hold = r.worst_hold;
         $display("measure: %s%s: oldest %0d, done %0d, %0d cycles; %0d GetM, %0d grants, %0d downgrades sent",
                  what, part, r.oldest[k], r.done[k], latency, r.getm, r.grants, r.spins);
       end
     end
-    measure("amo_spin_worst", $sformatf("%0d cycles from oldest to completion (%s), %0d of %0d atomics completed, %0d GetM",
-                                        worst, worst_round, completed, atomics, requests));
-    expect_at_least("atomics completed within the bound", completed, atomics);
+    measure("amo_spin_worst", $sformatf("%0d cycles from oldest to completion (%s), %0d from grant acknowledgement, %0d of %0d atomics completed, %0d GetM",
+                                        worst, worst_round, worst_hold, completed, atomics, requests));
+    expect_at_least("atomics completed", completed, atomics);
     expect_at_least("uops committed", core.committed, gen.trace.insns.size());
     finish_counters();
   endtask
