@@ -26,6 +26,7 @@ class wd_tb_spin_round;
   int          getm;
   int          grants;
   longint      last_ack = -1;
+  wd_l2_rsp_op_e grant_op[int];
   bit          holding;
   int          worst_hold = -1;
 
@@ -195,11 +196,13 @@ class wd_tb_amospin extends wd_tb_spec;
       foreach (spin_rounds[i])
         if (spin_rounds[i].spinning && spin_rounds[i].line == req.addr[43:6]) spin_rounds[i].getm++;
     if (vif.l2_lsu_rsp.valid && vif.lsu_l2_rsp_ready && vif.l2_lsu_rsp.last &&
-        vif.l2_lsu_rsp.op == RSP_GRANT_M)
+        vif.l2_lsu_rsp.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M})
       foreach (spin_rounds[i])
         if (spin_rounds[i].spinning && l2.responses.size() > 0 &&
-            l2.responses[0].line[43:6] == spin_rounds[i].line)
-          spin_rounds[i].grants++;
+            l2.responses[0].line[43:6] == spin_rounds[i].line) begin
+          spin_rounds[i].grant_op[int'(vif.l2_lsu_rsp.id)] = vif.l2_lsu_rsp.op;
+          if (vif.l2_lsu_rsp.op == RSP_GRANT_M) spin_rounds[i].grants++;
+        end
 
     // Grant acknowledgement of a spun line opens its hold
     if (vif.lsu_l2_ack.valid && vif.l2_lsu_ack_ready && l2.grant_line.exists(int'(vif.lsu_l2_ack.id)))
@@ -207,10 +210,14 @@ class wd_tb_amospin extends wd_tb_spec;
         r = spin_rounds[i];
         if (!r.spinning || r.last_done >= 0 || l2.grant_line[int'(vif.lsu_l2_ack.id)] != r.line)
           continue;
-        r.last_ack = cycle;
-        r.holding = 1;
+        // A line installed in S is held only for an LR, which has no write intent
         foreach (r.entries[j])
           if (r.done[j] < 0) begin
+            bit shared = r.grant_op.exists(int'(vif.lsu_l2_ack.id)) &&
+                         r.grant_op[int'(vif.lsu_l2_ack.id)] == RSP_GRANT_S;
+            if (shared && !(r.entries.size() > 1 && j == 0)) break;
+            r.last_ack = cycle;
+            r.holding = 1;
             r.acks[j]++;
             break;
           end
