@@ -34,5 +34,6 @@ package wd_tb_pkg;
 `include "wd_tb_snoopgap.svh"
 `include "wd_tb_spec.svh"
 `include "wd_tb_review2.svh"
+`include "wd_tb_amospin.svh"
 
 endpackage
