@@ -156,12 +156,10 @@ The findings and their fixes are listed below.
      - data corruption
      - AMO, LR and SC start only when every older store has left the store
        queue and the commit buffer
-     - top-level test ``amo_after_store``, covered only in part.
-       ``amo_after_store`` checks an amoadd on the address of an older
-       buffered store, but no test builds the first form (an
-       ``amoswap.w.rl`` releasing a lock while an older store to another
-       address waits in the commit buffer), and the core model has no aq or
-       rl ordering to check it by.
+     - top-level tests ``amo_release_order`` for the first form (an
+       ``amoswap.w.rl`` freeing a lock while an older store to another line
+       waits for a late GetM, checked at the L2 port by a spinning second
+       agent) and ``amo_after_store`` for the second.
    * - S3
      - An interrupt flushes an AMO or a device load after it has changed
        memory, so it runs twice.
@@ -306,10 +304,12 @@ The changes, the cases worked and the outcome are listed below.
        and the document gives the one-cycle report for the E3 case only.
      - none
      - none needed. Extra walks and line moves cost performance only.
-     - ``kill_lq_dropped_miss`` (recoveries 0 to 4 cycles after issue) and
-       ``recovery_positions``, covered only in part. No test puts an L2
-       error or a snoop on the MSHR of a squashed load, or a forwarding answer
-       with ``wait_data`` to one.
+     - ``kill_lq_dropped_miss`` (recoveries 0 to 4 cycles after issue),
+       ``recovery_positions``, ``review_squash_l2_error``,
+       ``review_squash_snoop`` and ``review_squash_wait_data``. The snoop
+       test invalidates the line while the squashed load's GetS waits at the
+       port, because the L2 model never snoops between accepting a GetS and
+       granting it, so that window is not covered.
    * - C5
      - Proposed: the start request is gated by the full flush alone, and the
        ordering unit takes store resolutions and claims without the kill of
