@@ -51,7 +51,9 @@ scheme follows *Early Load Address Resolution Via Register Tracking*
 - 48-entry DTLB (Sv39, Sv48, four page sizes, ASIDs), page-walk port,
   sfence.vma.
 - 16 MSHRs with merging, migration, snoop pipeline and writeback buffer on
-  five L2 channels. A migrated line stays until its first waiter completes or
+  five L2 channels. Fills, lookups, wakes, grant acknowledgements and
+  writeback drains rotate over their requesters with stated wait bounds, and
+  an atomic holds snoops of its freshly installed line until it completes. A migrated line stays until its first waiter completes or
   is gone, and GetM carries the S hint on an upgrade.
 
 The ports, timing and registers are specified in the Interface
@@ -126,11 +128,11 @@ the miss-handling unit. The Verification document describes every run.
 | the same mix offered for 2,000 cycles               | no refusal                   | 0 refusals                                                                                | `make test` (`sustained_throughput`)      |
 | worst snoop answer                                  | at most 8 cycles             | 6 cycles over 1,048 snoops                                                                | `make test` (`snoop_burst`)               |
 | worst migration round on one line                   | at most 400 cycles (test)    | 170 cycles                                                                                | `make test` (`migration_progress`)        |
-| random seeds 1 to 200                               | every seed, every build      | 111 and unit testbench all pass on older RTL, 000 one hang, 101 in part, 5 builds not run | `make regress`                            |
-| block clock, before placement                       | 2.5 ns                       | WC setup -56.1 ps (15 endpoints), hold met                                                | `make synth`                              |
+| random seeds 1 to 200                               | every seed, every build      | since the rotating fill pick, `snoop_stress` and `random_stream` seeds 1 to 125 pass on 111; release scope not run | `make regress`                            |
+| block clock, before placement                       | 2.5 ns                       | WC setup -56.1 ps (15 endpoints), hold met, on the RTL before the last two path changes | `make synth`                              |
 | every unit alone, before placement                  | 2.5 ns                       | met, worst WC setup +174.1 ps (`wd_mhu`)                                                  | `make synth`, then `syn/run.sh unit`      |
-| layout, unit by unit                                | routed, 0 DRC, no neg. slack | met by `wd_rvt` (reduced), `wd_regs` on older constraints, 7 not finished or not run      | `make pnr`                                |
-| gate-level reset check from X                       | every unit                   | 9 of 9 units pass, `wd_lq` on an earlier netlist                                          | `make synth`, then `syn/run.sh gate`      |
+| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced) and `wd_regs` meet every target (`wd_regs` WC setup +835.2 ps, hold +46.2 ps, BC +1302.1 ps and +29.6 ps, 0 DRC); 7 not finished or not run | `make pnr`                                |
+| gate-level reset check from X                       | every unit                   | 9 of 9 units on earlier netlists, and the routed `wd_regs` netlist; `wd_lq` not on the current RTL | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 6 of 9 units pass, `wd_sq`, `wd_rvt` and `wd_lq` not run                                  | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except the stack cache's lines at 99.0 %                                           | `make coverage`                           |
 | cover points hit                                    | every point                  | 93 of 93                                                                                  | `make coverage`                           |
@@ -144,36 +146,36 @@ Tests listed in `dv/tests/known_failures.txt` fail and are reported by
 `make test` without failing it. Each line below gives an issue and its
 reason.
 
-- `snoop_stress+12@000` hangs on build 000 and is a listed known failure, because a fill port served the lowest waiting MSHR, so a grant could wait without bound (the round-robin pick now in the RTL is meant to end this, and the seed stays listed until it passes in `make test`).
-- `recovery_positions` on build 100 reached one recovery position twice against the three it requires in a probe with the round-robin fill pick, which is now in the RTL, so that test must be rerun on build 100.
-- The block fails 2.5 ns before placement by 56.1 ps at the slow corner, because the result valid bits still drop in the recovery cycle and the snoop invalidation still reaches the load queue's far search in one cycle.
-- Only the tracker's reduced layout has finished, because a layout of about 25,000 cells takes about 3 hours and 8 GB on the shared machine (the load and store queues did not finish, and five units have not run).
+- `amo_spin_progress` fails on the builds listed in `dv/tests/known_failures.txt`, because on a line not held an atomic sometimes lets a snoop of its line be accepted between its M grant's acknowledgement and its completion, against the atomic snoop hold of the Interface Specification (section 7), and then completes on a second grant (cause not yet found).
+- An LR and SC loop has no progress bound against a second agent that invalidates the reserved line between the LR and the SC each time, because the atomic snoop hold covers only the SC's own grant (found by reasoning, not run).
+- An eviction can still take an atomic's line during its snoop hold (eight fills to one set within 32 cycles), because the hold blocks snoops only (found by reasoning, not run).
+- Evictions wait behind snoop answers on the snoop-response channel, so no bound is given for an eviction while the L2 keeps both snoop slots busy.
+- The block has not been synthesized since the result kill moved to per-checkpoint-row flops and the load queue registered its invalidation compare, so the block figure (-56.1 ps) is from the RTL before both changes, and `make synth` was not run on the machine shared with layouts and test builds (one unit alone took 70 minutes there).
+- Only the tracker (reduced) and `wd_regs` have finished layouts, because a layout of about 25,000 cells takes about 3 hours and 8 GB on the shared machine, and the stack cache's first run at 30 % utilization stopped in clock-tree synthesis (DPL-0036, one clock buffer not legalized), with six units not yet run.
 - The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
-- The load queue's layout runs use its smallest size (8 entries), which at 50,195 cells is still above the 40,000 cells of one layout.
+- The load queue's layout size (8 entries) is still above the 40,000 cells of one layout, at 50,195 cells.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
-- `wd_regs` was laid out before the constraints gained their minimum delays and has not been laid out again.
-- The gate-level reset check has not run on the latest load-queue netlist, the joined block netlist or reduced sizes other than the two caches, because the synthesis was not ready and Icarus passed 14 GB on the block.
+- The gate-level reset check has not run on a load-queue netlist of the current RTL, on the joined block netlist (Icarus passed 14 GB) or on reduced sizes other than the two caches, because none was synthesized in this tree.
+- The gate-level reset check still treats `lq_mhu_miss_idx` as a control output, because `syn/wd_gate_bench.py` classifies outputs by their struct type, not by the port tables that call it payload qualified by the caches' miss valids.
 - The top-level test on a netlist has not run for `wd_sq`, `wd_rvt` and `wd_lq`, because the `wd_sq` build needs about 8 GB, and the `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` passes are on netlists of older RTL.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
-- `make regress` has not run on builds 110, 100, 011, 010 and 001 and stopped after seed 43 of `snoop_stress` on 101, because a build takes about 10,500 CPU s.
-- `make coverage` runs 62 of the 79 top-level tests, because its lists leave out the recovery, atomic, `killmeet`, rule and review tests.
+- `make regress` has not run at the release scope (seeds 1 to 200 on builds 111 and 000 and the tracker unit testbench, 1 to 50 on the other six), and since the rotating fill pick only `snoop_stress` and `random_stream` seeds 1 to 125 on build 111 ran (all pass, on the RTL with the fill change alone).
+- `make coverage` collects 62 of the 96 top-level tests, because its lists leave out the recovery, atomic, `killmeet`, rule, review, invalidation-sweep, specification and spin tests.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded machine, because `programs` ran past it once at a load average above 20.
-- `make ci` took 3,522 s of wall time against the half hour it aims at, because it shared the 8 cores with layouts, a synthesis and other builds.
 - `make model` ran its largest configuration in 281 s of its 300 s limit on a loaded machine, so it may time out under load.
 - Tracker soundness (depth 7, and 8 with two uops a group) and the disambiguator proof (depth 8) are bounded, because k-induction fails without invariants that are not written or did not finish.
-- Review rows S2 (first form) and C4 are covered only in part, because no test builds them yet (Design Review, sections 2 and 3).
+- The Interface Specification names the `aq` and `rl` bits but gives them no rule of their own, because the ordered start (section 6.1) already orders every AMO after all older stores, and no test checks `aq`.
+- The flush keep of a load that completes and commits in one cycle is untested, because the load-queue checker's `commit_only_returned` never lets the core model commit a load in its result cycle, which section 3.5 of the Interface Specification allows.
+- `review_squash_snoop` invalidates the line while the squashed load's GetS waits at the port, because the L2 model never snoops between accepting a GetS and granting it.
+- Where two second-agent values are legal, the reference model judges each doubleword of a load alone, so a load across two doublewords could mix them unnoticed.
 - A claimed load waiting in the early-issue queue counts as performed from its claim, so an invalidation before its read can replay it needlessly (no loop seen).
 - A load squashed in a cycle still makes that cycle's cache, DTLB and forwarding requests, which costs extra walks and line moves but no wrong result.
-- The core model counts an older LR as a store for the claim rules while the block claims a load past it, because section 5.2 of the Interface Specification names stores only, so the tests avoid the case.
-- The Interface Specification does not yet settle the ten points listed in the Verification document (section 2.5), and no test checks that a line-crossing non-cacheable load raises a load access fault.
-- No test raises a flush in the cycle of a start grant, because section 3.6 of the Interface Specification does not say whether that cycle counts.
-- Claim condition 9 of the Interface Specification (section 5.2) is read as a state of the D+4 cycle, which the RTL and `fed_overflow_rule` share but the section does not state.
+- Without the disambiguator an LR in flight blocks claims as a store does (Interface Specification, section 5.2), which costs claims only.
 - The `killmeet` tests do not check the first cycle a store resolution's replay is shown, because the Interface Specification gives no cycle for that event.
-- `counter_clear_event` checks `DROP_FAULT` and `DROP_NONCACHE` only as sums with `DROP_UTLB_MISS`, because the Interface Specification does not say what the micro-TLB keeps for those loads.
 - `review_ninth_cross` dates the second part's E4 from the load port's ready, so its count of reached cases rests on that reading.
 - `atomic_l2_error` reaches an L2 error on an SC only after a forced snoop downgrade, because an LR fetches its line with GetM.
-- `sustained_throughput` peaks at 23 of 28 store-queue entries, so the disambiguator overflow rule is reached only by `fed_overflow_rule`.
+- `sustained_throughput` peaks at 23 of 28 store-queue entries, so the disambiguator overflow rule is reached only by `fed_overflow_rule` and `spec_overflow_cycle`.
 - The core model dates a snoop invalidation from the first replay of a load of its line, so a store-load replay that it cannot attribute could date one too early.
 - The tracker unit testbench prints no verdict line for a run stopped by an assertion, so such a seed cannot be listed in the suite.
 - The L2 model's second agent writes only doublewords the programs never store and reads only into dead registers, so that the traces stay valid.
