@@ -1770,15 +1770,25 @@ Unit         Build parameters                  Cells      Result
 ``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8        30,516     not run
              FED_DEPTH 8``
 ``wd_dtlb``  ``ENTRIES 24``                    29,996     not run
-``wd_sc``    ``SETS 8``                        27,429     not run
+``wd_sc``    ``SETS 8``                        27,429     stopped in clock-tree synthesis after 65 minutes,
+                                                          at 30 % utilization and 0.45 placement density:
+                                                          detailed placement could not legalize one clock
+                                                          leaf buffer (DPL-0036).
 ``wd_dc``    ``WAYS 4``                        27,842     not run
-``wd_regs``  full size                         10,308     routed before the constraints gained their minimum
-                                                          delays: setup +887 ps (WC) and +1,340 ps (BC),
-                                                          hold met, 0 DRC violations. Not laid out since.
+``wd_regs``  full size                         10,308     meets every layout target with the minimum
+                                                          delays: 11,419 cells placed, 1,462.3 um2, 32.0 %
+                                                          utilization, 0 open nets, 0 DRC violations, WC
+                                                          setup +835.2 ps, WC hold +46.2 ps, BC setup
+                                                          +1,302.1 ps, BC hold +29.6 ps. 1 h 53 min on 3
+                                                          threads on a machine at a load of 10 to 20,
+                                                          1 h 20 min of it in detailed routing. Its routed
+                                                          netlist passes the reset check from X.
 ===========  ================================  =========  ====================================================
 
 A layout of about 25,000 cells takes about 3 hours and 8 GB on the shared
-machine, most of it in detailed routing.
+machine, most of it in detailed routing. The runs of ``wd_regs`` and
+``wd_sc`` above used 30 % core utilization and 0.45 placement density, a
+trial to cut detailed-routing passes. The earlier rows used 40 % and 0.55.
 
 Sizes below the defaults are built only for layout. They pass lint and
 synthesis, but ``make test`` runs none of them, because the testbench and the
