@@ -623,6 +623,14 @@ T2. Section 4.3 of the Interface Specification rules that out. After the fix
 all 200 seeds pass in both tracking builds, run with the binaries and pass
 rule of ``make regress``.
 
+After the fill ports of the miss-handling unit moved to a rotating pick,
+``snoop_stress`` and ``random_stream`` ran seeds 1 to 125 on the full build,
+on the RTL with that change alone, and all 250 runs passed. Seeds 126 to 200
+and build 000 were not run. ``snoop_stress+12@000``, the seed that hung,
+passes in ``make test``. The release scope (seeds 1 to 200 on builds 111 and
+000 and on the tracker unit testbench, 1 to 50 on the other six builds) has
+not been run.
+
 2.4 Measured targets
 --------------------
 
@@ -1281,6 +1289,17 @@ Row M25 widens a tag select past the physical address. slang rejects it
 does not build. The test build, which does not stop on warnings, would accept
 it, and the value cut back to the tag width is the unmodified one.
 
+The clean-clone run of ``.ci/run`` on the current RTL killed 29 of the 30
+live rows with none waived. Row M26 could not run, because its test
+``kill_walk_across_sfence`` failed on the unmodified RTL on the builds with
+full tracking: the core model had stopped leaving open the first hold-off
+cycle in its count of ``DROP_HOLDOFF``, and the block counts a load decided
+in the decode cycle of the OP_TLBSYS uop there. The model leaves that cycle
+open again. Row M22 is killed by ``kill_sc_fill_snoops`` (assertion
+``a_exclusive_fill``), and ``random_quiet`` was added to its row, since it
+also kills the row under the rotating fill pick. The rows ran in 287 s and
+709 CPU s.
+
 5.3 Build cost
 --------------
 
@@ -1349,7 +1368,13 @@ elaboration runs at most three at once. Test builds run ``nproc / 2`` at a
 time with two compile jobs each, and every build goes through a compiler
 cache (ccache). The proofs and the mutants run side by side at the end.
 
-A complete ``.ci/run`` on a clean clone took 2,647 s on the 8-core machine
+The last complete ``.ci/run`` on a clean clone, with the suite at 96 tests a
+build, took 2,351 s on the 8-core machine, with little else running: lint
+19 s (133 CPU s), elab 689 s (2,075 CPU s), test 1,264 s (6,822 CPU s),
+coverage 36 s (36 CPU s), formal 48 s (121 CPU s) and mutants 287 s
+(709 CPU s), about 9,900 CPU s in all.
+
+An earlier complete ``.ci/run`` on a clean clone took 2,647 s on the 8-core machine
 while a full ``make mutants`` ran beside it. ``make ci`` prints each stage's
 wall and CPU time: lint 25 s (129 CPU s), elab 965 s (3,605 CPU s), test
 1,325 s (5,999 CPU s), coverage 23 s, formal 49 s and mutants 259 s

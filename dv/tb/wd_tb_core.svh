@@ -1652,11 +1652,12 @@ class wd_tb_core;
       int     bytes = 1 << uop.insn.size;
       int     sure_drop = pred.res_certain && !uop.squashed ? 0 : 1;
       // The hold-off is judged at D+4, the current cycle. It starts in the
-      // cycle after the decode of the OP_TLBSYS uop, and the two cycles from
-      // its end are left open, since the flush that follows may squash the
-      // load in its D+4 cycle.
+      // cycle after the decode of the OP_TLBSYS uop, but the block counts a
+      // load decided in the decode cycle itself as a hold-off drop, so that
+      // cycle is left open here. The two cycles from its end are left open,
+      // since the flush that follows may squash the load in its D+4 cycle.
       if (holdoff_seq >= 0 && cycle > holdoff_start) model_holdoff[sure_drop]++;
-      else if (cycle >= holdoff_end && cycle <= holdoff_end + 1) begin
+      else if (cycle == holdoff_start || cycle >= holdoff_end && cycle <= holdoff_end + 1) begin
         model_holdoff[1]++;
         if (pred.vaddr[63:6] != (pred.vaddr + 64'(bytes - 1)) >> 6) model_cross[1]++;
       end else if (pred.vaddr[63:6] != (pred.vaddr + 64'(bytes - 1)) >> 6) model_cross[sure_drop]++;

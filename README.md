@@ -114,8 +114,10 @@ simulator.
 The figures below were measured in this tree by the make target named, on
 the full build unless a row says otherwise, and `make test` prints each of
 its figures as a `MEASURE` line. The figures of the CI targets come from the
-last clean-clone run of `.ci/run`, made before the round-robin fill pick of
-the miss-handling unit. The Verification document describes every run.
+last clean-clone run of `.ci/run`, whose RTL is the current one. In that run
+`kill_walk_across_sfence` failed on builds 111, 110, 101 and 100, because the
+core model no longer left open the first hold-off cycle in its count of
+`DROP_HOLDOFF`; that cycle is left open again since. The Verification document describes every run.
 
 | Figure                                              | Target                       | Measured                                                                                  | Make target                               |
 |-----------------------------------------------------|------------------------------|-------------------------------------------------------------------------------------------|-------------------------------------------|
@@ -126,8 +128,8 @@ the miss-handling unit. The Verification document describes every run.
 | data-cache hit latency from issue                   | 4 cycles                     | 4 cycles                                                                                  | `make test` (`dcache_hit_latency`)        |
 | 2 back-end loads, 1 store, 2 early loads, in bursts | no stall                     | 0 ready-low and 0 decode-stall cycles in 120 burst cycles                                 | `make test` (`throughput`)                |
 | the same mix offered for 2,000 cycles               | no refusal                   | 0 refusals                                                                                | `make test` (`sustained_throughput`)      |
-| worst snoop answer                                  | at most 8 cycles             | 6 cycles over 1,048 snoops                                                                | `make test` (`snoop_burst`)               |
-| worst migration round on one line                   | at most 400 cycles (test)    | 170 cycles                                                                                | `make test` (`migration_progress`)        |
+| worst snoop answer                                  | at most 8 cycles             | 6 cycles over 1,076 snoops | `make test` (`snoop_burst`)               |
+| worst migration round on one line                   | at most 400 cycles (test)    | 157 cycles | `make test` (`migration_progress`)        |
 | random seeds 1 to 200                               | every seed, every build      | since the rotating fill pick, `snoop_stress` and `random_stream` seeds 1 to 125 pass on 111; release scope not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup -56.1 ps (15 endpoints), hold met, on the RTL before the last two path changes | `make synth`                              |
 | every unit alone, before placement                  | 2.5 ns                       | met, worst WC setup +174.1 ps (`wd_mhu`)                                                  | `make synth`, then `syn/run.sh unit`      |
@@ -135,10 +137,10 @@ the miss-handling unit. The Verification document describes every run.
 | gate-level reset check from X                       | every unit                   | 9 of 9 units on earlier netlists, and the routed `wd_regs` netlist; `wd_lq` not on the current RTL | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 6 of 9 units pass, `wd_sq`, `wd_rvt` and `wd_lq` not run                                  | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except the stack cache's lines at 99.0 %                                           | `make coverage`                           |
-| cover points hit                                    | every point                  | 93 of 93                                                                                  | `make coverage`                           |
-| mutants killed                                      | 30, at most 2 waived         | 30 of 30, none waived                                                                     | `make mutants`                            |
+| cover points hit                                    | every point                  | 96 of 96 | `make coverage`                           |
+| mutants killed                                      | 30, at most 2 waived         | 29 of 30 live rows, none waived; M26 could not run, its test failing on the unmodified RTL (fixed since) | `make mutants`                            |
 | protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 1,681,235 states                                                     | `make model`                              |
-| CI run time                                         | about 30 minutes             | 3,522 s wall, about 9,770 CPU s on 8 shared cores                                         | `make ci`                                 |
+| CI run time                                         | about 30 minutes             | 2,351 s wall, about 9,900 CPU s on 8 cores | `make ci`                                 |
 
 ## 5. Known issues
 
@@ -163,6 +165,8 @@ reason.
 - `make regress` has not run at the release scope (seeds 1 to 200 on builds 111 and 000 and the tracker unit testbench, 1 to 50 on the other six), and since the rotating fill pick only `snoop_stress` and `random_stream` seeds 1 to 125 on build 111 ran (all pass, on the RTL with the fill change alone).
 - `make coverage` collects 62 of the 96 top-level tests, because its lists leave out the recovery, atomic, `killmeet`, rule, review, invalidation-sweep, specification and spin tests.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded machine, because `programs` ran past it once at a load average above 20.
+- `make ci` took 2,351 s of wall time on 8 cores against the half hour it aims at, because the suite grew to 96 tests on each of the eight builds.
+- The block counts a load decided in the decode cycle of an sfence.vma or satp write as a `DROP_HOLDOFF` drop, though the hold-off starts in the next cycle (Interface Specification, section 3.7), so the counter check of `kill_walk_across_sfence` leaves that cycle open.
 - `make model` ran its largest configuration in 281 s of its 300 s limit on a loaded machine, so it may time out under load.
 - Tracker soundness (depth 7, and 8 with two uops a group) and the disambiguator proof (depth 8) are bounded, because k-induction fails without invariants that are not written or did not finish.
 - The Interface Specification names the `aq` and `rl` bits but gives them no rule of their own, because the ordered start (section 6.1) already orders every AMO after all older stores, and no test checks `aq`.
