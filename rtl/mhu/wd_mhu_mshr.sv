@@ -769,20 +769,45 @@ module wd_mhu_mshr
   logic [ATOMIC_HOLD_W-1:0] hold_count_q;
   line_addr_t               hold_line_q;
 
-  always_comb begin
-    hold_start      = 1'b0;
-    hold_start_line = '0;
-    if (dc_mhu_fill_done.valid && (entry_q[dc_mhu_fill_done.mshr].waiter == WAITER_ATOMIC)
-        && (entry_d[dc_mhu_fill_done.mshr].phase == MS_HOLD)) begin
-      hold_start      = 1'b1;
-      hold_start_line = entry_q[dc_mhu_fill_done.mshr].line;
-    end else if (sc_mhu_fill_done.valid
-                 && (entry_q[sc_mhu_fill_done.mshr].waiter == WAITER_ATOMIC)
-                 && (entry_d[sc_mhu_fill_done.mshr].phase == MS_HOLD)) begin
-      hold_start      = 1'b1;
-      hold_start_line = entry_q[sc_mhu_fill_done.mshr].line;
+  // MSHR the atomic waits on
+  logic                     atomic_miss;
+  logic                     atomic_wait;
+  mshr_idx_t                atomic_wait_idx;
+  logic                     atomic_wait_q;
+  mshr_idx_t                atomic_wait_idx_q;
+
+  // The atomic is tracked apart from the first waiter, because a younger
+  // load of the line can miss first and the atomic then merges into its
+  // MSHR. A miss accepted in the cycle of the install counts as well.
+  assign atomic_miss     = cache_mshr_miss[DC_ST_MISS_PORT].valid && !dc_mshr_st_from_cb
+                        && mshr_cache_miss_rsp[DC_ST_MISS_PORT].accepted;
+  assign atomic_wait     = atomic_miss || atomic_wait_q;
+  assign atomic_wait_idx = atomic_miss ? mshr_cache_miss_rsp[DC_ST_MISS_PORT].mshr
+                                       : atomic_wait_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atomic_wait_q     <= 1'b0;
+      atomic_wait_idx_q <= '0;
+    end else begin
+      atomic_wait_q     <= atomic_wait && !sq_mshr_atomic_done
+                        && (entry_d[atomic_wait_idx].phase inside {MS_LOOKUP, MS_PROBE,
+                                                                   MS_REQUEST, MS_WAIT, MS_BEAT,
+                                                                   MS_FILL, MS_FILLING});
+      atomic_wait_idx_q <= atomic_wait_idx;
     end
   end
+
+  // Held only when installed in the data cache, where the atomic runs, and
+  // in M or E. An install in S asks again for M, or leaves the atomic to miss
+  // again if a load's GetS was already sent. A stack-cache install of a line
+  // the atomic merged into still has to migrate, which can take longer than
+  // the hold.
+  assign hold_start      = dc_mhu_fill_done.valid && atomic_wait
+                        && (dc_mhu_fill_done.mshr == atomic_wait_idx)
+                        && (entry_d[dc_mhu_fill_done.mshr].phase == MS_HOLD)
+                        && (entry_q[dc_mhu_fill_done.mshr].state inside {MESI_M, MESI_E});
+  assign hold_start_line = entry_q[dc_mhu_fill_done.mshr].line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
