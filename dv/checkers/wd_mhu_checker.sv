@@ -313,6 +313,56 @@ module wd_mhu_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mshr_snoop_hold && (hold_age == int'(ATOMIC_HOLD) - 1) |-> sq_mhu_atomic_done);
 
+  // MSHR the atomic waits on, whichever access allocated it. An install in S
+  // keeps it, since the MSHR then asks for M again.
+  logic                          atomic_miss;
+  logic                          atomic_waiting;
+  mshr_idx_t                     atomic_mshr;
+  logic                          atomic_waiting_q;
+  mshr_idx_t                     atomic_mshr_q;
+  line_addr_t [MSHR_ENTRIES-1:0] fill_line_q;
+  wd_mesi_e   [MSHR_ENTRIES-1:0] fill_state_q;
+  logic                          hold_due;
+  logic                          hold_due_q;
+  line_addr_t                    hold_due_line_q;
+
+  assign atomic_miss    = cache_mhu_miss[DC_ST_MISS_PORT].valid && !dc_cb_wr_rsp.valid
+                       && mhu_cache_miss_rsp[DC_ST_MISS_PORT].accepted;
+  assign atomic_waiting = atomic_miss || atomic_waiting_q;
+  assign atomic_mshr    = atomic_miss ? mhu_cache_miss_rsp[DC_ST_MISS_PORT].mshr : atomic_mshr_q;
+  assign hold_due       = dc_mhu_fill_done.valid && atomic_waiting
+                       && (dc_mhu_fill_done.mshr == atomic_mshr)
+                       && (fill_state_q[dc_mhu_fill_done.mshr] inside {MESI_M, MESI_E});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atomic_waiting_q <= 1'b0;
+      atomic_mshr_q    <= '0;
+      fill_line_q      <= '0;
+      fill_state_q     <= {MSHR_ENTRIES{MESI_I}};
+      hold_due_q       <= 1'b0;
+      hold_due_line_q  <= '0;
+    end else begin
+      atomic_waiting_q <= atomic_waiting && !sq_mhu_atomic_done
+                       && !hold_due
+                       && !(sc_mhu_fill_done.valid && (sc_mhu_fill_done.mshr == atomic_mshr))
+                       && !mshr_all_release[atomic_mshr];
+      atomic_mshr_q    <= atomic_mshr;
+      if (mhu_dc_fill.valid) begin
+        fill_line_q[mhu_dc_fill.mshr]  <= mhu_dc_fill.line;
+        fill_state_q[mhu_dc_fill.mshr] <= mhu_dc_fill.state;
+      end
+      hold_due_q       <= hold_due;
+      hold_due_line_q  <= fill_line_q[dc_mhu_fill_done.mshr];
+    end
+  end
+
+  // The hold starts in the cycle after the atomic's line is installed in the
+  // data cache in M or E
+  a_hold_starts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hold_due_q |-> mshr_snoop_hold && (mshr_snoop_hold_line == hold_due_line_q));
+
   // ==========================================================================
   // Rotating picks over the MSHRs
   // ==========================================================================
