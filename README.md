@@ -148,7 +148,7 @@ Tests listed in `dv/tests/known_failures.txt` fail and are reported by
 `make test` without failing it. Each line below gives an issue and its
 reason.
 
-- `amo_spin_progress` fails on the builds listed in `dv/tests/known_failures.txt`, because the atomic snoop hold of the Interface Specification (section 7) starts only when the MSHR's first waiter is the atomic, so an atomic that merges into a younger load's miss gets no hold and needs a second GetM, and because the test holds a line installed in S for an LR, which the block upgrades to M first.
+- `amo_spin_progress` fails in its LR and SC rounds on the builds listed in `dv/tests/known_failures.txt`, because an LR that merges into a younger load's miss after its GetS was sent gets the line in S and upgrades to M before the atomic snoop hold (Interface Specification, section 7) can start, while the test expects an S install to be held for an LR.
 - An LR and SC loop has no progress bound against a second agent that invalidates the reserved line between the LR and the SC each time, because the atomic snoop hold covers only the SC's own grant (found by reasoning, not run).
 - An eviction can still take an atomic's line during its snoop hold (eight fills to one set within 32 cycles), because the hold blocks snoops only (found by reasoning, not run).
 - Evictions wait behind snoop answers on the snoop-response channel, so no bound is given for an eviction while the L2 keeps both snoop slots busy.
