@@ -114,7 +114,8 @@ simulator.
 The figures below were measured in this tree by the make target named, on
 the full build unless a row says otherwise, and `make test` prints each of
 its figures as a `MEASURE` line. The figures of the CI targets come from the
-last clean-clone run of `.ci/run`, whose RTL is the current one. In that run
+last clean-clone run of `.ci/run`, whose RTL is the current one except the
+start condition of the atomic snoop hold, changed after it. In that run
 `kill_walk_across_sfence` failed on builds 111, 110, 101 and 100, because the
 core model no longer left open the first hold-off cycle in its count of
 `DROP_HOLDOFF`; that cycle is left open again since. The Verification document describes every run.
