@@ -120,6 +120,10 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.45
 
+# Clock tree buffers up to x8, since a BUFx24 leaf buffer of the stack cache
+# could not be legalized between its macros (DPL-0036)
+export CTS_BUF_LIST      ?= BUFx4_ASAP7_75t_R BUFx8_ASAP7_75t_R
+
 # Hold is repaired on global-route parasitics and never after detailed
 # routing, so it is repaired to 10 ps to cover the change to the extracted
 # parasitics of the final layout.
