@@ -102,9 +102,9 @@ Ports without a ready are always accepted.
 The handshake of each port and its value while ``rst_ni`` is low are listed
 below. Data fields not named in the last column carry no meaning in reset.
 
-===============================================  ======================================  ==========================
+===============================================  ======================================  ============================
 Ports                                            Handshake                               In reset
-===============================================  ======================================  ==========================
+===============================================  ======================================  ============================
 core_lsu_dec_valid_d, lsu_core_dec_ready_d       valid and ready                         ready low
 core_lsu_dec_uop_d                               qualified by the decode transfer        ignored
 lsu_core_alloc_d                                 meaningful only in a decode transfer    no meaning, ready is low
@@ -122,14 +122,14 @@ core_lsu_sfence, lsu_core_sfence_done            request held until the cycle af
 core_lsu_reg_req                                 ``valid`` field, no ready               ignored
 lsu_core_reg_rsp                                 ``valid`` the cycle after a read        ``valid`` low
 lsu_core_buserr_irq                              level                                   low
-lsu_ptw_req, ptw_lsu_req_ready                   ``valid`` field and ready               ``valid`` low
+lsu_ptw_req, ptw_lsu_req_ready                   ``valid`` field and ready               ``valid`` low, ready ignored
 ptw_lsu_rsp                                      ``valid`` for one cycle, no ready       ignored
-lsu_l2_req, l2_lsu_req_ready                     ``valid`` field and ready               ``valid`` low
+lsu_l2_req, l2_lsu_req_ready                     ``valid`` field and ready               ``valid`` low, ready ignored
 l2_lsu_snp, lsu_l2_snp_ready                     ``valid`` field and ready               ready low
-lsu_l2_srsp, l2_lsu_srsp_ready                   ``valid`` field and ready               ``valid`` low
+lsu_l2_srsp, l2_lsu_srsp_ready                   ``valid`` field and ready               ``valid`` low, ready ignored
 l2_lsu_rsp, lsu_l2_rsp_ready                     ``valid`` field and ready               ready low
-lsu_l2_ack, l2_lsu_ack_ready                     ``valid`` field and ready               ``valid`` low
-===============================================  ======================================  ==========================
+lsu_l2_ack, l2_lsu_ack_ready                     ``valid`` field and ready               ``valid`` low, ready ignored
+===============================================  ======================================  ============================
 
 3.1 Decode and allocation
 -------------------------
@@ -223,6 +223,7 @@ lsu_core_st_issue_ready   out  logic          store port accepts
 
 The store port carries every store-queue uop that has an address (stores,
 AMOs, LR, SC), each once, with rs2 data (zero for LR). Fences are never issued.
+A uop is issued no earlier than its dispatch at D+6.
 A load port's ready is low in a cycle in which the load queue reissues a
 waiting load on that pipe. The core may drop an issue valid, without a
 transfer, for a uop squashed in that cycle. A uop that is offered and
@@ -246,7 +247,9 @@ Result ports 0 and 1 carry early stack-cache hits only, port p in D+6 for the
 load that read stack-cache port p in D+4. Ports 2 and 3 carry every other
 result, in I+4 for a hit of an issued load. Every load gets exactly one result: data, or an exception with cause and tval.
 32-bit FP loads are NaN-boxed.
-Every store-queue uop gets exactly one store completion. A fence completes when
+Every store-queue uop gets exactly one store completion, no earlier than the
+cycle after its issue transfer (a fence has none), and the core commits it
+only after that completion. A fence completes when
 it is the oldest entry of the store queue and the commit buffer is empty, and
 the core commits a fence only after its completion, so a younger load that
 performed early is replayed by a snoop until it commits.
@@ -562,7 +565,8 @@ The fields of the system, register and page-walk structs are listed below.
 ===============  ============  =====  ========================================================
 Struct           Field         Width  Meaning
 ===============  ============  =====  ========================================================
-wd_sys_t         priv          2      effective privilege of data accesses, MPRV applied
+wd_sys_t         priv          2      effective privilege of data accesses, MPRV applied,
+                                      U, S or M only
 wd_sys_t         satp          64     current satp (mode, ASID, root PPN)
 wd_sys_t         sum mxr       1      mstatus.SUM and mstatus.MXR
 wd_sfence_t      valid         1      an sfence.vma or satp write waits for completion
@@ -644,6 +648,7 @@ wd_exc_e           load misaligned 4, load access 5, store misaligned 6, store
 wd_priv_e          PRIV_U 0, PRIV_S 1, PRIV_M 3
 wd_pg_e            PG_4K 0, PG_2M 1, PG_1G 2, PG_512G 3
 wd_l2_req_op_e     L2_GETS 0, L2_GETM 1, L2_NC_RD 2, L2_NC_WR 3
+wd_l2_snp_op_e     SNP_INV 0, SNP_DOWN 1
 wd_l2_srsp_op_e    SRSP_ACK 0, SRSP_ACK_DATA 1, SRSP_PUTM 2, SRSP_EVICT 3
 wd_l2_rsp_op_e     RSP_GRANT_S 0, RSP_GRANT_E 1, RSP_GRANT_M 2, RSP_EVICT_ACK 3,
                    RSP_NC_DATA 4, RSP_NC_ACK 5
@@ -676,7 +681,8 @@ OP_AMO     AMOs                                            PENDING(own tag, 0)
 OP_LR      lr.w, lr.d                                      PENDING(own tag, 0)
 OP_SC      sc.w, sc.d                                      PENDING(own tag, 0)
 OP_FENCE   fence                                           none
-OP_TLBSYS  sfence.vma, any write to satp                   none, starts the hold-off
+OP_TLBSYS  sfence.vma, any write to satp                   PENDING(own tag, 0) if rd is not x0,
+                                                           and starts the hold-off
 OP_NONE    anything else                                   none
 =========  ==============================================  ======================================
 
@@ -932,8 +938,10 @@ part written. A snoop never sees a part of a store that has not committed.
 6.2 Meeting points
 ------------------
 
-Where two requests meet on one register, address or resource in one cycle, the
-outcome is given below.
+Where two requests meet on one register, address or resource, the outcome is
+given below. A row that names no cycle holds whenever the two requests overlap
+in time. Where the order is free, either outcome is legal and a test must
+accept both.
 
 ===========================================  ===========================================================
 Meeting                                      Outcome
@@ -948,12 +956,54 @@ writeback in a full-flush cycle              presented only for a uop that commi
                                              cycle; the flush state wins and the learn
                                              changes no register
 recovery and full flush in one cycle         the flush; the recovery has no further effect
+recovery or flush and a decode group in one  decode ready is low and the group is not accepted (section
+cycle                                        3.1)
+recovery or flush and a group in T1 or T2    the group is squashed, and the core ignores its
+                                             eliminations of that cycle (section 3.2)
+recoveries in consecutive cycles             each is applied in its own cycle; the second names an older
+                                             branch and restores its own checkpoint over the state the
+                                             first left
+recovery or flush and a claim decision at    the core ignores the decision (section 3.2), and the load
+D+4 of a squashed load                       gets no result
 LSU result in a recovery or flush cycle      cancelled when its load is squashed
 two early loads and a back-end load on one   the back-end load takes the port (announced a cycle
 stack-cache port                             ahead); early loads take the other port or wait in the EIQ
 store drain and early read of one line       order free: a claimed load never overlaps a store still
                                              in the store queue or the commit buffer
 commit and flush in one cycle                commit first
+commit and decode in one cycle               an entry freed by a commit is given to a group from the
+                                             next cycle on (section 3.1)
+recovery or flush and committed stores       committed stores in the store queue and the commit buffer
+                                             are kept and drain; only uncommitted store-queue uops are
+                                             removed
+store resolution and a younger performed     the load owes a replay (section 3.5); a load in E3 or E4 in
+load that overlaps it                        that cycle owes it if it performs
+back-end resolution of an older store and a  order free: the store counts as resolved or unresolved, and
+claim decision at D+4 in one cycle           the load is claimed only if the store does not overlap it
+store data arrival and the forwarding        order free: the load gets the store's bytes at once or
+search of a load that needs it, in one       after it waits and reissues
+cycle
+drain of a commit-buffer entry and a load    order free: the load gets the store's bytes from the entry
+that forwards from it, in one cycle          or from the cache
+two committed stores to one byte             the younger store's byte is written last, since stores
+                                             enter the commit buffer in program order and merge there
+fence and younger stores                     no younger store enters the commit buffer until every older
+                                             store has been written to a cache
+fence and younger loads                      order free: a younger load may perform before the fence
+                                             completes, and an invalidation or eviction of its line
+                                             replays it until it commits (section 3.4)
+line-crossing store and a snoop of either    the snoop sees that line's part with or without the other
+line                                         part written, and never a part of an uncommitted store
+                                             (section 6.1)
+two non-cacheable accesses                   performed one at a time in program order, each after its
+                                             start grant and after every older store has been written
+                                             (section 3.6)
+atomic or non-cacheable access and older     it starts only after every older store has been written to
+stores                                       a cache (section 6.1)
+atomic and a younger load that overlaps it   the load waits until the atomic has completed and reads
+                                             what it left (section 5.3)
+LR in flight and a younger load of its word  order free: the load may read before the LR performs
+                                             (section 5.2)
 snoop and outstanding miss of one line       the snoop is answered as for a line not held; the L2
                                              never snoops between a grant and its acknowledgement
 snoop and migration of one line              invalidate: answered from the migration buffer, the
@@ -963,6 +1013,33 @@ snoop and eviction of one line               answered from the writeback buffer
 new request and pending eviction of one      the request waits until the L2 acknowledges the eviction
 line
 two misses on one line                       the second merges into the first MSHR
+snoop invalidation and a claim decision at   a load claimed in that cycle owes a replay (section 3.5)
+D+4 in one cycle
+snoop and a new GetS or GetM of its line     the request is not offered until the L2 has taken the snoop
+                                             answer; a request already offered stays offered unchanged,
+                                             and the L2 orders it after the answer
+snoop invalidation and an upgrade (GetM      the S copy is invalidated and the snoop answered with a
+with ``shared_hint``) of its line            plain ack; an offered GetM keeps its hint, and the L2
+                                             grants M with data (section 7)
+snoop and a fill of either cache             no snoop is accepted while a fill is offered or in flight
+                                             (section 7)
+two accepted snoops                          order free: each answer carries its line, and each is
+                                             answered within 8 cycles of its acceptance
+migration and an access to its line from     the access waits on the MSHR, and the first waiter
+either cache                                 completes before the line may migrate back
+recovery or flush and a miss or migration    the miss and any migration run to their end as for a live
+started by a squashed load                   load, and no result is given for the squashed load
+DTLB miss and a walk in flight               one walk at a time (section 3.8); the miss waits for the
+                                             walk's end, is looked up again and walks only if it still
+                                             misses
+snoop invalidation or eviction of a line     the load owes a replay, shown as in section 3.5
+and a performed, uncommitted load of it
+snoop downgrade and a performed,             no replay is owed, because the line stays readable
+uncommitted load of its line
+commit-buffer write and a fill or coherence  the write yields and is performed in a later cycle
+lookup of its line in one cycle
+two lines waiting for the fill port of one   filled in round-robin order within the bound of section 7
+cache
 load and store drain on one data-cache bank  the store takes the bank and the load is replayed
 two loads on one data-cache bank             order free: one load reads the bank and the other
                                              is replayed from the load queue
@@ -972,6 +1049,15 @@ bank                                         from the load queue
                                              lost, and counting restarts from zero
 ``BUSERR_STATUS`` clear and a dropped        ``PENDING`` stays set; ``BUSERR_ADDR`` holds either
 commit-buffer entry                          that entry's address or the one it held
+register write and a read in the next cycle  the read returns the written value (section 9)
+register read and a counter event or bus     the read returns the value before the event (section 9)
+error in one cycle
+``CTRL.EARLY_EN`` write and a claim          the claim follows the old value (section 9)
+decision at D+4 in one cycle
+``CTRL.ELIM_EN`` write and a group in T2 in  the group follows the old value (section 9)
+one cycle
+counter event and squash of its load         a load squashed before or in its T2 cycle is not counted,
+                                             and one squashed later stays counted (section 9)
 load and line fill or snoop read             the fill or snoop takes all banks and the load is
                                              replayed
 snoop and store drain or atomic of one line  the snoop goes first, except for an atomic that holds its
@@ -990,6 +1076,17 @@ sfence.vma or satp write and a walk in       the walk's response is taken and it
 flight                                       installed (sections 3.7 and 3.8)
 issue transfer and squash of its uop in one  the uop is discarded with the squashed path (section 3.3)
 cycle
+sfence.vma or satp write and a claim or      held off between the bounds of section 3.7
+early store resolution
+raised sfence.vma or satp-write request and  a recovery squashes only younger uops and the request
+a recovery or flush                          stays; the core raises no full flush while the request is
+                                             up
+raised start request and a full flush        the request is low in the flush cycle, and no flush comes
+                                             from the grant until the uop commits (section 3.6)
+sfence.vma or satp write and older stores    done is given only after every older store has been written
+                                             to a cache (section 3.7)
+register request and a recovery or flush in  the request is performed, because the block squashes no
+one cycle                                    register request
 ===========================================  ===========================================================
 
 7. L2 protocol
@@ -1003,8 +1100,11 @@ Message           Rule
 ================  =====================================================================
 GetS              asks for a line to read; granted S or E
 GetM              asks for a line to write; ``shared_hint`` when this L1 held the line in S
-                  in either cache when the request was formed (an upgrade); granted M
-                  with data, hint or not
+                  in either cache when the request was formed (an upgrade) and no snoop
+                  invalidation of the line was accepted before the request is offered;
+                  a copy dropped silently as a victim under upgrade keeps the hint, and
+                  the request and its hint do not change once offered; granted M with
+                  data, hint or not
 Grant             two beats, then the L1 sends a grant acknowledgement; the L2 sends no
                   snoop for the line between the grant and the acknowledgement
 PutM              two beats of a dirty victim; acknowledged by an eviction ack
@@ -1114,7 +1214,8 @@ normal path.
 The registers are 64 bits wide at 8-byte offsets and are read and written
 through ``core_lsu_reg_req``. A read returns its data on ``lsu_core_reg_rsp`` in
 the next cycle, and a write gives no response. Writes to read-only registers
-and to undefined offsets are ignored, and undefined offsets read as zero. A
+and to undefined offsets are ignored, and undefined offsets read as zero. An
+offset that is not a multiple of 8 is undefined. A
 write takes effect in the next cycle, so a read in that cycle returns the
 written value. Bits that the table does not define read as zero and are
 ignored on a write. A read returns the register as it stood at the start of
