@@ -61,8 +61,8 @@ The findings and their fixes are listed below.
      - younger uops are flushed when sfence.vma completes, the hold-off covers
        store resolution, walks and refills carry a TLB generation, and the
        commit buffer drains before done
-     - top-level tests ``sfence_remap``, ``sfence_forms`` and
-       ``kill_walk_across_sfence``
+     - top-level tests ``sfence_remap``, ``sfence_forms``,
+       ``kill_walk_across_sfence`` and ``spec_holdoff_bounds``
    * - R4
      - An L2 error answers the GetS of a claimed early load or the GetM of a
        committed store, which have no legal outcome, so commit or the commit
@@ -70,14 +70,17 @@ The findings and their fixes are listed below.
      - hang
      - claimed loads return an access fault, and a failed commit-buffer entry
        is dropped, its address logged and the bus-error interrupt raised
-     - top-level tests ``l2_error_fill``, ``nc_errors`` and ``atomic_mshr``
+     - top-level tests ``l2_error_fill``, ``nc_errors``, ``atomic_mshr``,
+       ``atomic_l2_error``, ``buserr_clear_drop`` and
+       ``review_squash_l2_error``
    * - R5
      - 40 stores decode while commit stalls, 8 overflow the disambiguator, and
        a mispredict leaves an overflow count that never drains.
      - target missed
      - the overflow count is derived each cycle from the store-queue
        occupancy and the disambiguator occupancy
-     - top-level tests ``fed_overflow_recover`` and ``fed_overflow_rule``
+     - top-level tests ``fed_overflow_recover``, ``fed_overflow_rule`` and
+       ``spec_overflow_cycle``
    * - R6
      - Back-to-back invalidations to five M lines take about 9 cycles for the
        fifth answer.
@@ -131,7 +134,7 @@ The findings and their fixes are listed below.
        clearing the reservation, so the SC of an LR/SC loop fails forever.
      - hang
      - the reservation is kept by physical address across own migrations
-     - top-level test ``lrsc_migration``
+     - top-level tests ``lrsc_migration`` and ``spec_lr_alias``
    * - R12
      - A save and its restore a few uops apart: the restore overlaps a store
        in flight and is never claimed.
