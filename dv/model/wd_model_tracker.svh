@@ -132,10 +132,11 @@ class wd_model_tracker;
     return index == 0 || regs[index].state == MS_KNOWN ? 2 : 0;
   endfunction
 
+  // A satp write with a destination (csrrw rd, satp) writes rd like OP_OTHER
   function bit writes_integer_rd(wd_pkg::wd_dec_uop_t uop);
     if (uop.rd == 0) return 0;
     case (uop.op)
-      wd_pkg::OP_NONE, wd_pkg::OP_STORE, wd_pkg::OP_FENCE, wd_pkg::OP_TLBSYS: return 0;
+      wd_pkg::OP_NONE, wd_pkg::OP_STORE, wd_pkg::OP_FENCE: return 0;
       wd_pkg::OP_LOAD: return !uop.fp;
       default: return 1;
     endcase
