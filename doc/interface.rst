@@ -788,8 +788,8 @@ D+1 (T1)   in-group chains and prefix sums formed
 D+2 (T2)   values and addresses formed, elimination results driven,
            checkpoints written
 D+3        micro-TLB lookup, stack-cache port pick
-D+4        disambiguation, stack-cache tag compare, claim driven
-D+5        stack-cache data read
+D+4        disambiguation, stack-cache read (tags and data), claim driven
+D+5        stack-cache answer, hit or miss
 D+6        early stack-cache hit data on an early result port
 D+7        earliest recovery to a checkpoint taken at D+2
 =========  ==================================================================
