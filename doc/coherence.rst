@@ -114,14 +114,18 @@ model run found a counterexample without them (section 4).
    is already offered when the snoop is accepted stays offered and unchanged
    until the L2 takes it, as on every valid/ready channel, and the L2 orders
    it after the answer (section 1.3).
-#. A line installed for an atomic's miss keeps snoops of that line waiting
-   on the snoop channel, with ready low, until the atomic completes or for
-   32 cycles, whichever ends first. A snoop waiting behind the grant would
-   otherwise take the line between the atomic's read and its write every
-   time, and the atomic would restart for ever. The hold is bounded, and the
-   atomic's read and write use only the data cache, so nothing the atomic
-   needs waits on the held snoop. The models leave atomics out, and the rule
-   only delays an acceptance, which the message model already allows.
+#. A line installed for an atomic's miss, and the line of an LR from its
+   lookup until its SC, keep snoops of that line waiting on the snoop
+   channel, with ready low, for a bounded time (Interface Specification,
+   section 7.1). A snoop waiting behind the grant would otherwise take the
+   line between the atomic's read and its write every time, and the atomic
+   would restart for ever, and a snoop between an LR and its SC would fail
+   every SC of a loop. A hold that ends with a snoop of its line waiting
+   lets that snoop in before the line is held again, so the second agent
+   waits for one hold at most. The atomic's read and write use only the
+   data cache, so nothing the atomic needs waits on the held snoop. The
+   models leave atomics out, and the rule only delays an acceptance, which
+   the message model already allows.
 #. A miss with write intent that merges into an MSHR raises the MSHR to
    GetM only while its request is not yet offered. Once a GetS is offered,
    the MSHR keeps the write intent, and a grant in S is followed by a GetM
@@ -252,9 +256,9 @@ MHU keeps the ordering of the model with the rules below.
   itself on its coherence port, with no read and no state change, to set
   the S hint. This lookup is ordered with snoops like any other, and the
   models leave it out because it changes no state.
-* A snoop of a line held for an atomic (rule 10) is not accepted, and the
-  snoop channel waits behind it. The hold starts in the cycle after the
-  install, the first cycle in which the grant acknowledgement can be taken.
+* A snoop of a held line (rule 10) is not accepted, and the snoop channel
+  waits behind it. An install hold starts in the cycle after the install,
+  the first cycle in which the grant acknowledgement can be taken.
 * Fills and snoops never overlap. No snoop is accepted while a fill is
   offered or in flight at either cache, and no fill starts while a snoop is
   between acceptance and its probe. The stack cache latches a fill's state

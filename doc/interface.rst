@@ -913,16 +913,22 @@ in the commit buffer.
 AMOs, LR, SC and non-cacheable accesses start only when the uop is the oldest
 uncommitted one, every older store has left the store queue and the commit
 buffer and has been written to a cache, and the core has granted the start
-(section 3.6). AMOs run in the data cache with the line held in M. The LR
+(section 3.6). AMOs and LR run in the data cache and perform only with the
+line in M or E. An LR therefore fetches its line with GetM, and an LR that
+merges into a miss whose GetS was already sent waits for that install, asks
+for M and performs once the grant of the upgrade is installed. The LR
 reservation is kept by physical address in the data cache and covers the
 64-byte line of the LR. A later LR replaces it, and an SC succeeds only when
 the reservation is set and the SC is to the reserved line. Two virtual lines
 that map to one physical line share the reservation, so an SC through either
 succeeds after an LR through the other. It is cleared by
-SC, by a snoop invalidation of its line, by an eviction of its line to the
-L2 and by an atomic whose fill returns an L2 error (section 7). Migration of
+an SC to any line, whether it succeeds or fails, by a snoop invalidation of
+its line, by an eviction of its line to the L2 and by an atomic whose fill
+returns an L2 error (section 7). Migration of
 the line between the two caches does not clear it, so an LR/SC loop whose
-line is touched by the core's own stack accesses still succeeds.
+line is touched by the core's own stack accesses still succeeds. While the
+reservation is set, snoops of its line are held for a bounded time (section
+7), so that a constrained LR/SC loop makes progress against a second agent.
 
 A misaligned store that crosses a line is written as two parts, each to its
 own line, after the store commits. The two writes are not one atomic access,
@@ -974,10 +980,12 @@ bank                                         from the load queue
 commit-buffer entry                          that entry's address or the one it held
 load and line fill or snoop read             the fill or snoop takes all banks and the load is
                                              replayed
-snoop and store drain or atomic of one line  the snoop goes first, except for an atomic that holds its
-                                             installed line (next row)
-snoop and atomic holding its installed line  the atomic goes first: the snoop is not accepted until
-                                             the atomic completes, for at most 32 cycles (section 7)
+snoop and store drain or atomic of one line  the snoop goes first, except for a held line (next row)
+snoop and a line held for an atomic or an    the hold goes first: the snoop is not accepted until the
+LR reservation                               hold ends (section 7)
+end of a hold and a new hold of its line     a snoop of the line that is offered when the hold ends is
+                                             accepted first, and no hold of the line starts while it
+                                             is offered (section 7)
 SC and snoop invalidation of its line        the SC succeeds only if it is performed before the
                                              invalidation, and fails otherwise
 LR and invalidation of its line in one       the reservation is not set
@@ -1051,21 +1059,6 @@ from the MSHR after the last one acknowledged. An acknowledgement becomes due
 in the cycle after its line is installed. It is taken no later than the 16th
 cycle, counted from that one, in which ``l2_lsu_ack_ready`` is high.
 
-A line installed for the miss of an AMO, LR or SC is held for that atomic.
-From the cycle after the install, ``lsu_l2_snp_ready`` is low while the
-offered snoop is for that line, until the cycle in which the atomic completes
-(``lsu_core_st_done``) or for 32 cycles, whichever ends first. Snoops of
-other lines are accepted as usual. The 8-cycle answer bound counts from
-acceptance, so a snoop kept waiting by the hold does not count against it.
-The atomic performs its write and completes within the 32 cycles, so it
-completes on the first grant of its line in M even while a snoop of the line
-waits behind every grant. Because the acknowledgement is taken no earlier than
-the cycle after the install, a test can check the rule at the ports: the
-atomic completes no later than 31 cycles after its grant acknowledgement is
-taken, and no snoop of its line is accepted in between. A line installed in
-S for an atomic with write intent is not held, since the atomic waits for the
-grant of its upgrade.
-
 An L2 error on a fill leaves the line uncached and fails every load waiting on
 it with an access fault, a claimed early load included. A committed store
 whose GetM fails cannot trap precisely, so its commit-buffer entry is dropped,
@@ -1081,6 +1074,74 @@ with error installs nothing, the L2 keeps listing that S copy after a failed
 upgrade. This L1 may still hold it or may have dropped it silently as a
 victim under upgrade (Coherence Protocol document, section 1.2), so a later
 GetS of the line is legal.
+
+7.1 Snoop holds
+---------------
+
+A line can be held against snoops for an atomic or for an LR reservation.
+While a line is held, ``lsu_l2_snp_ready`` is low while the offered snoop is
+for that line, and snoops of other lines are accepted as usual. The 8-cycle
+answer bound counts from acceptance, so a snoop kept waiting by a hold does
+not count against it. One line is held at a time, and a hold that starts on
+another line ends the current one. The holds are listed below. Each starts in
+the cycle given and ends in the cycle after its end event or after its
+cycle count, whichever comes first.
+
+=============  ======================================  ================================  =========================
+Hold           Starts                                  Ends after                        Cycle count
+=============  ======================================  ================================  =========================
+install        the cycle after a line is installed in  the atomic completes              ATOMIC_HOLD (32)
+               the data cache in M or E for the miss   (``lsu_core_st_done``)
+               of an AMO, LR or SC
+LR lookup      the third cycle after the start of an   the data cache answers the LR     ATOMIC_HOLD (32)
+               LR is granted (section 3.6)             without setting the reservation
+reservation    the second cycle after the LR performs  the reservation is cleared        LRSC_HOLD (64), then
+               and sets the reservation                (section 6.1)                     ATOMIC_HOLD (32) from the
+                                                                                         SC start
+=============  ======================================  ================================  =========================
+
+A hold of a line passes from one row to the next without a gap when the same
+line needs it. The LR lookup takes over the install hold of the LR's own
+miss and keeps its count. The reservation hold takes over the LR lookup or
+the install hold of that line and starts its count afresh. When the SC of the
+reserved line starts, the reservation hold restarts its count once with
+ATOMIC_HOLD cycles, counted from the third cycle after the SC's start is
+granted. A start of any hold on the line already held changes nothing else,
+so a second LR of the reserved line neither restarts nor extends the hold.
+
+When a hold ends, for any reason, while a snoop of its line is offered, no
+hold of that line starts until that snoop is accepted. A snoop is therefore
+kept waiting by holds for at most 128 cycles in a row (ATOMIC_HOLD, LRSC_HOLD
+and ATOMIC_HOLD), after which it waits only for the other conditions of
+``lsu_l2_snp_ready`` above.
+
+An atomic performs its write and completes within ATOMIC_HOLD cycles of its
+install, so it completes on the first grant of its line in M even while a
+snoop of the line waits behind every grant. Because the acknowledgement is
+taken no earlier than the cycle after the install, a test can check this at
+the ports: the atomic completes no later than 31 cycles after its grant
+acknowledgement is taken, and no snoop of its line is accepted in between. A
+line installed in S is never held, also for an LR, because the atomic waits
+for the grant of its upgrade and performs only in M or E (section 6.1).
+
+An LR and an SC to the same line, with no other AMO, LR or SC between them,
+form a constrained pair. The SC of such a pair succeeds on that try, whatever
+snoops the L2 offers, when all of the following hold:
+
+1. the SC's start is granted no later than LRSC_HOLD - 1 (63) cycles after
+   the cycle in which the LR performs,
+2. the SC finds its line in the data cache and performs within ATOMIC_HOLD
+   cycles of its start, as an SC that hits does,
+3. when the LR reached the data cache, no snoop of its line that an earlier
+   hold had refused was still offered (the rule above), and
+4. the line is not evicted between the LR and the SC.
+
+A constrained LR/SC loop of up to 16 integer instructions between the LR and
+the SC meets the first two conditions when the SC reaches the head of the
+window without waiting on other memory traffic. The third condition can fail
+on at most one try after each hold of the line, and only while the second
+agent's snoop is still offered, so the loop and the second agent alternate
+and both make progress.
 
 8. Errors
 =========
