@@ -695,6 +695,18 @@ package wd_pkg;
     line_addr_t line;
   } wd_line_inval_t;
 
+  // LR reservation and atomic-engine events, for the snoop hold. The pulses
+  // name events of the previous cycle.
+  typedef struct packed {
+    logic       look_start;
+    logic       look;
+    line_addr_t look_line;
+    logic       set;
+    logic       sc_start;
+    logic       valid;
+    line_addr_t line;
+  } wd_resv_t;
+
   typedef struct packed {
     logic   valid;
     logic   from_lq;

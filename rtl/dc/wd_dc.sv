@@ -39,7 +39,8 @@ module wd_dc
     input  wd_fill_req_t  mhu_dc_fill,
     output logic          dc_mhu_fill_ready,
     output wd_fill_done_t dc_mhu_fill_done,
-    output wd_victim_t    dc_mhu_victim
+    output wd_victim_t    dc_mhu_victim,
+    output wd_resv_t      dc_mhu_resv
 );
 
   localparam int unsigned TAG_COPIES = NUM_LD_PIPES + 1;
@@ -519,6 +520,7 @@ module wd_dc
       .dc_sq_amo_ready   (dc_sq_amo_ready),
       .dc_sq_amo_rsp     (dc_sq_amo_rsp),
       .sq_dc_resv_clear  (sq_dc_resv_clear),
+      .dc_mhu_resv       (dc_mhu_resv),
       .amo_sh_op         (amo_sh_op),
       .sh_amo_op_ready   (sh_amo_op_ready),
       .sh_amo_result     (sh_amo_result),

@@ -16,6 +16,9 @@ module wd_dc_amo
     output wd_amo_rsp_t dc_sq_amo_rsp,
     input  logic        sq_dc_resv_clear,
 
+    // Reservation and LR events, for the miss-handling unit's snoop hold
+    output wd_resv_t dc_mhu_resv,
+
     // Shared pipe
     output sh_op_t         amo_sh_op,
     input  logic           sh_amo_op_ready,
@@ -252,6 +255,39 @@ module wd_dc_amo
 
   assign amo_sh_res_valid = res_valid_q;
   assign amo_sh_res_line  = res_line_q;
+
+  // ==========================================================================
+  // Hold events
+  // ==========================================================================
+
+  // Registered so that the snoop ready does not depend on the shared pipe
+  logic look_start_q;
+  logic set_q;
+  logic sc_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_start_q <= 1'b0;
+      set_q        <= 1'b0;
+      sc_start_q   <= 1'b0;
+    end else begin
+      look_start_q <= amo_accept && sq_dc_amo_req.is_lr;
+      set_q        <= res_set && !res_clear;
+      sc_start_q   <= amo_accept && sq_dc_amo_req.is_sc && res_valid_q
+                   && (sq_dc_amo_req.paddr[PALEN-1:LINE_OFF_W] == res_line_q);
+    end
+  end
+
+  always_comb begin
+    dc_mhu_resv            = '0;
+    dc_mhu_resv.look_start = look_start_q;
+    dc_mhu_resv.look       = req_q.is_lr && ((state_q == AMO_LOOK) || (state_q == AMO_LOOK_WAIT));
+    dc_mhu_resv.look_line  = req_line;
+    dc_mhu_resv.set        = set_q;
+    dc_mhu_resv.sc_start   = sc_start_q;
+    dc_mhu_resv.valid      = res_valid_q;
+    dc_mhu_resv.line       = res_line_q;
+  end
 
   // ==========================================================================
   // Response

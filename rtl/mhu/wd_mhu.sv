@@ -28,6 +28,7 @@ module wd_mhu
     input wd_line_inval_t                                   cb_mhu_sc_write,
     input wd_cache_wr_rsp_t                                 sc_cb_wr_rsp,
     input logic                                             sq_mhu_atomic_done,
+    input wd_resv_t                                         dc_mhu_resv,
 
     // Non-cacheable accesses
     input  wd_nc_req_t lq_mhu_nc_req,
@@ -188,6 +189,9 @@ module wd_mhu
       .dc_mshr_st_done         (dc_mshr_st_done),
       .sc_mshr_st_done         (sc_mshr_st_done),
       .sq_mshr_atomic_done     (sq_mhu_atomic_done),
+      .dc_mshr_resv            (dc_mhu_resv),
+      .l2_mshr_snp             (l2_mhu_snp),
+      .snoop_mshr_accept       (snoop_all_accept),
       .mhu_mshr_line_gone      (mhu_all_inval),
       .mshr_all_waiting        (mshr_all_waiting),
       .mshr_all_release        (mshr_all_release),

@@ -27,6 +27,12 @@ module wd_mhu_mshr
     input  wd_line_inval_t                                 dc_mshr_st_done,
     input  wd_line_inval_t                                 sc_mshr_st_done,
     input  logic                                           sq_mshr_atomic_done,
+    input  wd_resv_t                                       dc_mshr_resv,
+    // The hold looks at the line of the offered snoop only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wd_l2_snp_t                                     l2_mshr_snp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                           snoop_mshr_accept,
     input  wd_line_inval_t [                NUM_INVAL-1:0] mhu_mshr_line_gone,
     output logic           [             MSHR_ENTRIES-1:0] mshr_all_waiting,
     output logic           [             MSHR_ENTRIES-1:0] mshr_all_release,
@@ -756,25 +762,24 @@ module wd_mhu_mshr
   end
 
   // ==========================================================================
-  // Snoop hold for an installed atomic
+  // Snoop hold for atomics and the LR reservation
   // ==========================================================================
 
-  // A line installed for an atomic keeps snoops to it off the port until the
-  // atomic completes or ATOMIC_HOLD cycles have passed. Without it, a snoop
+  // One line is held at a time. A line installed for an atomic keeps snoops
+  // to it off the port until the atomic completes. Without it, a snoop
   // waiting behind the grant takes the line before the read-modify-write and
-  // the atomic can restart forever.
-  logic                     hold_start;
-  line_addr_t               hold_start_line;
-  logic                     hold_q;
-  logic [ATOMIC_HOLD_W-1:0] hold_count_q;
-  line_addr_t               hold_line_q;
+  // the atomic can restart forever. An LR holds its line from its lookup and
+  // then while its reservation is set, so that the SC of a constrained loop
+  // is not failed by a second agent. Every kind is bounded by its count.
+  logic                    install_start;
+  line_addr_t              install_line;
 
   // MSHR the atomic waits on
-  logic                     atomic_miss;
-  logic                     atomic_wait;
-  mshr_idx_t                atomic_wait_idx;
-  logic                     atomic_wait_q;
-  mshr_idx_t                atomic_wait_idx_q;
+  logic                    atomic_miss;
+  logic                    atomic_wait;
+  mshr_idx_t               atomic_wait_idx;
+  logic                    atomic_wait_q;
+  mshr_idx_t               atomic_wait_idx_q;
 
   // The atomic is tracked apart from the first waiter, because a younger
   // load of the line can miss first and the atomic then merges into its
@@ -803,27 +808,128 @@ module wd_mhu_mshr
   // again if a load's GetS was already sent. A stack-cache install of a line
   // the atomic merged into still has to migrate, which can take longer than
   // the hold.
-  assign hold_start      = dc_mhu_fill_done.valid && atomic_wait
-                        && (dc_mhu_fill_done.mshr == atomic_wait_idx)
-                        && (entry_d[dc_mhu_fill_done.mshr].phase == MS_HOLD)
-                        && (entry_q[dc_mhu_fill_done.mshr].state inside {MESI_M, MESI_E});
-  assign hold_start_line = entry_q[dc_mhu_fill_done.mshr].line;
+  assign install_start = dc_mhu_fill_done.valid && atomic_wait
+                      && (dc_mhu_fill_done.mshr == atomic_wait_idx)
+                      && (entry_d[dc_mhu_fill_done.mshr].phase == MS_HOLD)
+                      && (entry_q[dc_mhu_fill_done.mshr].state inside {MESI_M, MESI_E});
+  assign install_line = entry_q[dc_mhu_fill_done.mshr].line;
+
+  logic                    hold_q;
+  hold_kind_e              hold_kind_q;
+  line_addr_t              hold_line_q;
+  logic [HOLD_COUNT_W-1:0] hold_count_q;
+  logic                    hold_sc_seen_q;
+  logic                    owed_q;
+  line_addr_t              owed_line_q;
+
+  // Events on the held line
+  logic                    look_here;
+  logic                    resv_here;
+  logic                    offered_here;
+  logic                    offered_owed;
+
+  assign look_here    = dc_mshr_resv.look && (dc_mshr_resv.look_line == hold_line_q);
+  assign resv_here    = dc_mshr_resv.valid && (dc_mshr_resv.line == hold_line_q);
+  assign offered_here = l2_mshr_snp.valid && (l2_mshr_snp.line == hold_line_q);
+  assign offered_owed = owed_q && l2_mshr_snp.valid && (l2_mshr_snp.line == owed_line_q);
+
+  // Hand-overs on the held line, which go ahead of the count. The LR's
+  // lookup keeps the count of its install, its reservation starts afresh,
+  // and the SC of the reservation restarts the count once.
+  logic                    to_lookup;
+  logic                    to_reserve;
+  logic                    sc_extend;
+  logic                    kind_done;
+  logic                    hold_end;
+
+  assign to_lookup  = hold_q && (hold_kind_q == HOLD_INSTALL) && look_here;
+  assign to_reserve = hold_q && (hold_kind_q != HOLD_RESERVE) && dc_mshr_resv.set
+                   && (dc_mshr_resv.line == hold_line_q);
+  assign sc_extend  = hold_q && (hold_kind_q == HOLD_RESERVE) && dc_mshr_resv.sc_start
+                   && resv_here && !hold_sc_seen_q;
+
+  always_comb begin
+    unique case (hold_kind_q)
+      HOLD_INSTALL: kind_done = sq_mshr_atomic_done;
+      HOLD_LOOKUP:  kind_done = !look_here && !resv_here;
+      default:      kind_done = !resv_here;
+    endcase
+  end
+
+  assign hold_end = hold_q && !to_reserve && !sc_extend
+                 && (kind_done || (hold_count_q == '0));
+
+  // New holds, one a cycle. A start on the held line changes nothing, so a
+  // second LR of the reserved line cannot stretch the hold.
+  logic                    start_valid;
+  hold_kind_e              start_kind;
+  line_addr_t              start_line;
+  logic                    start_blocked;
+  logic                    new_start;
+  logic                    chain_end;
+
+  always_comb begin
+    start_valid = 1'b1;
+    start_kind  = HOLD_INSTALL;
+    start_line  = install_line;
+    if (dc_mshr_resv.set) begin
+      start_kind = HOLD_RESERVE;
+      start_line = dc_mshr_resv.line;
+    end else if (dc_mshr_resv.look_start) begin
+      start_kind = HOLD_LOOKUP;
+      start_line = dc_mshr_resv.look_line;
+    end else if (!install_start) begin
+      start_valid = 1'b0;
+    end
+  end
+
+  // A snoop refused by a hold that ends goes ahead of the next hold of its
+  // line, so holds cannot follow one another on a line for ever
+  assign start_blocked = (offered_owed && (start_line == owed_line_q))
+                      || (hold_end && offered_here && (start_line == hold_line_q));
+  assign new_start     = start_valid && !start_blocked
+                      && !(hold_q && !hold_end && (start_line == hold_line_q));
+  assign chain_end     = hold_end || (hold_q && new_start);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q       <= 1'b0;
-      hold_count_q <= '0;
-      hold_line_q  <= '0;
-    end else begin
-      if (hold_start) begin
-        hold_q       <= 1'b1;
-        hold_count_q <= ATOMIC_HOLD_W'(ATOMIC_HOLD - 1);
-        hold_line_q  <= hold_start_line;
-      end else if (hold_q && (sq_mshr_atomic_done || (hold_count_q == '0))) begin
-        hold_q <= 1'b0;
-      end else if (hold_q) begin
-        hold_count_q <= hold_count_q - 1'b1;
+      hold_q         <= 1'b0;
+      hold_kind_q    <= HOLD_INSTALL;
+      hold_line_q    <= '0;
+      hold_count_q   <= '0;
+      hold_sc_seen_q <= 1'b0;
+    end else if (new_start) begin
+      hold_q         <= 1'b1;
+      hold_kind_q    <= start_kind;
+      hold_line_q    <= start_line;
+      hold_count_q   <= (start_kind == HOLD_RESERVE) ? HOLD_COUNT_W'(LRSC_HOLD - 1)
+                                                      : HOLD_COUNT_W'(ATOMIC_HOLD - 1);
+      hold_sc_seen_q <= 1'b0;
+    end else if (hold_end) begin
+      hold_q <= 1'b0;
+    end else if (to_reserve) begin
+      hold_kind_q  <= HOLD_RESERVE;
+      hold_count_q <= HOLD_COUNT_W'(LRSC_HOLD - 1);
+    end else if (sc_extend) begin
+      hold_count_q   <= HOLD_COUNT_W'(ATOMIC_HOLD - 1);
+      hold_sc_seen_q <= 1'b1;
+    end else if (hold_q) begin
+      hold_count_q <= hold_count_q - 1'b1;
+      if (to_lookup) begin
+        hold_kind_q <= HOLD_LOOKUP;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q      <= 1'b0;
+      owed_line_q <= '0;
+    end else if (chain_end && offered_here) begin
+      owed_q      <= 1'b1;
+      owed_line_q <= hold_line_q;
+    end else if (owed_q && (!offered_owed || snoop_mshr_accept)) begin
+      owed_q <= 1'b0;
     end
   end
 

@@ -19,9 +19,11 @@ package wd_mhu_pkg;
   localparam int unsigned COH_DEPTH = 4;
   localparam int unsigned COH_PTR_W = 2;
 
-  // Snoops to the line of an atomic held after its install, in cycles
+  // Snoop holds, in cycles. LRSC_HOLD covers the LR's completion and commit,
+  // up to 16 integer uops, the SC's arrival at the head and its start.
   localparam int unsigned ATOMIC_HOLD = 32;
-  localparam int unsigned ATOMIC_HOLD_W = 5;
+  localparam int unsigned LRSC_HOLD = 64;
+  localparam int unsigned HOLD_COUNT_W = 6;
 
   // Commit-buffer writes in flight at one store port
   localparam int unsigned WR_TRACK_DEPTH = 4;
@@ -91,6 +93,13 @@ package wd_mhu_pkg;
     waiter_e     waiter;
     lq_idx_t     waiter_idx;
   } mshr_entry_t;
+
+  // Snoop hold kinds, in the order one line passes through them
+  typedef enum logic [1:0] {
+    HOLD_INSTALL = 2'd0,
+    HOLD_LOOKUP  = 2'd1,
+    HOLD_RESERVE = 2'd2
+  } hold_kind_e;
 
   // Lookup of the other cache for a new miss
   typedef struct packed {

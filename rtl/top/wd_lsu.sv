@@ -204,6 +204,7 @@ module wd_lsu
   logic                              dc_mhu_fill_ready;
   wd_fill_done_t                     dc_mhu_fill_done;
   wd_victim_t                        dc_mhu_victim;
+  wd_resv_t                          dc_mhu_resv;
   wd_coh_req_t                       mhu_sc_coh_req;
   logic                              sc_mhu_coh_ready;
   wd_coh_rsp_t                       sc_mhu_coh_rsp;
@@ -460,7 +461,8 @@ module wd_lsu
     .mhu_dc_fill       (mhu_dc_fill),
     .dc_mhu_fill_ready (dc_mhu_fill_ready),
     .dc_mhu_fill_done  (dc_mhu_fill_done),
-    .dc_mhu_victim     (dc_mhu_victim)
+    .dc_mhu_victim     (dc_mhu_victim),
+    .dc_mhu_resv       (dc_mhu_resv)
   );
 
   // ==========================================================================
@@ -515,6 +517,7 @@ module wd_lsu
     .cb_mhu_sc_write    (cb_mhu_sc_write),
     .sc_cb_wr_rsp       (sc_cb_wr_rsp),
     .sq_mhu_atomic_done (lsu_core_st_done.valid && lsu_core_st_done.has_data),
+    .dc_mhu_resv        (dc_mhu_resv),
     .lq_mhu_nc_req      (lq_mhu_nc_req),
     .mhu_lq_nc_ready    (mhu_lq_nc_ready),
     .sq_mhu_nc_req      (sq_mhu_nc_req),
