@@ -234,8 +234,9 @@ AMOs, LR and SC are sent by the store queue to the data cache on
 store has left the store queue and the commit buffer, and the core has granted
 the start. The data cache obtains the line in M, performs the operation and
 answers with the old value or the SC result. The reservation is held in the
-data cache by physical line address, is set by LR and is cleared by SC and by
-every ``mhu_all_inval`` of its line. Migration of the line does not clear it.
+data cache by physical line address, is set by an LR that reads its line in
+M or E and is cleared by SC and by every ``mhu_all_inval`` of its line.
+Migration of the line does not clear it.
 An atomic whose miss is answered by an L2 error wake completes with an access
 fault and no data, and the store queue pulses ``sq_dc_resv_clear`` in the next
 cycle, which clears the reservation whatever its line.
@@ -303,6 +304,40 @@ priority over its own traffic and answers in order. A fill
 cache picks the victim and reports a valid victim on its victim output, which
 the MHU always accepts because it reserves writeback space before the fill.
 ``fill_done`` reports the installed line's MSHR.
+
+3.10 Snoop holds
+----------------
+
+The snoop holds of the Interface Specification (section 7.1) are kept in the
+MSHR block. One register holds the line, the kind (install, LR lookup or
+reservation), a 6-bit count and a flag for the one restart of the count by
+the SC. A second register keeps the line of a snoop that was offered when a
+hold ended, until the L2 takes that snoop or withdraws it, and a hold of that
+line cannot start while it is kept. The snoop pipeline drops
+``lsu_l2_snp_ready`` while the offered snoop is for the held line, as for
+any other hold. Starts and hand-overs are decided in one cycle from the
+fields below, which the data cache's atomic engine drives from flops, so
+that the snoop ready never depends on the shared pipe.
+
+The fields of ``dc_mhu_resv`` are listed below.
+
+============  ===  ==========================================================
+Field         Dir  Meaning
+============  ===  ==========================================================
+look_start    in   an LR entered the atomic engine in the previous cycle
+look          in   an LR waits for or is in its lookup of the shared pipe
+look_line     in   line of the atomic engine's request
+set           in   an LR set the reservation in the previous cycle
+sc_start      in   an SC of the reserved line entered the engine in the
+                   previous cycle
+valid, line   in   the reservation and its line
+============  ===  ==========================================================
+
+LRSC_HOLD is 64 cycles because a constrained loop needs about 20 cycles from
+the LR's perform to the SC's start (the LR completes and commits, up to 16
+integer uops commit at four a cycle, and the SC reaches the head and is
+granted its start), which leaves a margin of about three times for
+writebacks that hold commit back.
 
 4. Contract figures
 ===================
