@@ -123,6 +123,12 @@ module wd_dc_checker
   a_amo_rsp_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dc_sq_amo_rsp.valid |-> amo_open_q);
 
+  // An LR performs, and sets its reservation, only on a line held in M or E
+  a_lr_performs_in_m_or_e :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    u_shared.sh_amo_result.valid && u_shared.sh_amo_result.done && u_amo.req_q.is_lr
+    |-> u_shared.s3_q.state inside {MESI_M, MESI_E});
+
   // ==========================================================================
   // Fills and victims
   // ==========================================================================

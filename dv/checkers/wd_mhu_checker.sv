@@ -82,6 +82,7 @@ module wd_mhu_checker
 
     // Atomic snoop hold
     input logic       sq_mhu_atomic_done,
+    input wd_resv_t   dc_mhu_resv,
     input logic       mshr_snoop_hold,
     input line_addr_t mshr_snoop_hold_line
     /* verilator lint_on UNUSEDSIGNAL */
@@ -279,6 +280,14 @@ module wd_mhu_checker
   // Atomic snoop hold
   // ==========================================================================
 
+  // Longest run of one line's hold: install, then reservation, then the SC
+  localparam int unsigned HoldChainMax = 2 * ATOMIC_HOLD + LRSC_HOLD;
+
+  logic offered_held;
+
+  assign offered_held = mshr_snoop_hold && l2_mhu_snp.valid
+                     && (l2_mhu_snp.line == mshr_snoop_hold_line);
+
   // Cycles the hold has stayed on one line
   int         hold_age;
   int         hold_age_q;
@@ -306,12 +315,7 @@ module wd_mhu_checker
 
   a_hold_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mshr_snoop_hold |-> hold_age < int'(ATOMIC_HOLD));
-
-  // The atomic completes, and so has written its line, before the hold runs out
-  a_atomic_done_in_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mshr_snoop_hold && (hold_age == int'(ATOMIC_HOLD) - 1) |-> sq_mhu_atomic_done);
+    mshr_snoop_hold |-> hold_age < int'(HoldChainMax));
 
   // MSHR the atomic waits on, whichever access allocated it. An install in S
   // keeps it, since the MSHR then asks for M again.
@@ -323,8 +327,6 @@ module wd_mhu_checker
   line_addr_t [MSHR_ENTRIES-1:0] fill_line_q;
   wd_mesi_e   [MSHR_ENTRIES-1:0] fill_state_q;
   logic                          hold_due;
-  logic                          hold_due_q;
-  line_addr_t                    hold_due_line_q;
 
   assign atomic_miss    = cache_mhu_miss[DC_ST_MISS_PORT].valid && !dc_cb_wr_rsp.valid
                        && mhu_cache_miss_rsp[DC_ST_MISS_PORT].accepted;
@@ -340,8 +342,6 @@ module wd_mhu_checker
       atomic_mshr_q    <= '0;
       fill_line_q      <= '0;
       fill_state_q     <= {MSHR_ENTRIES{MESI_I}};
-      hold_due_q       <= 1'b0;
-      hold_due_line_q  <= '0;
     end else begin
       atomic_waiting_q <= atomic_waiting && !sq_mhu_atomic_done
                        && !hold_due
@@ -352,16 +352,156 @@ module wd_mhu_checker
         fill_line_q[mhu_dc_fill.mshr]  <= mhu_dc_fill.line;
         fill_state_q[mhu_dc_fill.mshr] <= mhu_dc_fill.state;
       end
-      hold_due_q       <= hold_due;
-      hold_due_line_q  <= fill_line_q[dc_mhu_fill_done.mshr];
     end
   end
 
-  // The hold starts in the cycle after the atomic's line is installed in the
-  // data cache in M or E
+  // A snoop refused by a hold that left its line, still offered. Until it
+  // is accepted, no hold of its line may start, so a cycle in which it is
+  // offered keeps the hold off its line in the next cycle.
+  logic       held_offer_q;
+  line_addr_t held_offer_line_q;
+  logic       owed_start;
+  logic       owed;
+  line_addr_t owed_line;
+  logic       owed_q;
+  line_addr_t owed_line_q;
+  logic       owed_offered;
+  logic       blocked_q;
+  line_addr_t blocked_line_q;
+
+  assign owed_start = held_offer_q
+                   && !(mshr_snoop_hold && (mshr_snoop_hold_line == held_offer_line_q))
+                   && l2_mhu_snp.valid && (l2_mhu_snp.line == held_offer_line_q);
+  assign owed         = owed_start || owed_q;
+  assign owed_line    = owed_start ? held_offer_line_q : owed_line_q;
+  assign owed_offered = owed && l2_mhu_snp.valid && (l2_mhu_snp.line == owed_line);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_offer_q      <= 1'b0;
+      held_offer_line_q <= '0;
+      owed_q            <= 1'b0;
+      owed_line_q       <= '0;
+      blocked_q         <= 1'b0;
+      blocked_line_q    <= '0;
+    end else begin
+      held_offer_q      <= offered_held;
+      held_offer_line_q <= mshr_snoop_hold_line;
+      owed_q            <= owed_offered && !snp_fire;
+      owed_line_q       <= owed_line;
+      blocked_q         <= owed_offered;
+      blocked_line_q    <= owed_line;
+    end
+  end
+
+  a_no_back_to_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    blocked_q |-> !(mshr_snoop_hold && (mshr_snoop_hold_line == blocked_line_q)));
+
+  // Hold starts: the reservation of a performed LR, an LR entering the data
+  // cache and the install for an atomic's miss, in that order, each in the
+  // next cycle unless its line is owed a snoop or was held with a snoop
+  // offered. A start on the line already held continues that hold.
+  logic       start_due;
+  line_addr_t start_line;
+  logic       start_due_q;
+  line_addr_t start_line_q;
+  logic       start_exempt_q;
+
+  always_comb begin
+    start_due  = 1'b1;
+    start_line = fill_line_q[dc_mhu_fill_done.mshr];
+    if (dc_mhu_resv.set) begin
+      start_line = dc_mhu_resv.line;
+    end else if (dc_mhu_resv.look_start) begin
+      start_line = dc_mhu_resv.look_line;
+    end else if (!hold_due) begin
+      start_due = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_due_q    <= 1'b0;
+      start_line_q   <= '0;
+      start_exempt_q <= 1'b0;
+    end else begin
+      start_due_q    <= start_due;
+      start_line_q   <= start_line;
+      start_exempt_q <= (owed_offered && (owed_line == start_line))
+                     || (offered_held && (mshr_snoop_hold_line == start_line));
+    end
+  end
+
   a_hold_starts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hold_due_q |-> mshr_snoop_hold && (mshr_snoop_hold_line == hold_due_line_q));
+    start_due_q && !start_exempt_q |-> mshr_snoop_hold && (mshr_snoop_hold_line == start_line_q));
+
+  // A hold stays on its line only while an atomic installed for it, an LR
+  // looking it up or a reservation of it is in place, or while it starts
+  logic       install_open_q;
+  line_addr_t install_line_q;
+  logic       owner;
+  logic       owner_q;
+  line_addr_t owner_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_open_q <= 1'b0;
+      install_line_q <= '0;
+    end else if (hold_due) begin
+      install_open_q <= 1'b1;
+      install_line_q <= fill_line_q[dc_mhu_fill_done.mshr];
+    end else if (sq_mhu_atomic_done) begin
+      install_open_q <= 1'b0;
+    end
+  end
+
+  assign owner = (dc_mhu_resv.valid && (dc_mhu_resv.line == mshr_snoop_hold_line))
+              || (dc_mhu_resv.look && (dc_mhu_resv.look_line == mshr_snoop_hold_line))
+              || (install_open_q && (install_line_q == mshr_snoop_hold_line))
+              || (start_due && (start_line == mshr_snoop_hold_line));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q      <= 1'b0;
+      owner_line_q <= '0;
+    end else begin
+      owner_q      <= owner;
+      owner_line_q <= mshr_snoop_hold_line;
+    end
+  end
+
+  a_hold_has_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_snoop_hold && hold_prev_q && (mshr_snoop_hold_line == owner_line_q) |-> owner_q);
+
+  // An atomic other than an LR completes, and so has written its line,
+  // within ATOMIC_HOLD cycles of its install hold
+  int   install_age_q;
+  logic install_lr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_age_q <= 0;
+      install_lr_q  <= 1'b0;
+    end else if (hold_due) begin
+      install_age_q <= 0;
+      install_lr_q  <= 1'b0;
+    end else begin
+      install_age_q <= install_age_q + 1;
+      if (dc_mhu_resv.look && (dc_mhu_resv.look_line == install_line_q)) begin
+        install_lr_q <= 1'b1;
+      end
+    end
+  end
+
+  a_atomic_done_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    install_open_q && !install_lr_q && (install_age_q == int'(ATOMIC_HOLD) - 1)
+    && mshr_snoop_hold && (mshr_snoop_hold_line == install_line_q)
+    && !(dc_mhu_resv.look && (dc_mhu_resv.look_line == install_line_q))
+    && !(dc_mhu_resv.valid && (dc_mhu_resv.line == install_line_q)) |-> sq_mhu_atomic_done);
 
   // ==========================================================================
   // Rotating picks over the MSHRs
