@@ -26,6 +26,9 @@ class wd_tb_spin_round;
   int          getm;
   int          grants;
   longint      last_ack = -1;
+  longint      lr_done = -1;
+  longint      snoop_after_lr = -1;
+  longint      sc_grant = -1;
   wd_l2_rsp_op_e grant_op[int];
   bit          holding;
   int          worst_hold = -1;
@@ -48,6 +51,11 @@ class wd_tb_amospin extends wd_tb_spec;
   localparam int SPIN_TAIL    = 40;
   localparam int HOLD_BOUND   = 31;
   localparam int SETTLE_LIMIT = 500;
+
+  // The reservation hold runs LRSC_HOLD (64) cycles from the second cycle
+  // after the LR performs, which is before the LR completes. Half of it is
+  // watched from the completion, whatever the completion delay.
+  localparam int RESERVE_WATCH = 32;
 
   bit                spin_watch;
   bit                spin_drive;
@@ -210,12 +218,12 @@ class wd_tb_amospin extends wd_tb_spec;
         r = spin_rounds[i];
         if (!r.spinning || r.last_done >= 0 || l2.grant_line[int'(vif.lsu_l2_ack.id)] != r.line)
           continue;
-        // A line installed in S is held only for an LR, which has no write intent
+        // A line installed in S is never held, also for an LR
         foreach (r.entries[j])
           if (r.done[j] < 0) begin
             bit shared = r.grant_op.exists(int'(vif.lsu_l2_ack.id)) &&
                          r.grant_op[int'(vif.lsu_l2_ack.id)] == RSP_GRANT_S;
-            if (shared && !(r.entries.size() > 1 && j == 0)) break;
+            if (shared) break;
             r.last_ack = cycle;
             r.holding = 1;
             r.acks[j]++;
@@ -230,6 +238,22 @@ class wd_tb_amospin extends wd_tb_spec;
           log.error("spin", $sformatf("round %0d (%s): snoop of line %h accepted in %0d, after the grant acknowledgement in %0d and before the atomic completed",
                                       spin_rounds[i].number, spin_rounds[i].name, spin_rounds[i].line,
                                       cycle, spin_rounds[i].last_ack));
+
+    // Start grant of the SC
+    if (vif.lsu_core_start_req.valid && vif.core_lsu_start_grant) begin
+      uop = core.find_live(int'(vif.lsu_core_start_req.rob_tag));
+      if (uop != null && !uop.wrong_path && spin_by_entry.exists(uop.index) &&
+          spin_by_entry[uop.index].entries.size() > 1 && spin_slot[uop.index] == 1)
+        spin_by_entry[uop.index].sc_grant = cycle;
+    end
+
+    // First snoop of the line after the LR, checked when the SC completes
+    if (vif.l2_lsu_snp.valid && vif.lsu_l2_snp_ready)
+      foreach (spin_rounds[i]) begin
+        r = spin_rounds[i];
+        if (r.lr_done >= 0 && r.snoop_after_lr < 0 && r.line == vif.l2_lsu_snp.line)
+          r.snoop_after_lr = cycle;
+      end
 
     // Oldest uncommitted uop, once per instance
     if (vif.core_lsu_commit.oldest_valid) begin
@@ -257,6 +281,15 @@ class wd_tb_amospin extends wd_tb_spec;
                                     r.number, r.name, hold, r.last_ack, HOLD_BOUND));
       r.holding = 0;
     end
+    if (r.entries.size() > 1 && k == 0) r.lr_done = cycle;
+    // The reservation hold keeps snoops of the line off at least until the
+    // SC is granted its start
+    if (r.entries.size() > 1 && k == 1 && r.snoop_after_lr >= 0 &&
+        (r.sc_grant < 0 || r.snoop_after_lr <= r.sc_grant) &&
+        r.snoop_after_lr < r.lr_done + RESERVE_WATCH)
+      log.error("spin", $sformatf("round %0d (%s): snoop of line %h accepted in %0d, %0d cycles after the LR completed, SC start granted in %0d",
+                                  r.number, r.name, r.line, r.snoop_after_lr, r.snoop_after_lr - r.lr_done,
+                                  r.sc_grant));
     if (k == r.entries.size() - 1) r.last_done = cycle;
   endfunction
 
@@ -304,8 +337,10 @@ class wd_tb_amospin extends wd_tb_spec;
   // (Interface Specification, sections 6.1, 6.2 and 7). Every atomic must
   // complete on the first grant of its line, within HOLD_BOUND cycles of the
   // acknowledgement and with no snoop of the line accepted in between. It
-  // returns the old value, SC succeeds because a downgrade leaves the
-  // reservation set, and the L2 ends with the reference value.
+  // returns the old value, SC succeeds because the reservation hold keeps
+  // the downgrades off until it completes, and the L2 ends with the
+  // reference value. A line installed in S is not held, so an LR that
+  // merges into a load's GetS completes on the grant of its upgrade.
   task test_amo_spin_progress();
     string    ops[5] = '{"amoswap", "amoadd", "amoor", "amoxor", "lrsc"};
     wd_tb_gen gen = new("amo_spin_progress");

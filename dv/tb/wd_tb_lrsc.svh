@@ -1,0 +1,297 @@
+// ============================================================================
+// wd_tb_lrsc.svh  LR/SC loop progress against a writing second agent
+// ============================================================================
+
+class wd_tb_lrsc extends wd_tb_amospin;
+
+  localparam logic [63:0] LOCK_AREA = wd_tb_ptw::RAM_VA + 64'h0009_c000;
+
+  // Loop shape and limits
+  localparam int LOOPS        = 24;
+  localparam int MAX_FILLER   = 15;
+  localparam int AGENT_GAP    = 8;
+  localparam int SETTLE_CYCLES = 500;
+
+  // Holds keep a snoop waiting for at most 128 cycles in a row (Interface
+  // Specification, section 7.1). The margin covers the other conditions of
+  // snoop ready, which in this test are the two snoop slots.
+  localparam int HOLD_WAIT    = 128;
+  localparam int WAIT_MARGIN  = 16;
+
+  // Every loop of a constrained pair meets the conditions of section 7.1, so
+  // each SC must succeed on its first try
+  localparam int MAX_TRIES    = 1;
+
+  // One counter line per size
+  typedef struct {
+    string       name;
+    int          size;
+    logic [63:0] counter_va;
+    logic [43:0] counter_pa;
+    logic [37:0] line;
+    logic [63:0] initial_value;
+    int          loops;
+  } lock_t;
+
+  lock_t       locks[$];
+  bit          lock_drive;
+  bit          lock_watch;
+  int          lock_of_entry[int];
+  bit          sc_entry[int];
+  longint      lr_done_at[int];
+  longint      snoop_since_lr[int];
+  int          sc_failures;
+  int          sc_done;
+  int          worst_lr_to_sc = -1;
+  int          agent_snoops;
+  int          agent_invalidations;
+  int          agent_direct;
+  longint      last_direct = -100;
+  longint      offered_at[logic [37:0]];
+  int          worst_wait = -1;
+
+  function new(virtual wd_tb_if vif, bit track_all, bit stack_cache, bit fed);
+    super.new(vif, track_all, stack_cache, fed);
+  endfunction
+
+  virtual task dispatch(string name);
+    case (name)
+      "lrsc_progress": test_lrsc_progress();
+      default:         super.dispatch(name);
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Program
+  // ==========================================================================
+
+  // x20 points at the counter. Each loop is LR, the increment, up to 15 more
+  // integer uops and SC, then the branch that would retry on failure.
+  function void lock_loops(wd_tb_gen gen, ref lock_t lock);
+    void'(gen.load_address(20, lock.counter_va));
+    pause(gen);
+    for (int i = 0; i < LOOPS; i++) begin
+      int entry;
+      int filler = $urandom_range(MAX_FILLER);
+      entry = gen.lr(23, 20, lock.size);
+      lock_of_entry[entry] = locks.size();
+      void'(gen.addi(24, 23, 1));
+      for (int k = 0; k < filler; k++) void'(gen.alu(k % 2 ? "xor" : "add", 26, 26, 27));
+      entry = gen.sc(25, 20, 24, lock.size);
+      lock_of_entry[entry] = locks.size();
+      sc_entry[entry] = 1;
+      void'(gen.branch());
+      lock.loops++;
+    end
+    // The counter read back through the core
+    void'(gen.load(28, 20, 0, lock.size));
+    pause(gen);
+  endfunction
+
+  function void add_lock(wd_tb_gen gen, string name, int size, logic [63:0] counter_va);
+    lock_t       lock;
+    logic [63:0] paddr;
+    logic [63:0] doubleword;
+    lock.name = name;
+    lock.size = size;
+    lock.counter_va = counter_va;
+    void'(wd_tb_ptw::translate(counter_va, paddr));
+    lock.counter_pa = paddr[43:0];
+    lock.line = paddr[43:6];
+    lock.initial_value = size == 3 ? {32'($urandom()), 32'($urandom())} : 64'($urandom_range(1 << 30));
+    doubleword = {32'($urandom()), 32'($urandom())};
+    if (size == 3) doubleword = lock.initial_value;
+    else if (counter_va[2]) doubleword[63:32] = lock.initial_value[31:0];
+    else doubleword[31:0] = lock.initial_value[31:0];
+    gen.memory.write_word({counter_va[63:3], 3'b000}, doubleword);
+    gen.trace.initial_memory.write_word({counter_va[63:3], 3'b000}, doubleword);
+    lock.loops = 0;
+    lock_loops(gen, lock);
+    locks.push_back(lock);
+  endfunction
+
+  // The words of a lock line other than its counter are the second agent's,
+  // which the agent plan leaves out for a line with an LR
+  function void share_lock_lines();
+    foreach (locks[i]) begin
+      for (int w = 0; w < 8; w++) begin
+        logic [43:0] address = {locks[i].line, 6'(8 * w)};
+        if (address[43:3] == locks[i].counter_pa[43:3]) continue;
+        l2.shared_word[address] = 1;
+      end
+      l2.shared_line[locks[i].line] = 1;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Second agent and monitors
+  // ==========================================================================
+
+  virtual function void adjust_core_drive(longint cycle);
+    super.adjust_core_drive(cycle);
+    if (lock_drive) drive_agent(cycle);
+  endfunction
+
+  virtual function void observe();
+    super.observe();
+    if (lock_watch) observe_locks();
+  endfunction
+
+  // While this L1 holds a lock line, an invalidation for a write is kept
+  // waiting at every moment; while it does not, the agent writes the line
+  // at once every AGENT_GAP cycles
+  function void drive_agent(longint cycle);
+    foreach (locks[i]) begin
+      logic [37:0] line = locks[i].line;
+      if (l2.snoop_pending(line)) continue;
+      if (l2.state_of(line) != MESI_I) begin
+        l2.inject_snoop(line, SNP_INV, 1);
+        agent_snoops++;
+      end else if (cycle - last_direct >= AGENT_GAP && !l2.grant_open.exists(line) &&
+                   !l2.pending_grant(line)) begin
+        l2.agent_store(line, cycle, -1);
+        last_direct = cycle;
+        agent_direct++;
+      end
+    end
+  endfunction
+
+  function void observe_locks();
+    wd_st_done_t done = vif.lsu_core_st_done;
+    wd_l2_snp_t  snp = vif.l2_lsu_snp;
+    wd_tb_uop    uop;
+
+    // Wait of each offered snoop of a lock line
+    if (snp.valid) begin
+      foreach (locks[i])
+        if (locks[i].line == snp.line && !offered_at.exists(snp.line)) offered_at[snp.line] = cycle;
+      if (vif.lsu_l2_snp_ready && offered_at.exists(snp.line)) begin
+        int wait_cycles = int'(cycle - offered_at[snp.line]);
+        if (wait_cycles > worst_wait) worst_wait = wait_cycles;
+        if (wait_cycles > HOLD_WAIT + WAIT_MARGIN)
+          log.error("lrsc", $sformatf("snoop of lock line %h accepted after %0d cycles, bound %0d",
+                                      snp.line, wait_cycles, HOLD_WAIT + WAIT_MARGIN));
+        if (snp.op == SNP_INV) agent_invalidations++;
+        offered_at.delete(snp.line);
+        foreach (locks[i])
+          if (locks[i].line == snp.line && lr_done_at.exists(i) && !snoop_since_lr.exists(i))
+            snoop_since_lr[i] = cycle;
+      end
+    end
+
+    // The reservation hold keeps snoops of the line off at least until the
+    // SC of the loop is granted its start (Interface Specification, section
+    // 7.1), watched for half of LRSC_HOLD from the LR's completion
+    if (vif.lsu_core_start_req.valid && vif.core_lsu_start_grant) begin
+      uop = core.find_live(int'(vif.lsu_core_start_req.rob_tag));
+      if (uop != null && !uop.wrong_path && sc_entry.exists(uop.index)) begin
+        int lock = lock_of_entry[uop.index];
+        if (lr_done_at.exists(lock)) begin
+          if (snoop_since_lr.exists(lock) && snoop_since_lr[lock] < lr_done_at[lock] + RESERVE_WATCH) begin
+            log.error("lrsc", $sformatf("%s: snoop of line %h accepted in %0d, %0d cycles after the LR completed and before the SC start grant in %0d",
+                                        locks[lock].name, locks[lock].line, snoop_since_lr[lock],
+                                        snoop_since_lr[lock] - lr_done_at[lock], cycle));
+          end
+        end
+      end
+    end
+
+    // LR and SC completions
+    if (!done.valid) return;
+    uop = core.find_live(int'(done.rob_tag));
+    if (uop == null || uop.wrong_path || !lock_of_entry.exists(uop.index)) return;
+    if (!sc_entry.exists(uop.index)) begin
+      lr_done_at[lock_of_entry[uop.index]] = cycle;
+      snoop_since_lr.delete(lock_of_entry[uop.index]);
+      return;
+    end
+    sc_done++;
+    if (done.exc || done.data != 0) sc_failures++;
+    if (lr_done_at.exists(lock_of_entry[uop.index])) begin
+      int distance = int'(cycle - lr_done_at[lock_of_entry[uop.index]]);
+      if (distance > worst_lr_to_sc) worst_lr_to_sc = distance;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  // Constrained LR/SC increment loops on a doubleword and a word counter,
+  // while the second agent writes the other words of each counter's line as
+  // often as the port allows: an invalidation is offered whenever this L1
+  // holds the line (Interface Specification, sections 6.1 and 7.1). Every SC
+  // must succeed within MAX_TRIES tries, every offered snoop of a lock line
+  // must be accepted within the hold bound, and each counter must end at its
+  // initial value plus its number of loops, in the core and in the L2.
+  task test_lrsc_progress();
+    wd_tb_gen gen = new("lrsc_progress");
+    int       expected_sc = 0;
+    watchdog = 400000;
+    gen.setup();
+    seed_page(gen, LOCK_AREA);
+    add_lock(gen, "lr.d/sc.d", 3, LOCK_AREA + 64'h0088);
+    add_lock(gen, "lr.w/sc.w", 2, LOCK_AREA + 64'h0104);
+
+    start_block();
+    busy_system(0);
+    load_program(gen.trace);
+    share_lock_lines();
+    core.issue_delay_pct = 0;
+    l2.write_pct = 0;
+    l2.grant_e_pct = 0;
+    ptw.ready_percent = 100;
+    lock_watch = 1;
+    lock_drive = 1;
+    run_spin(200000);
+    lock_drive = 0;
+    settle_locks();
+    lock_watch = 0;
+
+    foreach (locks[i]) expected_sc += locks[i].loops;
+    $display("measure: %0d SCs, %0d failed, worst LR to SC %0d cycles, %0d invalidations offered, %0d accepted, %0d direct agent writes, worst snoop wait %0d cycles",
+             sc_done, sc_failures, worst_lr_to_sc, agent_snoops, agent_invalidations, agent_direct,
+             worst_wait);
+    measure("lrsc_progress", $sformatf("%0d of %0d SCs succeeded on the first try, worst LR to SC %0d cycles, worst lock-line snoop wait %0d cycles, %0d second-agent invalidations accepted",
+                                       sc_done - sc_failures, expected_sc, worst_lr_to_sc, worst_wait,
+                                       agent_invalidations));
+    if (sc_failures > expected_sc * (MAX_TRIES - 1))
+      log.error("lrsc", $sformatf("%0d SC failures in %0d loops, at most %0d tries a loop allowed",
+                                  sc_failures, expected_sc, MAX_TRIES));
+    expect_at_least("SCs completed", sc_done, expected_sc);
+    // The agent must contend: about one write a loop once it takes the line
+    expect_at_least("second-agent invalidations accepted", agent_invalidations, expected_sc / 2);
+    expect_at_least("uops committed", core.committed, gen.trace.insns.size());
+    finish_counters();
+  endtask
+
+  // Each lock line is invalidated so that the L2 model holds its last data,
+  // then each counter is compared with its initial value plus its loops
+  task settle_locks();
+    int waited = 0;
+    bit pending = 1;
+    foreach (locks[i]) l2.inject_snoop(locks[i].line, SNP_INV, 0);
+    while (pending && waited < SETTLE_CYCLES) begin
+      step();
+      waited++;
+      pending = 0;
+      foreach (locks[i]) if (l2.snoop_pending(locks[i].line)) pending = 1;
+    end
+    if (pending)
+      log.error("lrsc", $sformatf("final invalidations of the lock lines not answered after %0d cycles",
+                                  SETTLE_CYCLES));
+    foreach (locks[i]) begin
+      logic [63:0] word = l2.memory.read_word({20'h0, locks[i].counter_pa[43:3], 3'b000});
+      logic [63:0] value = word;
+      logic [63:0] expected = locks[i].initial_value + 64'(locks[i].loops);
+      if (locks[i].size == 2) begin
+        value = locks[i].counter_pa[2] ? 64'(word[63:32]) : 64'(word[31:0]);
+        expected = 64'(expected[31:0]);
+      end
+      if (value !== expected)
+        log.error("lrsc", $sformatf("%s counter at %h is %h in the L2 after %0d loops, expected %h",
+                                    locks[i].name, locks[i].counter_pa, value, locks[i].loops, expected));
+    end
+  endtask
+
+endclass
