@@ -266,7 +266,38 @@ Test                               Stimulus
                                    disambiguator
 ``spec_bare_high``                 accesses with address bits 63:44 set in
                                    Bare mode and with privilege M
+``amo_spin_progress``              AMOs and LR/SC pairs on lines the second
+                                   agent downgrades in every cycle
+``lrsc_progress``                  constrained LR/SC increment loops while the
+                                   second agent invalidates the line to write
+                                   it whenever this L1 holds it
 =================================  ===========================================
+
+``amo_spin_progress`` and ``lrsc_progress`` check the snoop holds of the
+Interface Specification, section 7.1, at the ports. ``amo_spin_progress``
+keeps a downgrade of each round's line offered in every cycle while the round
+runs. Every atomic must complete on the first grant of its line in M, within
+31 cycles of that grant's acknowledgement and with no snoop of the line
+accepted in between, and a grant in S opens no hold, for an LR as for an AMO.
+In the LR/SC rounds no snoop of the line may be accepted from the LR's
+completion until the SC's start grant, watched for 32 cycles after the
+completion. ``lrsc_progress`` runs 24 constrained increment loops on a
+doubleword counter and 24 on a word counter, with 0 to 15 integer uops after
+the increment, while the second agent offers an invalidation for a write
+whenever this L1 holds a lock line and writes the line directly every 8
+cycles while it does not, until the last SC on that line has completed.
+Every SC must succeed on its first try, no snoop of
+a lock line may be accepted between an LR's completion and its SC's start
+grant, every snoop of a lock line must be accepted within 144 cycles of its
+offer (the 128 cycles of section 7.1 and 16 for the two snoop slots), at
+least half as many invalidations as loops must be accepted, and each counter
+must end in the L2 at its initial value plus its loops. The miss-handling
+checker checks the same rules cycle by cycle from the data cache's
+reservation events: each hold starts when due, stays only while an atomic,
+an LR lookup or a reservation of its line is in place, lasts at most 128
+cycles on one line, and does not return to a line whose refused snoop is
+still offered. The data-cache checker requires an LR to perform on a line
+in M or E.
 
 The ``killmeet`` tests hold each round's branch and place the recovery, the
 flush and the grant from what the ports show (the cycle the start request
