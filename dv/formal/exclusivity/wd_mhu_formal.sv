@@ -122,6 +122,7 @@ module wd_mhu_formal
       .cb_mhu_sc_write   ('0),
       .sc_cb_wr_rsp      ('0),
       .sq_mhu_atomic_done(any_atomic_done),
+      .dc_mhu_resv       ('0),
       .lq_mhu_nc_req     ('0),
       .mhu_lq_nc_ready   (lq_nc_ready),
       .sq_mhu_nc_req     ('0),
