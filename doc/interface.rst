@@ -402,9 +402,9 @@ entries of the DTLB and the micro-TLB, and advances the TLB generation. A walk
 that started before the flush is not installed. Early issue and early store
 resolution are held off from the decode of an ``OP_TLBSYS`` uop until done, or
 until that uop is squashed. The hold-off is a state in time and holds off
-every load and store, older or younger than the uop. Its bounds, with S the
-decode cycle of the uop and E the cycle of its done, or of the recovery or
-flush that squashes it, are listed below.
+every load and store, older or younger than the uop. Its bounds for one uop,
+with S its decode cycle and E the first cycle after S with a done or with a
+recovery or flush that squashes the uop, are listed below.
 
 =========================================  ========================================
 Claim decided at D+4                       Outcome
@@ -414,9 +414,13 @@ from S+1 to E                              held off, counted in DROP_HOLDOFF
 after E                                    not held off
 =========================================  ========================================
 
-Because the core flushes every younger uop when the request completes
-(section 3.5), a load decided after a done is either squashed by that flush or
-decoded after it.
+A claim is held off when it falls inside the bounds of any ``OP_TLBSYS`` uop.
+The loads of the uop's own decode group, in older and younger slots alike,
+are decided at S+4, so each of them is held off unless E comes before S+4.
+A done ends the hold-off of every ``OP_TLBSYS`` uop decoded before it, the
+younger ones that wait behind the completed uop included. Because the core
+flushes every younger uop when the request completes (section 3.5), a load
+decided after a done is either squashed by that flush or decoded after it.
 
 Accesses are translated when ``satp`` selects Sv39 or Sv48 and the effective
 privilege is U or S. In Bare mode, and with effective privilege M, the

@@ -100,9 +100,12 @@ class wd_tb_core;
   longint          grant_at;
   int              grant_tag;
   bit              sfence_open;
-  int              holdoff_seq;
-  longint          holdoff_start = -100;
-  longint          holdoff_end = -100;
+
+  // Hold-off of each OP_TLBSYS uop: its decode cycle S and its end E, -1
+  // while open
+  int              holdoff_seq[$];
+  longint          holdoff_first[$];
+  longint          holdoff_last[$];
 
   // Register port
   bit              reg_read_pending;
@@ -205,7 +208,9 @@ class wd_tb_core;
     decode_regs = commit_regs;
     grant_pending = 0;
     sfence_open = 0;
-    holdoff_seq = -1;
+    holdoff_seq.delete();
+    holdoff_first.delete();
+    holdoff_last.delete();
     learn_log.delete();
     nc_grants = 0;
     snoop_due.delete();
@@ -604,6 +609,37 @@ class wd_tb_core;
 
   function bit holdoff_blocks();
     return sfence_open && !decode_in_sfence;
+  endfunction
+
+  // A claim decided in cycle t is held off when an OP_TLBSYS uop has S < t
+  // and t <= E (Interface Specification, section 3.7)
+  function bit held_off(longint at);
+    foreach (holdoff_seq[i])
+      if (holdoff_first[i] < at && (holdoff_last[i] < 0 || at <= holdoff_last[i])) return 1;
+    return 0;
+  endfunction
+
+  function void holdoff_begin(wd_tb_uop uop, longint at);
+    while (holdoff_seq.size() > 0 && holdoff_last[0] >= 0 && holdoff_last[0] < at - 16) begin
+      void'(holdoff_seq.pop_front());
+      void'(holdoff_first.pop_front());
+      void'(holdoff_last.pop_front());
+    end
+    holdoff_seq.push_back(uop.seq);
+    holdoff_first.push_back(at);
+    holdoff_last.push_back(-1);
+  endfunction
+
+  // A done ends the hold-off of every OP_TLBSYS uop decoded before it, and
+  // a squash ends that of its own uop
+  function void holdoff_done(longint at);
+    foreach (holdoff_seq[i])
+      if (holdoff_last[i] < 0 && holdoff_first[i] < at) holdoff_last[i] = at;
+  endfunction
+
+  function void holdoff_squash(wd_tb_uop uop, longint at);
+    foreach (holdoff_seq[i])
+      if (holdoff_seq[i] == uop.seq && holdoff_last[i] < 0) holdoff_last[i] = at;
   endfunction
 
   // EARLY_EN for a claim decided in a cycle, and ELIM_EN for a group with its
@@ -1140,10 +1176,7 @@ class wd_tb_core;
       ckpt_busy[uop.dec.ckpt_id] = 0;
       uop.ckpt_held = 0;
     end
-    if (uop.seq == holdoff_seq) begin
-      holdoff_seq = -1;
-      holdoff_end = cycle;
-    end
+    if (uop.dec.op == OP_TLBSYS) holdoff_squash(uop, cycle);
   endfunction
 
   function void squash_after(wd_tb_uop branch, longint cycle);
@@ -1241,10 +1274,7 @@ class wd_tb_core;
         end else if (alloc[i].st_valid) log.error("alloc", $sformatf("SQ index for non-SQ uop %s", uop.describe()));
         // A fence completes on the store-completion port, not at decode
         if (uop.dec.op == OP_NONE && !uop.dec.branch) complete(uop, cycle);
-        if (uop.dec.op == OP_TLBSYS) begin
-          holdoff_seq = uop.seq;
-          holdoff_start = cycle;
-        end
+        if (uop.dec.op == OP_TLBSYS) holdoff_begin(uop, cycle);
         if (!uop.wrong_path && trace.snoop_delay.exists(uop.index)) begin
           snoop_due.push_back(cycle + longint'(trace.snoop_delay[uop.index]));
           snoop_due_line.push_back(trace.snoop_line[uop.index]);
@@ -1269,8 +1299,7 @@ class wd_tb_core;
         if (verbose) log.info("core", "sfence done");
         complete(rob[0], cycle);
         sfence_open = 0;
-        holdoff_seq = -1;
-        holdoff_end = cycle;
+        holdoff_done(cycle);
       end
     end
     if (reg_read_pending && vif.lsu_core_reg_rsp.valid) begin
@@ -1380,7 +1409,7 @@ class wd_tb_core;
   // LR in flight is a store in flight like any other.
   function void check_claim(wd_tb_uop uop);
     if (!early_at(cycle)) log.error("claim", $sformatf("claim with EARLY_EN clear: %s", uop.describe()));
-    if (holdoff_seq >= 0 && cycle > holdoff_start)
+    if (held_off(cycle))
       log.error("claim", $sformatf("claim during TLB hold-off: %s", uop.describe()));
     foreach (rob[i]) begin
       wd_tb_uop older = rob[i];
@@ -1651,16 +1680,13 @@ class wd_tb_core;
     if (pred.res_possible) begin
       int     bytes = 1 << uop.insn.size;
       int     sure_drop = pred.res_certain && !uop.squashed ? 0 : 1;
-      // The hold-off is judged at D+4, the current cycle. It starts in the
-      // cycle after the decode of the OP_TLBSYS uop, but the block counts a
-      // load decided in the decode cycle itself as a hold-off drop, so that
-      // cycle is left open here. The two cycles from its end are left open,
-      // since the flush that follows may squash the load in its D+4 cycle.
-      if (holdoff_seq >= 0 && cycle > holdoff_start) model_holdoff[sure_drop]++;
-      else if (cycle == holdoff_start || cycle >= holdoff_end && cycle <= holdoff_end + 1) begin
-        model_holdoff[1]++;
-        if (pred.vaddr[63:6] != (pred.vaddr + 64'(bytes - 1)) >> 6) model_cross[1]++;
-      end else if (pred.vaddr[63:6] != (pred.vaddr + 64'(bytes - 1)) >> 6) model_cross[sure_drop]++;
+      // The hold-off is judged at D+4, the current cycle. EARLY_EN clear
+      // takes the drop ahead of it. A load squashed in this cycle is not
+      // counted, and sure_drop leaves it open.
+      bit     held = held_off(cycle) && early_at(cycle);
+      bit     crosses = pred.vaddr[63:6] != (pred.vaddr + 64'(bytes - 1)) >> 6;
+      if (held) model_holdoff[sure_drop]++;
+      else if (crosses && early_at(cycle)) model_cross[sure_drop]++;
     end
     model_ld_all[0]++;
     if (pred.res_certain) model_ld_early[0]++;
