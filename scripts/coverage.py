@@ -4,8 +4,8 @@
 # ============================================================================
 """Usage: coverage.py [BUILD_DIR] [COMBO...]
 
-Collects the coverage databases of every top-level test of the suite
-(full_tests, closure_tests and kill_tests of dv/tb/run.sh) on every build, or
+Collects the coverage databases of every top-level test that make test runs
+(the default suite of dv/tb/run.sh, seed tests included) on every build, or
 on the builds named (or listed in COVERAGE_COMBOS), from BUILD_DIR (default $BUILD/test/top, shared with make
 test). A database that make test left behind is reused when it is newer than
 its test binary and the binary is up to date; every other test is run through
@@ -37,16 +37,18 @@ SOURCE_DIRS = ["rtl", "dv/tb", "dv/model", "dv/checkers"]
 # Suite and builds
 # ----------------------------------------------------------------------------
 
-def suite_names():
-    """Test names of the runner's default suite, in its order."""
-    text = (root / "dv/tb/run.sh").read_text()
-    names = []
-    for name in ("full_tests", "closure_tests", "kill_tests"):
-        m = re.search(rf'^{name}="([^"$]*)"', text, re.M)
-        if not m:
-            sys.exit(f"coverage: no {name} list in dv/tb/run.sh")
-        names += m.group(1).split()
-    return names
+def suite_runs(combos):
+    """Test name and build of every run of the runner's default suite on the builds given."""
+    listing = subprocess.run(["bash", "dv/tb/run.sh", "--list"], cwd=root, stdout=subprocess.PIPE,
+                             text=True)
+    runs = []
+    for spec in listing.stdout.split():
+        name, _, combo = spec.partition("@")
+        if (combo or "111") in combos:
+            runs.append((name, combo or "111"))
+    if listing.returncode != 0 or not runs:
+        sys.exit("coverage: dv/tb/run.sh --list gave no tests")
+    return runs
 
 
 def binary_current(tb_dir, combo):
@@ -75,23 +77,22 @@ def log_verdict(tb_dir, name, combo):
     verdict = "no verdict"
     if log.exists():
         for line in log.read_text(errors="replace").splitlines():
-            if line.startswith(f"TEST {name} "):
+            if line.startswith(f"TEST {name.split('+')[0]} "):
                 verdict = line.split()[2]
     return verdict
 
 
 def collect(tb_dir, combos):
-    """Databases of every test on every combo, running only what is missing."""
-    names = suite_names()
+    """Databases of every run of the suite, running only what is missing."""
+    suite = suite_runs(combos)
+    current = {combo: binary_current(tb_dir, combo) for combo in combos}
     stale = []
-    for combo in combos:
-        current = binary_current(tb_dir, combo)
+    for name, combo in suite:
         binary = tb_dir / f"tb_{combo}" / "tb"
-        for name in names:
-            data = data_file(tb_dir, name, combo)
-            if not (current and data.exists() and data.stat().st_mtime > binary.stat().st_mtime):
-                stale.append((name, combo))
-    reused = len(names) * len(combos) - len(stale)
+        data = data_file(tb_dir, name, combo)
+        if not (current[combo] and data.exists() and data.stat().st_mtime > binary.stat().st_mtime):
+            stale.append((name, combo))
+    reused = len(suite) - len(stale)
     print(f"coverage: {reused} databases reused, {len(stale)} tests to run")
 
     verdicts = {}
@@ -108,11 +109,10 @@ def collect(tb_dir, combos):
                 verdicts[fields[1]] = fields[2]
 
     runs = []
-    for combo in combos:
-        for name in names:
-            spec = label(name, combo)
-            verdict = verdicts.get(spec) or log_verdict(tb_dir, name, combo)
-            runs.append((spec, verdict, data_file(tb_dir, name, combo)))
+    for name, combo in suite:
+        spec = label(name, combo)
+        verdict = verdicts.get(spec) or log_verdict(tb_dir, name, combo)
+        runs.append((spec, verdict, data_file(tb_dir, name, combo)))
     return runs
 
 

@@ -3,6 +3,7 @@
 # run.sh  Build the top-level testbench and run its tests
 # ============================================================================
 # Usage: dv/tb/run.sh [build-dir] [test[@combo]...]
+#        dv/tb/run.sh --list
 # A combo is TRACK_ALL_GPRS, STACK_CACHE and FED as three digits (default
 # 111). A test named name+SEED runs with that seed. Without tests every test
 # of the suite runs on all eight builds.
@@ -67,6 +68,12 @@ full_tests="$full_tests $amospin_tests"
 seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)
 all_combos="111 110 101 100 011 010 001 000"
 
+# --list prints the default suite, one test a line, without running it
+list_only=0
+if [[ ${1:-} == --list ]]; then
+  list_only=1
+  shift
+fi
 if [[ $# -eq 0 ]]; then
   for combo in $all_combos; do
     for name in $full_tests; do
@@ -74,6 +81,10 @@ if [[ $# -eq 0 ]]; then
     done
   done
   for name in $seed_tests; do set -- "$@" "$name"; done
+fi
+if [[ $list_only -eq 1 ]]; then
+  printf '%s\n' "$@"
+  exit 0
 fi
 
 build_parallel=${BUILD_PARALLEL:-4}
