@@ -292,7 +292,9 @@ recovery or flush cycle or later. The writeback of a uop is presented no later
 than the cycle in which that uop commits, because its ROB tag can be given to
 a new uop after the commit. A writeback in the commit cycle is learned like
 any other. A recovery arrives no earlier than D+7 of the
-branch. Commits in a flush cycle are applied before the flush.
+branch. Commits in a flush cycle are applied before the flush. A load can
+commit in the cycle its result leaves, and a flush in that cycle keeps that
+result and cancels the results of the loads it squashes.
 
 A performed, uncommitted load owes a replay when one of these events meets it
 in the load queue: a snoop invalidation of a line it read, an eviction of such

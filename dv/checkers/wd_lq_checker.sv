@@ -216,8 +216,22 @@ module wd_lq_checker
   commit_only_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_mask & ~entry_done) == '0);
 
+  // A load can complete and commit in one cycle, so its result may leave in
+  // the commit cycle but never after it
+  logic [ENTRIES-1:0] result_now;
+
+  always_comb begin
+    result_now = '0;
+    for (int port = 0; port < NUM_RESULTS; port++) begin
+      if (lq_core_result[port].valid) begin
+        result_now[entry_of(lq_core_result[port].lq_idx)] = 1'b1;
+      end
+    end
+  end
+
   commit_only_returned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_mask & ~returned_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (commit_mask & ~(returned_q | result_now)) == '0);
 
   alloc_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

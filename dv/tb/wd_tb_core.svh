@@ -33,6 +33,10 @@ class wd_tb_core;
   bit              elim_enabled     = 1;
   bit              early_enabled    = 1;
   bit              check_d6_hits    = 0;
+  // Commit a load at the head in the cycle its result appears, and flush
+  // from the next uop in that cycle
+  bit              commit_on_result = 0;
+  bit              flush_on_result_commit = 0;
   bit              verbose;
 
   // System state on core_lsu_sys; satp and status writes change it
@@ -100,6 +104,7 @@ class wd_tb_core;
   longint          grant_at;
   int              grant_tag;
   bit              sfence_open;
+  wd_tb_uop        result_commits[$];
 
   // Hold-off of each OP_TLBSYS uop: its decode cycle S and its end E, -1
   // while open
@@ -152,6 +157,9 @@ class wd_tb_core;
   int              flush_with_wb;
   int              eliminations;
   int              budget_holds;
+  int              result_commit_loads;
+  int              result_commit_flushes;
+  int              result_flush_dropped;
   int              model_ld_all[2];
   int              model_ld_early[2];
   int              model_ld_unknown[2];
@@ -227,6 +235,7 @@ class wd_tb_core;
     ctrl_elim.delete();
     foreach (load_port[i]) load_port[i] = null;
     store_port = null;
+    result_commits.delete();
   endfunction
 
   function bit finished();
@@ -671,6 +680,7 @@ class wd_tb_core;
     int          port = 0;
     this.cycle = cycle;
     squashed_now.delete();
+    result_commits.delete();
 
     // Recovery squashes before anything else is chosen for this cycle
     choose_recovery(cycle);
@@ -788,8 +798,11 @@ class wd_tb_core;
     int limit = $urandom_range(commit_max, commit_min);
     if (limit == 0 && rob.size() > 0 && rob[0].flush_at_commit) limit = 1;
     while (rob.size() > 0 && count < limit) begin
-      wd_tb_uop uop = rob[0];
-      if (!uop.done || uop.replay || uop.dec.branch && !uop.resolved) break;
+      wd_tb_uop    uop = rob[0];
+      logic [63:0] data;
+      bit          with_result = commit_on_result && !uop.done && result_on_port(uop, data);
+      if (!uop.done && !with_result || uop.replay || uop.dec.branch && !uop.resolved) break;
+      if (with_result) uop.value = data;
       if ((uop.dec.op == OP_TLBSYS || uop.flush_at_commit) && recover_branch != null) break;
       if (uop.exception && recover_branch != null) break;
       if (!uop.wrong_path) check_at_commit(uop);
@@ -832,6 +845,11 @@ class wd_tb_core;
       if (uop.dec.op == OP_TLBSYS || uop.flush_at_commit) begin
         flush_now = rob.size() > 0 || presented.size() > 0 || next_index < trace.insns.size();
         break;
+      end
+      if (with_result) begin
+        result_commits.push_back(uop);
+        result_commit_loads++;
+        if (flush_on_result_commit) break;
       end
     end
     commit.ld_count = 3'(loads);
@@ -1063,9 +1081,39 @@ class wd_tb_core;
     end
   endfunction
 
+  // A load result on a port in this cycle. The port is read before this
+  // cycle's inputs are driven: its valid comes from flops and is masked only
+  // by a recovery or flush, and neither kills the result of a load that is
+  // older than the branch or that commits in the cycle.
+  function bit result_on_port(wd_tb_uop uop, output logic [63:0] data);
+    wd_result_t [NUM_RESULTS-1:0] result = vif.lsu_core_result;
+    data = '0;
+    if (!uop.is_load() || uop.result_seen || uop.wrong_path) return 0;
+    foreach (result[p])
+      if (result[p].valid && !result[p].exc && int'(result[p].rob_tag) == int'(uop.dec.rob_tag) &&
+          int'(result[p].lq_idx) == uop.lq_idx) begin
+        data = result[p].data;
+        return 1;
+      end
+    return 0;
+  endfunction
+
   function void choose_flush(longint cycle);
     if (flush_now || recover_branch != null || rob.size() == 0) return;
     if (rob[0].granted) return;
+
+    // Flush in the cycle a load commits with its result; younger loads whose
+    // results are on the ports now must lose them
+    if (flush_on_result_commit && result_commits.size() > 0 && !grant_pending && !sfence_open &&
+        !rob[0].wrong_path) begin
+      foreach (rob[i]) begin
+        logic [63:0] data;
+        if (result_on_port(rob[i], data)) result_flush_dropped++;
+      end
+      result_commit_flushes++;
+      flush_now = 1;
+      return;
+    end
 
     // An interrupt may be taken while a start request waits for its grant
     if (grant_pending && !rob[0].wrong_path && $urandom_range(99) < interrupt_before_grant_pct) begin
@@ -1483,6 +1531,13 @@ class wd_tb_core;
       logic [63:0] expected;
       if (!result[p].valid) continue;
       uop = find_live(int'(result[p].rob_tag));
+      foreach (result_commits[i])
+        if (uop == null && result_commits[i].dec.rob_tag == result[p].rob_tag) begin
+          uop = result_commits[i];
+          if (result[p].exc || result[p].data !== uop.value)
+            log.error("result", $sformatf("port %0d result %h (exc %0d) differs from the one committed with it, %h: %s",
+                                          p, result[p].data, result[p].exc, uop.value, uop.describe()));
+        end
       if (uop == null || !uop.is_load()) begin
         log.error("result", $sformatf("port %0d result for tag %0d with no live load%s", p,
                                       result[p].rob_tag, squashed_text(int'(result[p].rob_tag))));
@@ -1538,6 +1593,13 @@ class wd_tb_core;
       end
       complete(uop, cycle);
     end
+
+    // A load committed in its result cycle keeps its result, also in a flush
+    foreach (result_commits[i])
+      if (!result_commits[i].result_seen)
+        log.error("result", $sformatf("load committed in its result cycle%s lost its result: %s",
+                                      vif.core_lsu_flush.valid ? " with a flush" : "",
+                                      result_commits[i].describe()));
   endfunction
 
   function void sample_store_done(longint cycle);

@@ -38,6 +38,7 @@ class wd_tb_spec extends wd_tb_snoopgap;
       "spec_cross_store_snoop": test_cross_store_snoop();
       "spec_overflow_cycle":    test_overflow_cycle();
       "spec_bare_high":         test_bare_high();
+      "flush_commit_same_cycle": test_flush_commit_same_cycle();
       default:                  super.dispatch(name);
     endcase
   endtask
@@ -738,6 +739,62 @@ class wd_tb_spec extends wd_tb_snoopgap;
     run_checked(gen);
     $display("measure: %0d accesses above the physical address space expected to fault", faults);
     expect_at_least("faults checked", core.exceptions_checked, faults);
+    finish_counters();
+  endtask
+
+  // ==========================================================================
+  // Commit with the result, and a flush in that cycle
+  // ==========================================================================
+
+  // Each pair of loads decodes alone after a pause, so that the older load
+  // is at the head when both results leave in one cycle: sp-based pairs on
+  // the two early ports, pairs behind a late base on the two back-end pipes.
+  // The core commits the older load in its result cycle and flushes from the
+  // next uop in that cycle. The committed result must stay on its port and
+  // match the trace, and the younger load's result must not be given.
+  task test_flush_commit_same_cycle();
+    wd_tb_gen gen = new("flush_commit_same_cycle");
+    longint   offsets[$] = '{-8, -24, -72, -88, -136, -152};
+    int       pairs = 0;
+    watchdog = 400000;
+    gen.setup();
+    void'(gen.load_address(20, wd_tb_gen::HEAP + 64'h400));
+    warm(gen, 2, offsets);
+    for (int pass = 0; pass < 2; pass++) begin
+      pause(gen);
+      for (int i = 0; i < 4; i++) begin
+        void'(gen.load(14, 20, 64 * i));
+        void'(gen.load(15, 20, 64 * i + 16));
+      end
+    end
+
+    for (int round = 0; round < 40; round++) begin
+      pause(gen);
+      if (round % 2 == 0) begin
+        group_from(gen, gen.trace.insns.size(), 2);
+        void'(gen.load(12, 2, offsets[2 * (round / 2 % 3)]));
+        void'(gen.load(13, 2, offsets[2 * (round / 2 % 3) + 1]));
+      end else begin
+        void'(slow_copy(gen, 21, 20, 6));
+        group_from(gen, gen.trace.insns.size(), 2);
+        void'(gen.load(14, 21, 64 * (round / 2 % 4)));
+        void'(gen.load(15, 21, 64 * (round / 2 % 4) + 16));
+      end
+      void'(gen.addi(16, 16, 1));
+      pairs++;
+    end
+
+    begin_rules(gen);
+    core.issue_delay_pct = 0;
+    core.commit_min = core.commit_max;
+    core.commit_on_result = 1;
+    core.flush_on_result_commit = 1;
+    run_program(200000);
+    $display("measure: %0d pairs, %0d loads committed in their result cycle, %0d flushes in such a cycle, %0d younger results dropped by them",
+             pairs, core.result_commit_loads, core.result_commit_flushes, core.result_flush_dropped);
+    expect_at_least("loads committed in their result cycle", core.result_commit_loads, 20);
+    expect_at_least("flushes in the cycle of such a commit", core.result_commit_flushes, 20);
+    expect_at_least("younger results on a port in such a flush", core.result_flush_dropped, 10);
     finish_counters();
   endtask
 

@@ -243,8 +243,17 @@ class wd_tb_tests extends wd_tb_env;
     gen.random_program(busy ? 120 : 80);
     start_block();
     busy_system(busy);
+    // Commit in the result cycle is drawn from the seed, and the test's own
+    // random sequence is restored so that a seed gives the same program
+    begin
+      string state = process::self().get_randstate();
+      core.commit_on_result = $urandom_range(1);
+      process::self().set_randstate(state);
+    end
     load_program(gen.trace);
     run_program(600000);
+    $display("measure: commit in the result cycle %0d, %0d loads committed so", core.commit_on_result,
+             core.result_commit_loads);
     read_counters();
     report_counters();
   endtask
