@@ -25,8 +25,10 @@ class wd_tb_core;
   int              alu_latency_max  = 3;
   int              grant_delay_max  = 3;
   int              interrupt_before_grant_pct = 0;
-  // Keep decoding while an sfence.vma or satp write waits for done
+  // Keep decoding while an sfence.vma or satp write waits for done, and
+  // let it share its decode group
   bit              decode_in_sfence = 0;
+  bit              tlbsys_in_group  = 0;
   int              rob_limit        = 160;
   int              lq_budget        = 0;
   int              sq_budget        = 0;
@@ -508,13 +510,13 @@ class wd_tb_core;
         uop.dec.ckpt_id = ckpt_id_t'(id);
       end
       // A sfence.vma or satp write decodes alone and ends the group
-      if (uop.dec.op == OP_TLBSYS && slot > 0) begin
+      if (uop.dec.op == OP_TLBSYS && slot > 0 && !tlbsys_in_group) begin
         next_seq--;
         break;
       end
       accept_into_decode(uop);
       presented.push_back(uop);
-      if (uop.dec.op == OP_TLBSYS) break;
+      if (uop.dec.op == OP_TLBSYS && !tlbsys_in_group) break;
     end
   endfunction
 

@@ -39,6 +39,7 @@ class wd_tb_spec extends wd_tb_snoopgap;
       "spec_overflow_cycle":    test_overflow_cycle();
       "spec_bare_high":         test_bare_high();
       "flush_commit_same_cycle": test_flush_commit_same_cycle();
+      "holdoff_same_group":     test_holdoff_same_group();
       default:                  super.dispatch(name);
     endcase
   endtask
@@ -795,6 +796,67 @@ class wd_tb_spec extends wd_tb_snoopgap;
     expect_at_least("loads committed in their result cycle", core.result_commit_loads, 20);
     expect_at_least("flushes in the cycle of such a commit", core.result_commit_flushes, 20);
     expect_at_least("younger results on a port in such a flush", core.result_flush_dropped, 10);
+    finish_counters();
+  endtask
+
+  // ==========================================================================
+  // Loads in the decode group of an sfence.vma
+  // ==========================================================================
+
+  // An sfence.vma of an unrelated page decodes in each slot of a group of
+  // four, with loads of known sp in the other slots. The loads are decided
+  // at S+4, and a slow older uop keeps the sfence.vma from completing before
+  // then, so each of them, older or younger than the sfence.vma, must be
+  // held off and counted in DROP_HOLDOFF.
+  task test_holdoff_same_group();
+    wd_tb_gen gen = new("holdoff_same_group");
+    longint   offsets[$] = '{-8, -16, -24, -32};
+    int       sfences[$];
+    int       held[4];
+    int       total = 0;
+    watchdog = 400000;
+    gen.setup();
+    void'(gen.load_address(19, WALK_PAGES));
+    warm(gen, 2, offsets);
+
+    for (int round = 0; round < 16; round++) begin
+      pause(gen);
+      void'(hold_commit(gen, 12));
+      group_from(gen, gen.trace.insns.size(), 4);
+      for (int slot = 0; slot < 4; slot++) begin
+        if (slot == round % 4) sfences.push_back(sfence_vma(gen, 19, 0));
+        else void'(gen.load(12 + slot, 2, offsets[slot]));
+      end
+    end
+    pause(gen);
+    void'(gen.load(12, 2, -8));
+
+    begin_rules(gen);
+    core.tlbsys_in_group = 1;
+    run_program(200000);
+
+    foreach (sfences[r]) begin
+      wd_tb_uop sfence = first_decode(sfences[r]);
+      int       slot = r % 4;
+      if (sfence == null) begin
+        log.error("stimulus", $sformatf("round %0d: sfence.vma not decoded", r));
+        continue;
+      end
+      foreach (rule_decoded[i]) begin
+        wd_tb_uop uop = rule_decoded[i];
+        int       place = uop.index - sfences[r] + slot;
+        if (uop.wrong_path || !uop.is_load() || place < 0 || place > 3) continue;
+        if (uop.d_cycle != sfence.d_cycle || !uop.claim_seen) continue;
+        held[place]++;
+        total++;
+        if (uop.claimed)
+          log.error("holdoff", $sformatf("round %0d: load in slot %0d of the group of the sfence.vma in slot %0d claimed: %s",
+                                         r, place, slot, uop.describe()));
+      end
+    end
+    $display("measure: loads decided at S+4 in the group of an sfence.vma by slot: %0d %0d %0d %0d",
+             held[0], held[1], held[2], held[3]);
+    expect_at_least("loads in the decode group of an sfence.vma", total, 40);
     finish_counters();
   endtask
 
