@@ -3,6 +3,7 @@
 # run.sh  Build the top-level testbench and run its tests
 # ============================================================================
 # Usage: dv/tb/run.sh [build-dir] [test[@combo]...]
+#        dv/tb/run.sh --list
 # A combo is TRACK_ALL_GPRS, STACK_CACHE and FED as three digits (default
 # 111). A test named name+SEED runs with that seed. Without tests every test
 # of the suite runs on all eight builds.
@@ -61,13 +62,19 @@ full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests
   $review_tests $snoopgap_tests"
 spec_tests="spec_lr_claim spec_lr_alias spec_link_elim spec_holdoff_bounds spec_nc_cross
   spec_nc_misaligned spec_walk_first spec_wb_commit spec_cross_store_snoop spec_overflow_cycle
-  spec_bare_high"
+  spec_bare_high flush_commit_same_cycle holdoff_same_group"
 full_tests="$full_tests $spec_tests"
 full_tests="$full_tests $amospin_tests $lrsc_tests"
 # Seeds that failed in make regress, run on the full build only
 seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)
 all_combos="111 110 101 100 011 010 001 000"
 
+# --list prints the default suite, one test a line, without running it
+list_only=0
+if [[ ${1:-} == --list ]]; then
+  list_only=1
+  shift
+fi
 if [[ $# -eq 0 ]]; then
   for combo in $all_combos; do
     for name in $full_tests; do
@@ -75,6 +82,10 @@ if [[ $# -eq 0 ]]; then
     done
   done
   for name in $seed_tests; do set -- "$@" "$name"; done
+fi
+if [[ $list_only -eq 1 ]]; then
+  printf '%s\n' "$@"
+  exit 0
 fi
 
 build_parallel=${BUILD_PARALLEL:-4}

@@ -25,14 +25,20 @@ class wd_tb_core;
   int              alu_latency_max  = 3;
   int              grant_delay_max  = 3;
   int              interrupt_before_grant_pct = 0;
-  // Keep decoding while an sfence.vma or satp write waits for done
+  // Keep decoding while an sfence.vma or satp write waits for done, and
+  // let it share its decode group
   bit              decode_in_sfence = 0;
+  bit              tlbsys_in_group  = 0;
   int              rob_limit        = 160;
   int              lq_budget        = 0;
   int              sq_budget        = 0;
   bit              elim_enabled     = 1;
   bit              early_enabled    = 1;
   bit              check_d6_hits    = 0;
+  // Commit a load at the head in the cycle its result appears, and flush
+  // from the next uop in that cycle
+  bit              commit_on_result = 0;
+  bit              flush_on_result_commit = 0;
   bit              verbose;
 
   // System state on core_lsu_sys; satp and status writes change it
@@ -100,9 +106,13 @@ class wd_tb_core;
   longint          grant_at;
   int              grant_tag;
   bit              sfence_open;
-  int              holdoff_seq;
-  longint          holdoff_start = -100;
-  longint          holdoff_end = -100;
+  wd_tb_uop        result_commits[$];
+
+  // Hold-off of each OP_TLBSYS uop: its decode cycle S and its end E, -1
+  // while open
+  int              holdoff_seq[$];
+  longint          holdoff_first[$];
+  longint          holdoff_last[$];
 
   // Register port
   bit              reg_read_pending;
@@ -149,6 +159,9 @@ class wd_tb_core;
   int              flush_with_wb;
   int              eliminations;
   int              budget_holds;
+  int              result_commit_loads;
+  int              result_commit_flushes;
+  int              result_flush_dropped;
   int              model_ld_all[2];
   int              model_ld_early[2];
   int              model_ld_unknown[2];
@@ -205,7 +218,9 @@ class wd_tb_core;
     decode_regs = commit_regs;
     grant_pending = 0;
     sfence_open = 0;
-    holdoff_seq = -1;
+    holdoff_seq.delete();
+    holdoff_first.delete();
+    holdoff_last.delete();
     learn_log.delete();
     nc_grants = 0;
     snoop_due.delete();
@@ -222,6 +237,7 @@ class wd_tb_core;
     ctrl_elim.delete();
     foreach (load_port[i]) load_port[i] = null;
     store_port = null;
+    result_commits.delete();
   endfunction
 
   function bit finished();
@@ -494,13 +510,13 @@ class wd_tb_core;
         uop.dec.ckpt_id = ckpt_id_t'(id);
       end
       // A sfence.vma or satp write decodes alone and ends the group
-      if (uop.dec.op == OP_TLBSYS && slot > 0) begin
+      if (uop.dec.op == OP_TLBSYS && slot > 0 && !tlbsys_in_group) begin
         next_seq--;
         break;
       end
       accept_into_decode(uop);
       presented.push_back(uop);
-      if (uop.dec.op == OP_TLBSYS) break;
+      if (uop.dec.op == OP_TLBSYS && !tlbsys_in_group) break;
     end
   endfunction
 
@@ -606,6 +622,37 @@ class wd_tb_core;
     return sfence_open && !decode_in_sfence;
   endfunction
 
+  // A claim decided in cycle t is held off when an OP_TLBSYS uop has S < t
+  // and t <= E (Interface Specification, section 3.7)
+  function bit held_off(longint at);
+    foreach (holdoff_seq[i])
+      if (holdoff_first[i] < at && (holdoff_last[i] < 0 || at <= holdoff_last[i])) return 1;
+    return 0;
+  endfunction
+
+  function void holdoff_begin(wd_tb_uop uop, longint at);
+    while (holdoff_seq.size() > 0 && holdoff_last[0] >= 0 && holdoff_last[0] < at - 16) begin
+      void'(holdoff_seq.pop_front());
+      void'(holdoff_first.pop_front());
+      void'(holdoff_last.pop_front());
+    end
+    holdoff_seq.push_back(uop.seq);
+    holdoff_first.push_back(at);
+    holdoff_last.push_back(-1);
+  endfunction
+
+  // A done ends the hold-off of every OP_TLBSYS uop decoded before it, and
+  // a squash ends that of its own uop
+  function void holdoff_done(longint at);
+    foreach (holdoff_seq[i])
+      if (holdoff_last[i] < 0 && holdoff_first[i] < at) holdoff_last[i] = at;
+  endfunction
+
+  function void holdoff_squash(wd_tb_uop uop, longint at);
+    foreach (holdoff_seq[i])
+      if (holdoff_seq[i] == uop.seq && holdoff_last[i] < 0) holdoff_last[i] = at;
+  endfunction
+
   // EARLY_EN for a claim decided in a cycle, and ELIM_EN for a group with its
   // T2 in a cycle; before any CTRL write the flags set by the test apply
   function bit early_at(longint at);
@@ -635,6 +682,7 @@ class wd_tb_core;
     int          port = 0;
     this.cycle = cycle;
     squashed_now.delete();
+    result_commits.delete();
 
     // Recovery squashes before anything else is chosen for this cycle
     choose_recovery(cycle);
@@ -752,8 +800,11 @@ class wd_tb_core;
     int limit = $urandom_range(commit_max, commit_min);
     if (limit == 0 && rob.size() > 0 && rob[0].flush_at_commit) limit = 1;
     while (rob.size() > 0 && count < limit) begin
-      wd_tb_uop uop = rob[0];
-      if (!uop.done || uop.replay || uop.dec.branch && !uop.resolved) break;
+      wd_tb_uop    uop = rob[0];
+      logic [63:0] data;
+      bit          with_result = commit_on_result && !uop.done && result_on_port(uop, data);
+      if (!uop.done && !with_result || uop.replay || uop.dec.branch && !uop.resolved) break;
+      if (with_result) uop.value = data;
       if ((uop.dec.op == OP_TLBSYS || uop.flush_at_commit) && recover_branch != null) break;
       if (uop.exception && recover_branch != null) break;
       if (!uop.wrong_path) check_at_commit(uop);
@@ -796,6 +847,11 @@ class wd_tb_core;
       if (uop.dec.op == OP_TLBSYS || uop.flush_at_commit) begin
         flush_now = rob.size() > 0 || presented.size() > 0 || next_index < trace.insns.size();
         break;
+      end
+      if (with_result) begin
+        result_commits.push_back(uop);
+        result_commit_loads++;
+        if (flush_on_result_commit) break;
       end
     end
     commit.ld_count = 3'(loads);
@@ -1027,9 +1083,39 @@ class wd_tb_core;
     end
   endfunction
 
+  // A load result on a port in this cycle. The port is read before this
+  // cycle's inputs are driven: its valid comes from flops and is masked only
+  // by a recovery or flush, and neither kills the result of a load that is
+  // older than the branch or that commits in the cycle.
+  function bit result_on_port(wd_tb_uop uop, output logic [63:0] data);
+    wd_result_t [NUM_RESULTS-1:0] result = vif.lsu_core_result;
+    data = '0;
+    if (!uop.is_load() || uop.result_seen || uop.wrong_path) return 0;
+    foreach (result[p])
+      if (result[p].valid && !result[p].exc && int'(result[p].rob_tag) == int'(uop.dec.rob_tag) &&
+          int'(result[p].lq_idx) == uop.lq_idx) begin
+        data = result[p].data;
+        return 1;
+      end
+    return 0;
+  endfunction
+
   function void choose_flush(longint cycle);
     if (flush_now || recover_branch != null || rob.size() == 0) return;
     if (rob[0].granted) return;
+
+    // Flush in the cycle a load commits with its result; younger loads whose
+    // results are on the ports now must lose them
+    if (flush_on_result_commit && result_commits.size() > 0 && !grant_pending && !sfence_open &&
+        !rob[0].wrong_path) begin
+      foreach (rob[i]) begin
+        logic [63:0] data;
+        if (result_on_port(rob[i], data)) result_flush_dropped++;
+      end
+      result_commit_flushes++;
+      flush_now = 1;
+      return;
+    end
 
     // An interrupt may be taken while a start request waits for its grant
     if (grant_pending && !rob[0].wrong_path && $urandom_range(99) < interrupt_before_grant_pct) begin
@@ -1140,10 +1226,7 @@ class wd_tb_core;
       ckpt_busy[uop.dec.ckpt_id] = 0;
       uop.ckpt_held = 0;
     end
-    if (uop.seq == holdoff_seq) begin
-      holdoff_seq = -1;
-      holdoff_end = cycle;
-    end
+    if (uop.dec.op == OP_TLBSYS) holdoff_squash(uop, cycle);
   endfunction
 
   function void squash_after(wd_tb_uop branch, longint cycle);
@@ -1241,10 +1324,7 @@ class wd_tb_core;
         end else if (alloc[i].st_valid) log.error("alloc", $sformatf("SQ index for non-SQ uop %s", uop.describe()));
         // A fence completes on the store-completion port, not at decode
         if (uop.dec.op == OP_NONE && !uop.dec.branch) complete(uop, cycle);
-        if (uop.dec.op == OP_TLBSYS) begin
-          holdoff_seq = uop.seq;
-          holdoff_start = cycle;
-        end
+        if (uop.dec.op == OP_TLBSYS) holdoff_begin(uop, cycle);
         if (!uop.wrong_path && trace.snoop_delay.exists(uop.index)) begin
           snoop_due.push_back(cycle + longint'(trace.snoop_delay[uop.index]));
           snoop_due_line.push_back(trace.snoop_line[uop.index]);
@@ -1269,8 +1349,7 @@ class wd_tb_core;
         if (verbose) log.info("core", "sfence done");
         complete(rob[0], cycle);
         sfence_open = 0;
-        holdoff_seq = -1;
-        holdoff_end = cycle;
+        holdoff_done(cycle);
       end
     end
     if (reg_read_pending && vif.lsu_core_reg_rsp.valid) begin
@@ -1380,7 +1459,7 @@ class wd_tb_core;
   // LR in flight is a store in flight like any other.
   function void check_claim(wd_tb_uop uop);
     if (!early_at(cycle)) log.error("claim", $sformatf("claim with EARLY_EN clear: %s", uop.describe()));
-    if (holdoff_seq >= 0 && cycle > holdoff_start)
+    if (held_off(cycle))
       log.error("claim", $sformatf("claim during TLB hold-off: %s", uop.describe()));
     foreach (rob[i]) begin
       wd_tb_uop older = rob[i];
@@ -1454,6 +1533,13 @@ class wd_tb_core;
       logic [63:0] expected;
       if (!result[p].valid) continue;
       uop = find_live(int'(result[p].rob_tag));
+      foreach (result_commits[i])
+        if (uop == null && result_commits[i].dec.rob_tag == result[p].rob_tag) begin
+          uop = result_commits[i];
+          if (result[p].exc || result[p].data !== uop.value)
+            log.error("result", $sformatf("port %0d result %h (exc %0d) differs from the one committed with it, %h: %s",
+                                          p, result[p].data, result[p].exc, uop.value, uop.describe()));
+        end
       if (uop == null || !uop.is_load()) begin
         log.error("result", $sformatf("port %0d result for tag %0d with no live load%s", p,
                                       result[p].rob_tag, squashed_text(int'(result[p].rob_tag))));
@@ -1509,6 +1595,13 @@ class wd_tb_core;
       end
       complete(uop, cycle);
     end
+
+    // A load committed in its result cycle keeps its result, also in a flush
+    foreach (result_commits[i])
+      if (!result_commits[i].result_seen)
+        log.error("result", $sformatf("load committed in its result cycle%s lost its result: %s",
+                                      vif.core_lsu_flush.valid ? " with a flush" : "",
+                                      result_commits[i].describe()));
   endfunction
 
   function void sample_store_done(longint cycle);
@@ -1651,16 +1744,13 @@ class wd_tb_core;
     if (pred.res_possible) begin
       int     bytes = 1 << uop.insn.size;
       int     sure_drop = pred.res_certain && !uop.squashed ? 0 : 1;
-      // The hold-off is judged at D+4, the current cycle. It starts in the
-      // cycle after the decode of the OP_TLBSYS uop, but the block counts a
-      // load decided in the decode cycle itself as a hold-off drop, so that
-      // cycle is left open here. The two cycles from its end are left open,
-      // since the flush that follows may squash the load in its D+4 cycle.
-      if (holdoff_seq >= 0 && cycle > holdoff_start) model_holdoff[sure_drop]++;
-      else if (cycle == holdoff_start || cycle >= holdoff_end && cycle <= holdoff_end + 1) begin
-        model_holdoff[1]++;
-        if (pred.vaddr[63:6] != (pred.vaddr + 64'(bytes - 1)) >> 6) model_cross[1]++;
-      end else if (pred.vaddr[63:6] != (pred.vaddr + 64'(bytes - 1)) >> 6) model_cross[sure_drop]++;
+      // The hold-off is judged at D+4, the current cycle. EARLY_EN clear
+      // takes the drop ahead of it. A load squashed in this cycle is not
+      // counted, and sure_drop leaves it open.
+      bit     held = held_off(cycle) && early_at(cycle);
+      bit     crosses = pred.vaddr[63:6] != (pred.vaddr + 64'(bytes - 1)) >> 6;
+      if (held) model_holdoff[sure_drop]++;
+      else if (crosses && early_at(cycle)) model_cross[sure_drop]++;
     end
     model_ld_all[0]++;
     if (pred.res_certain) model_ld_early[0]++;
