@@ -255,6 +255,15 @@ MHU keeps the ordering of the model with the rules below.
 * A snoop of a line held for an atomic (rule 10) is not accepted, and the
   snoop channel waits behind it. The hold starts in the cycle after the
   install, the first cycle in which the grant acknowledgement can be taken.
+  The data cache does not choose the held line as a victim either, so an
+  eviction cannot take it while snoops are kept off.
+* Once two snoop answers have started ahead of a waiting PutM or clean
+  notice, no snoop is accepted until an eviction starts. This only delays
+  acceptance, so the answer order and the 8-cycle bound of the models are
+  unchanged, and it bounds the wait of an eviction while the L2 keeps both
+  snoop slots busy (Interface Specification, section 7). The models send a
+  waiting eviction at the first boundary without an answer and do not model
+  this count.
 * Fills and snoops never overlap. No snoop is accepted while a fill is
   offered or in flight at either cache, and no fill starts while a snoop is
   between acceptance and its probe. The stack cache latches a fill's state

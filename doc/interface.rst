@@ -983,8 +983,8 @@ SC and snoop invalidation of its line        the SC succeeds only if it is perfo
 LR and invalidation of its line in one       the reservation is not set
 cycle
 atomic and snoop or eviction between its     the atomic's write is dropped and the atomic starts
-read and its write                           again (a snoop can meet it only after the hold of
-                                             section 7 has run out)
+read and its write                           again (a snoop or an eviction can meet it only after
+                                             the hold of section 7 has run out)
 LR and a reservation already set             the LR's line replaces the reservation
 sfence.vma or satp write and a walk in       the walk's response is taken and its entry is not
 flight                                       installed (sections 3.7 and 3.8)
@@ -1031,6 +1031,20 @@ detailed rules of the protocol, and the model runs behind them, are in the
 Coherence Protocol document. ``lsu_l2_rsp_ready`` is always high outside reset, because
 every MSHR owns a fill buffer.
 
+Evictions have a bound of their own on the snoop-response channel. The L1
+counts the snoop answers that start while a PutM or eviction notice waits, and
+clears the count when an eviction starts. Once two answers have gone ahead of
+a waiting eviction, ``lsu_l2_snp_ready`` is low until an eviction starts. The
+snoops already accepted are answered first, so their 8-cycle bound holds, and
+the first message boundary without an answer ready starts an eviction. The
+writeback buffer holds 8 entries and starts its evictions in rotation, so a
+PutM or eviction notice starts no later than the 80th cycle in which
+``l2_lsu_srsp_ready`` is high, counted from the cycle after the cache reports
+its victim. The victim is reported before its fill installs the new line, so
+the bound also holds when counted from the grant acknowledgement of that line.
+A fill that waits for a writeback entry therefore waits for this bound and the
+L2's eviction acknowledgement, and no longer.
+
 A line waits in its MSHR's fill buffer from the cycle after the last beat of
 its grant (or after its migration read) until its fill to the cache starts.
 Each cache has one fill port, and the waiting MSHRs take it in round-robin
@@ -1065,6 +1079,14 @@ atomic completes no later than 31 cycles after its grant acknowledgement is
 taken, and no snoop of its line is accepted in between. A line installed in
 S for an atomic with write intent is not held, since the atomic waits for the
 grant of its upgrade.
+
+While a line is held, the data cache never chooses it as the victim of a fill,
+so no PutM or eviction notice of the line is sent between its grant
+acknowledgement and the completion of its atomic. A fill to the held line's set
+takes another way. The rule follows the hold itself, whatever started it, and
+only one line is held at a time, so a set always has another way to give.
+Atomics run only in the data cache (section 6.1), so the stack cache never
+holds the line.
 
 An L2 error on a fill leaves the line uncached and fails every load waiting on
 it with an access fault, a claimed early load included. A committed store

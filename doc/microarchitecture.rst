@@ -302,7 +302,16 @@ priority over its own traffic and answers in order. A fill
 (``mhu_dc_fill``, ``mhu_sc_fill``) installs a whole line with its state. The
 cache picks the victim and reports a valid victim on its victim output, which
 the MHU always accepts because it reserves writeback space before the fill.
-``fill_done`` reports the installed line's MSHR.
+``fill_done`` reports the installed line's MSHR. ``mhu_dc_hold`` gives the line
+held for an atomic, from the cycle after its install until the hold ends, and
+the data cache never picks that line as a victim.
+
+The writeback buffer counts the snoop answers that start on the
+snoop-response channel while one of its entries waits to be sent, and clears
+the count when an eviction starts. At two (``EVICT_AHEAD``) it raises
+``wb_snoop_evict_due``, which keeps ``lsu_l2_snp_ready`` low until an eviction
+starts. Between two eviction starts at most four answers therefore go, each
+of at most two beats.
 
 4. Contract figures
 ===================
@@ -465,6 +474,13 @@ forwards the entry through the response cycle. An SC with no valid
 reservation fails at once. An MSHR that brings a line back is woken only
 after any ``mhu_all_inval`` for its earlier loss has been reported.
 
+A fill's victim is an invalid way if the set has one. Otherwise it is the
+pseudo-LRU way, unless that way is pinned by a pending upgrade or holds the
+line on ``mhu_dc_hold``, in which case it is the lowest way that is neither.
+When every other way is pinned, the held way is still skipped. The held way
+is found in the fill's tag compare cycle by comparing the held line with the
+tag row already read for the fill.
+
 The number of ways is the parameter ``WAYS`` of ``wd_dc``, 8 at the block.
 The unit alone can also be built with 2 or 4 ways for layout at reduced size.
 The set count, the tag width and the ports do not change. Each tag copy stays
@@ -529,9 +545,12 @@ L2 request channel        wd_mhu       non-          a non-cacheable access belo
                                                      returns and its uop commits
 Snoop-response channel    wd_mhu       answer first  at most two snoops are open, and every message
                                                      boundary without an answer ready starts an
-                                                     eviction. An L2 that keeps both snoop slots busy
-                                                     can hold evictions back, and no bound is given for
-                                                     that case
+                                                     eviction. Once two answers have gone ahead of a
+                                                     waiting eviction no snoop is accepted until an
+                                                     eviction starts, so an eviction waits for at most
+                                                     four answers between two evictions and for seven
+                                                     other evictions (Interface Specification,
+                                                     section 7)
 Snoop slot finish         wd_mhu       lowest slot   the two slots finish in acceptance order, and each
                                                      leaves the pick when it finishes
 Shared tag port           wd_dc        coherence     coherence as above; fills and commit-buffer writes
