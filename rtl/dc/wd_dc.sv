@@ -39,7 +39,10 @@ module wd_dc
     input  wd_fill_req_t  mhu_dc_fill,
     output logic          dc_mhu_fill_ready,
     output wd_fill_done_t dc_mhu_fill_done,
-    output wd_victim_t    dc_mhu_victim
+    output wd_victim_t    dc_mhu_victim,
+
+    // Line kept from victim choice
+    input wd_line_inval_t mhu_dc_hold
 );
 
   localparam int unsigned TAG_COPIES = NUM_LD_PIPES + 1;
@@ -459,6 +462,7 @@ module wd_dc
       .dc_mhu_fill_ready (dc_mhu_fill_ready),
       .dc_mhu_fill_done  (dc_mhu_fill_done),
       .dc_mhu_victim     (dc_mhu_victim),
+      .mhu_dc_hold       (mhu_dc_hold),
       .cb_dc_wr_req      (cb_dc_wr_req),
       .dc_cb_wr_ready    (dc_cb_wr_ready),
       .dc_cb_wr_rsp      (dc_cb_wr_rsp),

@@ -25,6 +25,9 @@ module wd_dc_shared
     output wd_fill_done_t dc_mhu_fill_done,
     output wd_victim_t    dc_mhu_victim,
 
+    // Line kept from victim choice
+    input wd_line_inval_t mhu_dc_hold,
+
     // Store drain
     input  wd_cache_wr_req_t cb_dc_wr_req,
     output logic             dc_cb_wr_ready,
@@ -308,19 +311,38 @@ module wd_dc_shared
   fill_look_t s2_fill;
   way_t       s2_lru_way;
   way_mask_t  s2_unpinned;
+  way_mask_t  s2_held;
+  way_mask_t  s2_open;
   way_t       s2_victim_way;
 
   assign s2_lru_way  = plru_victim(plru_i[s2_set]);
   assign s2_unpinned = ~pin_i[s2_set];
 
-  // Free way first, then the LRU way unless an upgrade is pending on it
+  // Way of the line the MHU holds, compared beside the fill's own tag
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      s2_held[way] = mhu_dc_hold.valid && (line_set(mhu_dc_hold.line) == s2_set)
+                  && s2_valid_ways[way]
+                  && (tag_sh_rdata[way*TAG_W+:TAG_W] == line_tag(mhu_dc_hold.line));
+    end
+  end
+
+  assign s2_open = s2_unpinned & ~s2_held;
+
+  // Free way first, then the LRU way unless an upgrade is pending on it or
+  // its line is held. The held way is skipped even when every other way is
+  // pinned, and at most one way is held, so another way is always left.
   always_comb begin
     if (~&s2_valid_ways) begin
       s2_victim_way = first_way(~s2_valid_ways);
-    end else if (s2_unpinned[s2_lru_way] || ~|s2_unpinned) begin
+    end else if (s2_open[s2_lru_way]) begin
+      s2_victim_way = s2_lru_way;
+    end else if (|s2_open) begin
+      s2_victim_way = first_way(s2_open);
+    end else if (!s2_held[s2_lru_way]) begin
       s2_victim_way = s2_lru_way;
     end else begin
-      s2_victim_way = first_way(s2_unpinned);
+      s2_victim_way = first_way(~s2_held);
     end
   end
 

@@ -37,13 +37,14 @@ module wd_mhu
     output wd_nc_rsp_t mhu_all_nc_rsp,
 
     // Data cache
-    output wd_coh_req_t   mhu_dc_coh_req,
-    input  logic          dc_mhu_coh_ready,
-    input  wd_coh_rsp_t   dc_mhu_coh_rsp,
-    output wd_fill_req_t  mhu_dc_fill,
-    input  logic          dc_mhu_fill_ready,
-    input  wd_fill_done_t dc_mhu_fill_done,
-    input  wd_victim_t    dc_mhu_victim,
+    output wd_coh_req_t    mhu_dc_coh_req,
+    input  logic           dc_mhu_coh_ready,
+    input  wd_coh_rsp_t    dc_mhu_coh_rsp,
+    output wd_fill_req_t   mhu_dc_fill,
+    input  logic           dc_mhu_fill_ready,
+    input  wd_fill_done_t  dc_mhu_fill_done,
+    input  wd_victim_t     dc_mhu_victim,
+    output wd_line_inval_t mhu_dc_hold,
 
     // Stack cache
     output wd_coh_req_t   mhu_sc_coh_req,
@@ -114,6 +115,7 @@ module wd_mhu
   answer_t                          snoop_wb_answer;
   line_data_t                       snoop_wb_answer_data;
   logic                             wb_snoop_answer_taken;
+  logic                             wb_snoop_evict_due;
   wd_line_inval_t                   snoop_all_inval;
   logic           [SNOOP_SLOTS-1:0] snoop_mshr_open;
   line_addr_t     [SNOOP_SLOTS-1:0] snoop_mshr_line;
@@ -230,6 +232,11 @@ module wd_mhu
       .mshr_wb_sc_victim_silent(mshr_wb_sc_victim_silent)
   );
 
+  // The line held for an atomic stays in the data cache while it is held,
+  // so a fill never takes it as a victim
+  assign mhu_dc_hold.valid = mshr_snoop_hold;
+  assign mhu_dc_hold.line  = mshr_snoop_hold_line;
+
   // ==========================================================================
   // Snoops and coherence ports
   // ==========================================================================
@@ -267,6 +274,7 @@ module wd_mhu
       .snoop_wb_answer         (snoop_wb_answer),
       .snoop_wb_answer_data    (snoop_wb_answer_data),
       .wb_snoop_answer_taken   (wb_snoop_answer_taken),
+      .wb_snoop_evict_due      (wb_snoop_evict_due),
       .snoop_all_inval         (snoop_all_inval)
   );
 
@@ -297,6 +305,7 @@ module wd_mhu
       .snoop_wb_answer         (snoop_wb_answer),
       .snoop_wb_answer_data    (snoop_wb_answer_data),
       .wb_snoop_answer_taken   (wb_snoop_answer_taken),
+      .wb_snoop_evict_due      (wb_snoop_evict_due),
       .mhu_l2_srsp             (mhu_l2_srsp),
       .l2_mhu_srsp_ready       (l2_mhu_srsp_ready),
       .l2_wb_evict_ack         (l2_wb_evict_ack),

@@ -23,6 +23,10 @@ package wd_mhu_pkg;
   localparam int unsigned ATOMIC_HOLD = 32;
   localparam int unsigned ATOMIC_HOLD_W = 5;
 
+  // Snoop answers sent ahead of a waiting eviction before snoops are held off
+  localparam int unsigned EVICT_AHEAD = 2;
+  localparam int unsigned EVICT_AHEAD_W = 2;
+
   // Commit-buffer writes in flight at one store port
   localparam int unsigned WR_TRACK_DEPTH = 4;
   localparam int unsigned WR_TRACK_W = 2;

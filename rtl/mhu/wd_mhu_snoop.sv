@@ -57,6 +57,7 @@ module wd_mhu_snoop
     output answer_t        snoop_wb_answer,
     output line_data_t     snoop_wb_answer_data,
     input  logic           wb_snoop_answer_taken,
+    input  logic           wb_snoop_evict_due,
     output wd_line_inval_t snoop_all_inval
 );
 
@@ -84,7 +85,7 @@ module wd_mhu_snoop
   logic                          sc_take;
 
   assign snoop_offer = live_i && l2_mhu_snp.valid && (count_q < slot_count_t'(SNOOP_SLOTS))
-                    && !mshr_snoop_fill_busy
+                    && !mshr_snoop_fill_busy && !wb_snoop_evict_due
                     && !(mshr_snoop_hold && (l2_mhu_snp.line == mshr_snoop_hold_line));
   assign sc_open = !STACK_CACHE || sc_mhu_coh_ready;
   assign dc_snoop = snoop_offer && sc_open;

@@ -40,6 +40,7 @@ module wd_mhu_wb
     input  answer_t    snoop_wb_answer,
     input  line_data_t snoop_wb_answer_data,
     output logic       wb_snoop_answer_taken,
+    output logic       wb_snoop_evict_due,
 
     // Snoop-response channel and eviction acknowledgements
     output wd_l2_srsp_t mhu_l2_srsp,
@@ -241,6 +242,28 @@ module wd_mhu_wb
       held_idx_q   <= send_idx;
     end
   end
+
+  // ==========================================================================
+  // Eviction wait behind snoop answers
+  // ==========================================================================
+
+  // Answers that started ahead of a waiting eviction since the last eviction
+  // started. Once EVICT_AHEAD have gone, new snoops are held off, so the
+  // answers still open drain and the next boundary without one takes the
+  // eviction.
+  logic [EVICT_AHEAD_W-1:0] ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+    end else if (fire && start_wb) begin
+      ahead_q <= '0;
+    end else if (fire && start_answer && pending_any && !wb_snoop_evict_due) begin
+      ahead_q <= ahead_q + 1'b1;
+    end
+  end
+
+  assign wb_snoop_evict_due = (ahead_q == EVICT_AHEAD_W'(EVICT_AHEAD));
 
   // ==========================================================================
   // Entry update

@@ -204,6 +204,7 @@ module wd_lsu
   logic                              dc_mhu_fill_ready;
   wd_fill_done_t                     dc_mhu_fill_done;
   wd_victim_t                        dc_mhu_victim;
+  wd_line_inval_t                    mhu_dc_hold;
   wd_coh_req_t                       mhu_sc_coh_req;
   logic                              sc_mhu_coh_ready;
   wd_coh_rsp_t                       sc_mhu_coh_rsp;
@@ -460,7 +461,8 @@ module wd_lsu
     .mhu_dc_fill       (mhu_dc_fill),
     .dc_mhu_fill_ready (dc_mhu_fill_ready),
     .dc_mhu_fill_done  (dc_mhu_fill_done),
-    .dc_mhu_victim     (dc_mhu_victim)
+    .dc_mhu_victim     (dc_mhu_victim),
+    .mhu_dc_hold       (mhu_dc_hold)
   );
 
   // ==========================================================================
@@ -527,6 +529,7 @@ module wd_lsu
     .dc_mhu_fill_ready  (dc_mhu_fill_ready),
     .dc_mhu_fill_done   (dc_mhu_fill_done),
     .dc_mhu_victim      (dc_mhu_victim),
+    .mhu_dc_hold        (mhu_dc_hold),
     .mhu_sc_coh_req     (mhu_sc_coh_req),
     .sc_mhu_coh_ready   (sc_mhu_coh_ready),
     .sc_mhu_coh_rsp     (sc_mhu_coh_rsp),

@@ -91,6 +91,10 @@ module wd_mhu_formal
   logic                                dc_fill_ready;
   wd_fill_done_t                       dc_fill_done;
   wd_victim_t                          dc_victim;
+  // The victim choice is not modelled by the one-line caches
+  /* verilator lint_off UNUSEDSIGNAL */
+  wd_line_inval_t                      dc_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
   wd_coh_req_t                         sc_coh_req;
   wd_coh_rsp_t                         sc_coh_rsp;
   wd_fill_req_t                        sc_fill;
@@ -134,6 +138,7 @@ module wd_mhu_formal
       .dc_mhu_fill_ready (dc_fill_ready),
       .dc_mhu_fill_done  (dc_fill_done),
       .dc_mhu_victim     (dc_victim),
+      .mhu_dc_hold       (dc_hold),
       .mhu_sc_coh_req    (sc_coh_req),
       .sc_mhu_coh_ready  (any_sc_coh_ready),
       .sc_mhu_coh_rsp    (sc_coh_rsp),
