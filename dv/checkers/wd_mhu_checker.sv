@@ -29,20 +29,21 @@ module wd_mhu_checker
     input wd_nc_req_t                          sq_mhu_nc_req,
     input logic                                mhu_sq_nc_ready,
 
-    input wd_coh_req_t   mhu_dc_coh_req,
-    input logic          dc_mhu_coh_ready,
-    input wd_coh_rsp_t   dc_mhu_coh_rsp,
-    input wd_fill_req_t  mhu_dc_fill,
-    input logic          dc_mhu_fill_ready,
-    input wd_fill_done_t dc_mhu_fill_done,
-    input wd_victim_t    dc_mhu_victim,
-    input wd_coh_req_t   mhu_sc_coh_req,
-    input logic          sc_mhu_coh_ready,
-    input wd_coh_rsp_t   sc_mhu_coh_rsp,
-    input wd_fill_req_t  mhu_sc_fill,
-    input logic          sc_mhu_fill_ready,
-    input wd_fill_done_t sc_mhu_fill_done,
-    input wd_victim_t    sc_mhu_victim,
+    input wd_coh_req_t    mhu_dc_coh_req,
+    input logic           dc_mhu_coh_ready,
+    input wd_coh_rsp_t    dc_mhu_coh_rsp,
+    input wd_fill_req_t   mhu_dc_fill,
+    input logic           dc_mhu_fill_ready,
+    input wd_fill_done_t  dc_mhu_fill_done,
+    input wd_victim_t     dc_mhu_victim,
+    input wd_line_inval_t mhu_dc_hold,
+    input wd_coh_req_t    mhu_sc_coh_req,
+    input logic           sc_mhu_coh_ready,
+    input wd_coh_rsp_t    sc_mhu_coh_rsp,
+    input wd_fill_req_t   mhu_sc_fill,
+    input logic           sc_mhu_fill_ready,
+    input wd_fill_done_t  sc_mhu_fill_done,
+    input wd_victim_t     sc_mhu_victim,
 
     input wd_l2_req_t  mhu_l2_req,
     input logic        l2_mhu_req_ready,
@@ -69,6 +70,7 @@ module wd_mhu_checker
     input probe_rsp_t     mshr_snoop_probe_rsp,
     input probe_rsp_t     wb_snoop_probe_rsp,
     input wd_line_inval_t snoop_all_inval,
+    input logic           wb_snoop_evict_due,
 
     // First waiters
     input wd_line_inval_t                      cb_mhu_dc_write,
@@ -664,5 +666,99 @@ module wd_mhu_checker
 
   c_held_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) mshr_all_waiting != '0);
+
+  // ==========================================================================
+  // Evictions under holds and busy snoop slots
+  // ==========================================================================
+
+  // The held line is in the data cache and the caches are exclusive, so
+  // neither cache reports it as a victim while the hold lasts. A victim is
+  // chosen at most a few cycles before its report, and the hold cannot start
+  // in between because the only fill in flight is the one reporting it.
+  a_held_not_dc_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dc_mhu_victim.valid && mhu_dc_hold.valid |-> dc_mhu_victim.line != mhu_dc_hold.line);
+
+  a_held_not_sc_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    STACK_CACHE && sc_mhu_victim.valid && mhu_dc_hold.valid
+      |-> sc_mhu_victim.line != mhu_dc_hold.line);
+
+  // Once EVICT_AHEAD answers have gone ahead of a waiting eviction, no snoop
+  // is accepted until an eviction starts
+  a_evict_due_holds_snoops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_snoop_evict_due |-> !mhu_l2_snp_ready);
+
+  a_evict_due_only_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_snoop_evict_due |-> evict_wait != '0);
+
+  // Cycles with l2_mhu_srsp_ready high in which each entry has waited. While
+  // an eviction waits, every such cycle carries a beat. Between two eviction
+  // starts at most EVICT_AHEAD answers plus the two open ones go, each of at
+  // most two beats, and an entry waits for the seven others at most. With
+  // one beat of a message already under way, the entry's first beat is
+  // taken by the 80th such cycle.
+  localparam int unsigned EvictSrspBound = 2 + 2 * (WB_ENTRIES - 1)
+                                         + 2 * WB_ENTRIES * (EVICT_AHEAD + SNOOP_SLOTS);
+
+  typedef logic [7:0] srsp_count_t;
+
+  srsp_count_t [WB_ENTRIES-1:0] evict_srsp_count_q;
+  int unsigned                  evict_srsp_worst_q;
+  int unsigned                  evict_due_cycles_q;
+  int unsigned                  evict_snoops_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_srsp_count_q <= '0;
+    end else begin
+      for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+        if (!evict_wait[idx]) begin
+          evict_srsp_count_q[idx] <= '0;
+        end else if (l2_mhu_srsp_ready && (evict_srsp_count_q[idx] != '1)) begin
+          evict_srsp_count_q[idx] <= evict_srsp_count_q[idx] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar idx = 0; idx < WB_ENTRIES; idx++) begin : g_evict_srsp_bound
+    a_evict_srsp_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evict_wait[idx] |-> evict_srsp_count_q[idx] < EvictSrspBound);
+  end
+
+  // Figures for the tests that drive these cases, printed once at the end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_srsp_worst_q  <= 0;
+      evict_due_cycles_q  <= 0;
+      evict_snoops_held_q <= 0;
+    end else begin
+      for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+        if (evict_wait[idx] && l2_mhu_srsp_ready
+            && (int'(evict_srsp_count_q[idx]) + 1 > evict_srsp_worst_q)) begin
+          evict_srsp_worst_q <= int'(evict_srsp_count_q[idx]) + 1;
+        end
+      end
+      if (wb_snoop_evict_due) begin
+        evict_due_cycles_q <= evict_due_cycles_q + 1;
+      end
+      if (wb_snoop_evict_due && l2_mhu_snp.valid) begin
+        evict_snoops_held_q <= evict_snoops_held_q + 1;
+      end
+    end
+  end
+
+  final begin
+    if (evict_due_cycles_q > 0) begin
+      $display("measure: evictions waited at most %0d of %0d ready snoop-response cycles, snoops held off for them in %0d cycles (%0d with a snoop offered)",
+               evict_srsp_worst_q, EvictSrspBound, evict_due_cycles_q, evict_snoops_held_q);
+    end
+  end
+
+  c_evict_due_snoop_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_snoop_evict_due && l2_mhu_snp.valid);
 
 endmodule
