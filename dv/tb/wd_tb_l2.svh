@@ -46,6 +46,7 @@ class wd_tb_l2;
   int              down_m_pct     = 50;
   int              getm_extra     = 0;
   int              race_hint_pct  = 0;
+  int              flood_pct      = 0;
   bit              strict_hint;
 
   // Fills of these lines answer with an error this many times, on any
@@ -113,6 +114,7 @@ class wd_tb_l2;
   int              hinted;
   int              hinted_lost;
   int              races;
+  int              flood_snoops;
   longint          request_offered;
   longint          inval_answered[logic [37:0]];
   bit              dirty_downgraded[logic [37:0]];
@@ -210,6 +212,7 @@ class wd_tb_l2;
     end
     vif.l2_lsu_rsp = rsp;
 
+    if (snoop_wait.size() == 0 && $urandom_range(99) < flood_pct) flood_snoop();
     if (snoop_wait.size() == 0) new_snoop(cycle);
     if (snoop_wait.size() > 0 && !snoop_presented &&
         (grant_open.exists(snoop_wait[0].line) || pending_grant(snoop_wait[0].line))) begin
@@ -286,6 +289,15 @@ class wd_tb_l2;
     if (candidates.size() == 0) return;
     bursts++;
     for (int i = 0; i < 5 && i < candidates.size(); i++) inject_snoop(candidates[i], SNP_INV);
+  endfunction
+
+  // Snoops of lines this L1 does not hold, offered back to back so that both
+  // snoop slots stay busy. Each is answered with a plain ack.
+  function void flood_snoop();
+    logic [37:0] line = {6'h3f, 32'($urandom())};
+    if (holds.exists(line) || !snoopable(line)) return;
+    inject_snoop(line, $urandom_range(1) ? SNP_INV : SNP_DOWN, 0);
+    flood_snoops++;
   endfunction
 
   // Second agent: reads downgrade, writes invalidate

@@ -35,5 +35,6 @@ package wd_tb_pkg;
 `include "wd_tb_spec.svh"
 `include "wd_tb_review2.svh"
 `include "wd_tb_amospin.svh"
+`include "wd_tb_evict.svh"
 
 endpackage
