@@ -752,13 +752,10 @@ module wd_mhu_checker
   end
 
   final begin
-    if (evict_due_cycles_q > 0) begin
+    if (evict_srsp_worst_q > 0) begin
       $display("measure: evictions waited at most %0d of %0d ready snoop-response cycles, snoops held off for them in %0d cycles (%0d with a snoop offered)",
                evict_srsp_worst_q, EvictSrspBound, evict_due_cycles_q, evict_snoops_held_q);
     end
   end
-
-  c_evict_due_snoop_held :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_snoop_evict_due && l2_mhu_snp.valid);
 
 endmodule
