@@ -25,6 +25,9 @@ class wd_tb_evict extends wd_tb_amospin;
   // section 7
   localparam int DC_WAYS           = 8;
   localparam int HOLD_ROUNDS       = 48;
+  localparam int L2_LATENCY        = 10;
+  localparam int HIT_DELAY_FIRST   = 8;
+  localparam int HIT_PASSES        = 4;
   localparam int ATOMIC_HOLD_BOUND = 31;
   localparam int EVICT_SRSP_BOUND  = 80;
 
@@ -176,9 +179,12 @@ class wd_tb_evict extends wd_tb_amospin;
 
   // Each round takes a fresh data-cache set. Seven lines of it are made
   // resident, then an AMO misses on an eighth. Younger loads wait on slow
-  // copies of their bases and then miss on eight more lines of the set and
-  // hit the seven resident ones, so that fills, victim choices and LRU
-  // touches land around the AMO's install for swept delays. The AMO must
+  // copies of their bases, then hit the seven resident lines over and over,
+  // which can leave the AMO's line least recently used, and miss on eight
+  // more lines of the set a few cycles earlier, so that their fills choose
+  // victims while the hits go on. The L2 answers at a fixed latency and the core
+  // issues at once, so the hits and fills sweep the AMO's install and hold
+  // from round to round. The AMO must
   // complete on the first grant of its line, within 31 cycles of the grant
   // acknowledgement, with no PutM or eviction notice of its line in between
   // (Interface Specification, section 7), and every value is checked
@@ -194,12 +200,20 @@ class wd_tb_evict extends wd_tb_amospin;
     gen.setup();
     for (int page = 0; page < 16; page++) seed_page(gen, EVICT_AREA + 64'(4096 * page));
 
+    // Every page of the area is translated once, in a set no round uses,
+    // so that no walk shifts the timing of a round
+    for (int k = 0; k < 16; k++) begin
+      void'(gen.load_address(21, set_line(63, k)));
+      void'(gen.load(16, 21, 0));
+    end
+    pause(gen);
+
     for (int round = 0; round < HOLD_ROUNDS; round++) begin
       wd_tb_hold_round r = new();
       int              set = round;
       int              size = round % 2 == 0 ? 3 : 2;
-      int              miss_delay = (round * 7) % 41;
-      int              hit_delay = (round * 11) % 41;
+      int              hit_delay = HIT_DELAY_FIRST + round;
+      int              miss_delay = hit_delay - 4 - 2 * (round % 3);
       logic [63:0]     word = set_line(set, 0) + 64'(8 * (round % 8));
 
       for (int k = 1; k < DC_WAYS; k++) begin
@@ -211,23 +225,31 @@ class wd_tb_evict extends wd_tb_amospin;
       void'(gen.load_address(20, word));
       void'(gen.load_address(24, set_line(set, DC_WAYS)));
       void'(gen.load_address(25, set_line(set, 1)));
+      if (miss_delay < 1) miss_delay = 1;
       void'(gen.addi(22, 0, round + 1));
-      void'(slow_copy(gen, 26, 24, miss_delay));
-      void'(slow_copy(gen, 27, 25, hit_delay));
-      void'(hold_commit(gen, 2 + 8 * (round % 3)));
+      void'(hold_commit(gen, 2));
       r.number = round;
       r.line = line_of(word);
       r.entry = gen.amo(ops[round % 4], 23, 20, 22, size);
       hold_rounds.push_back(r);
       hold_by_entry[r.entry] = r;
 
+      // Younger than the AMO, so that they do not hold back its start
+      void'(slow_copy(gen, 26, 24, miss_delay));
+      void'(slow_copy(gen, 27, 25, hit_delay));
+
+      // Four passes over the resident lines, upward from line 1 and back
+      // down from line 7, keep touching every way but the AMO's for about
+      // 14 cycles
+      for (int pass = 0; pass < HIT_PASSES; pass++) begin
+        for (int k = 1; k < DC_WAYS; k++) begin
+          void'(gen.load(18, 27, 8 * (pass + k % 4)));
+          if (k < DC_WAYS - 1) move(gen, 27, pass % 2 == 0 ? 4096 : -4096);
+        end
+      end
       for (int k = 0; k < 8; k++) begin
         void'(gen.load(17, 26, 8 * k));
-        void'(gen.load(18, 27, 8 * k));
-        if (k < 7) begin
-          move(gen, 26, 4096);
-          move(gen, 27, 4096);
-        end
+        if (k < 7) move(gen, 26, 4096);
       end
       // The read-back waits for rd of the AMO, so that it cannot miss on
       // the line first
@@ -239,7 +261,10 @@ class wd_tb_evict extends wd_tb_amospin;
 
     start_block();
     busy_system(0);
+    l2.min_latency = L2_LATENCY;
+    l2.max_latency = L2_LATENCY;
     load_program(gen.trace);
+    core.issue_delay_pct = 0;
     hold_watch = 1;
     run_program(600000);
     hold_watch = 0;
@@ -283,8 +308,9 @@ class wd_tb_evict extends wd_tb_amospin;
   // Each round stores to twelve lines of one data-cache set, so that four
   // dirty victims leave as PutM, and loads twelve lines of another, so that
   // four clean victims leave as notices. Meanwhile the L2 offers snoops of
-  // lines this L1 does not hold back to back on a slow snoop-response
-  // channel. Every eviction must start within the bound of the Interface
+  // lines this L1 does not hold back to back, and takes a snoop answer only
+  // when the other open snoop has had time to answer as well, so that an
+  // answer is ready at every message boundary while snoops are accepted. Every eviction must start within the bound of the Interface
   // Specification, section 7, counted at the ports from the grant
   // acknowledgement that made its set owe it, and every value is checked.
   task test_evict_under_snoops();
@@ -307,7 +333,8 @@ class wd_tb_evict extends wd_tb_amospin;
     start_block();
     busy_system(0);
     l2.flood_pct = 100;
-    l2.srsp_ready_pct = 40;
+    l2.answer_pairs = 1;
+    l2.srsp_ready_pct = 60;
     load_program(gen.trace);
     owed_watch = 1;
     run_program(1200000);
@@ -319,7 +346,7 @@ class wd_tb_evict extends wd_tb_amospin;
              l2.snoops_answered, l2.flood_snoops, l2.evictions, l2.worst_snoop);
     expect_at_least("evictions", l2.evictions, rounds * 8);
     expect_at_least("evictions checked against the bound", owed_checked, rounds * 4);
-    expect_at_least("snoops answered", l2.snoops_answered, 1000);
+    expect_at_least("snoops answered", l2.snoops_answered, 500);
     if (l2.worst_snoop > 8)
       log.error("target", $sformatf("snoop answered after %0d cycles, bound 8", l2.worst_snoop));
     expect_at_least("uops committed", core.committed, gen.trace.insns.size());

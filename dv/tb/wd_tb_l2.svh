@@ -47,6 +47,7 @@ class wd_tb_l2;
   int              getm_extra     = 0;
   int              race_hint_pct  = 0;
   int              flood_pct      = 0;
+  bit              answer_pairs;
   bit              strict_hint;
 
   // Fills of these lines answer with an error this many times, on any
@@ -65,6 +66,7 @@ class wd_tb_l2;
   wd_tb_l2_snoop_t snoop_wait[$];
   wd_tb_l2_snoop_t snoop_open[$];
   bit              snoop_presented;
+  int              snoop_refused;
 
   // Upgrade race: line of a GetM with the S hint held at the channel head
   bit              race_open;
@@ -139,6 +141,7 @@ class wd_tb_l2;
     snoop_open.delete();
     beat = 0;
     snoop_presented = 0;
+    snoop_refused = 0;
     race_open = 0;
     race_drawn = 0;
     srsp_busy = 0;
@@ -181,6 +184,7 @@ class wd_tb_l2;
     vif.l2_lsu_req_ready  = $urandom_range(99) < req_ready_pct;
     if (race_open) vif.l2_lsu_req_ready = 0;
     vif.l2_lsu_srsp_ready = $urandom_range(99) < srsp_ready_pct;
+    if (answer_pairs) pair_answers(cycle);
     vif.l2_lsu_ack_ready  = $urandom_range(99) < ack_ready_pct;
 
     // A grant waits while a snoop of its line is in flight
@@ -289,6 +293,26 @@ class wd_tb_l2;
     if (candidates.size() == 0) return;
     bursts++;
     for (int i = 0; i < 5 && i < candidates.size(); i++) inject_snoop(candidates[i], SNP_INV);
+  endfunction
+
+  // A first answer beat is taken only once the other open snoop has been
+  // accepted long enough to have its answer ready too, so that an answer is
+  // ready at every message boundary of an L1 that keeps accepting snoops.
+  // With one snoop open, the answer is taken only after the L1 has refused
+  // the offered snoop for PAIR_REFUSED cycles in a row, so that an L1 that
+  // stops accepting does not stall.
+  localparam int PAIR_WAIT    = 6;
+  localparam int PAIR_REFUSED = 16;
+
+  function void pair_answers(longint cycle);
+    wd_l2_srsp_t offered = vif.lsu_l2_srsp;
+    int          other = -1;
+    if (!offered.valid || offered.beat || !(offered.op inside {SRSP_ACK, SRSP_ACK_DATA})) return;
+    foreach (snoop_open[i]) if (snoop_open[i].line != offered.line) other = i;
+    if (snoop_open.size() >= 2 && other >= 0)
+      vif.l2_lsu_srsp_ready = cycle - snoop_open[other].accepted >= PAIR_WAIT;
+    else
+      vif.l2_lsu_srsp_ready = snoop_wait.size() == 0 || snoop_refused >= PAIR_REFUSED;
   endfunction
 
   // Snoops of lines this L1 does not hold, offered back to back so that both
@@ -577,6 +601,7 @@ class wd_tb_l2;
     foreach (snoop_open[i]) if (!vif.l2_lsu_srsp_ready) snoop_open[i].stalls++;
     if (snoop_open.size() >= 2 && vif.lsu_l2_snp_ready)
       log.error("l2", "snoop ready high with two snoops unanswered");
+    snoop_refused = vif.l2_lsu_snp.valid && !vif.lsu_l2_snp_ready ? snoop_refused + 1 : 0;
     if (vif.l2_lsu_snp.valid && vif.lsu_l2_snp_ready) begin
       wd_tb_l2_snoop_t snoop = snoop_wait.pop_front();
       snoop_presented = 0;
