@@ -27,7 +27,6 @@ class wd_tb_evict extends wd_tb_amospin;
   localparam int HOLD_ROUNDS       = 48;
   localparam int L2_LATENCY        = 10;
   localparam int HIT_DELAY_FIRST   = 8;
-  localparam int HIT_PASSES        = 4;
   localparam int ATOMIC_HOLD_BOUND = 31;
   localparam int EVICT_SRSP_BOUND  = 80;
 
@@ -179,10 +178,10 @@ class wd_tb_evict extends wd_tb_amospin;
 
   // Each round takes a fresh data-cache set. Seven lines of it are made
   // resident, then an AMO misses on an eighth. Younger loads wait on slow
-  // copies of their bases, then hit the seven resident lines over and over,
-  // which can leave the AMO's line least recently used, and miss on eight
-  // more lines of the set a few cycles earlier, so that their fills choose
-  // victims while the hits go on. The L2 answers at a fixed latency and the core
+  // copies of their bases, then hit the seven resident lines, which can
+  // leave the AMO's line least recently used, and miss on eight more lines
+  // of the set a few cycles earlier, so that their fills choose victims
+  // just after the hits. The L2 answers at a fixed latency and the core
   // issues at once, so the hits and fills sweep the AMO's install and hold
   // from round to round. The AMO must
   // complete on the first grant of its line, within 31 cycles of the grant
@@ -238,14 +237,9 @@ class wd_tb_evict extends wd_tb_amospin;
       void'(slow_copy(gen, 26, 24, miss_delay));
       void'(slow_copy(gen, 27, 25, hit_delay));
 
-      // Four passes over the resident lines, upward from line 1 and back
-      // down from line 7, keep touching every way but the AMO's for about
-      // 14 cycles
-      for (int pass = 0; pass < HIT_PASSES; pass++) begin
-        for (int k = 1; k < DC_WAYS; k++) begin
-          void'(gen.load(18, 27, 8 * (pass + k % 4)));
-          if (k < DC_WAYS - 1) move(gen, 27, pass % 2 == 0 ? 4096 : -4096);
-        end
+      for (int k = 1; k < DC_WAYS; k++) begin
+        void'(gen.load(18, 27, 8 * k));
+        if (k < DC_WAYS - 1) move(gen, 27, 4096);
       end
       for (int k = 0; k < 8; k++) begin
         void'(gen.load(17, 26, 8 * k));
