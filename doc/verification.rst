@@ -266,7 +266,41 @@ Test                               Stimulus
                                    disambiguator
 ``spec_bare_high``                 accesses with address bits 63:44 set in
                                    Bare mode and with privilege M
+``evict_during_hold``              an AMO misses while younger loads with
+                                   late bases miss on eight lines of its
+                                   set and hit seven, at swept delays
+``evict_under_snoops``             dirty and clean evictions while the L2
+                                   offers snoops of absent lines back to
+                                   back on a slow snoop-response channel
 =================================  ===========================================
+
+``evict_during_hold`` runs 48 rounds, each on a fresh data-cache set. Seven
+lines of the set are made resident, then an AMO misses on an eighth. Younger
+loads, whose bases come from slow copies at delays swept by one cycle a
+round, hit the seven lines and miss on eight more lines of the set, with the
+L2 answering at a fixed 10 cycles. At the ports the test checks that every
+AMO completes on the first grant of its line, within 31 cycles of the grant
+acknowledgement, and that no PutM or eviction notice of its line starts in
+between (Interface Specification, section 7). It counts the other lines of
+the set installed and evicted during the holds and fails below 12 fills.
+Values are checked at commit against the reference model. With the victim
+rule taken out of a copy of the RTL the test still passed, because no fill
+during a hold chose the held line under the pseudo-LRU order, so the rule
+rests on the checker's ``a_held_not_dc_victim`` in every test.
+
+``evict_under_snoops`` stores to twelve lines of one set and loads twelve
+lines of another in each of 24 rounds, so that every round owes eight
+evictions, four of them PutM. The L2 model offers snoops of lines this L1
+does not hold in every cycle it can (``flood_pct``) and takes an answer only
+once the other open snoop has had time to answer as well
+(``answer_pairs``), so that an answer is ready at every message boundary
+while snoops are accepted. A set owes an eviction once the L2 has taken grant
+acknowledgements for more of its lines than the 8 ways, and the test counts
+the cycles with ``l2_lsu_srsp_ready`` high from that acknowledgement to the
+first beat of the set's next eviction against the bound of 80. The checker
+counts the same cycles from the victim report for every writeback entry
+(``a_evict_srsp_bound``). With the snoop hold-off taken out of a copy of the
+RTL, that assertion failed in this test.
 
 The ``killmeet`` tests hold each round's branch and place the recovery, the
 flush and the grant from what the ports show (the cycle the start request
