@@ -1083,8 +1083,8 @@ SC and snoop invalidation of its line        the SC succeeds only if it is perfo
 LR and invalidation of its line in one       the reservation is not set
 cycle
 atomic and snoop or eviction between its     the atomic's write is dropped and the atomic starts
-read and its write                           again (a snoop can meet it only after the hold of
-                                             section 7 has run out)
+read and its write                           again (a snoop or an eviction can meet it only after
+                                             the hold of section 7 has run out)
 LR and a reservation already set             the LR's line replaces the reservation
 sfence.vma or satp write and a walk in       the walk's response is taken and its entry is not
 flight                                       installed (sections 3.7 and 3.8)
@@ -1145,6 +1145,20 @@ detailed rules of the protocol, and the model runs behind them, are in the
 Coherence Protocol document. ``lsu_l2_rsp_ready`` is always high outside reset, because
 every MSHR owns a fill buffer.
 
+Evictions have a bound of their own on the snoop-response channel. The L1
+counts the snoop answers that start while a PutM or eviction notice waits, and
+clears the count when an eviction starts. Once two answers have gone ahead of
+a waiting eviction, ``lsu_l2_snp_ready`` is low until an eviction starts. The
+snoops already accepted are answered first, so their 8-cycle bound holds, and
+the first message boundary without an answer ready starts an eviction. The
+writeback buffer holds 8 entries and starts its evictions in rotation, so a
+PutM or eviction notice starts no later than the 80th cycle in which
+``l2_lsu_srsp_ready`` is high, counted from the cycle after the cache reports
+its victim. The victim is reported before its fill installs the new line, so
+the bound also holds when counted from the grant acknowledgement of that line.
+A fill that waits for a writeback entry therefore waits for this bound and the
+L2's eviction acknowledgement, and no longer.
+
 A line waits in its MSHR's fill buffer from the cycle after the last beat of
 its grant (or after its migration read) until its fill to the cache starts.
 Each cache has one fill port, and the waiting MSHRs take it in round-robin
@@ -1164,6 +1178,14 @@ Grant acknowledgements are offered in the same round-robin order, starting
 from the MSHR after the last one acknowledged. An acknowledgement becomes due
 in the cycle after its line is installed. It is taken no later than the 16th
 cycle, counted from that one, in which ``l2_lsu_ack_ready`` is high.
+
+While a line is held (section 7.1), the data cache never chooses it as the
+victim of a fill, so no PutM or eviction notice of the line is sent between its
+grant acknowledgement and the completion of its atomic. A fill to the held
+line's set takes another way. The rule follows the hold itself, whatever
+started it, and only one line is held at a time, so a set always has another
+way to give. Atomics run only in the data cache (section 6.1), so the stack
+cache never holds the line.
 
 An L2 error on a fill leaves the line uncached and fails every load waiting on
 it with an access fault, a claimed early load included. A committed store
@@ -1186,7 +1208,8 @@ GetS of the line is legal.
 
 A line can be held against snoops for an atomic or for an LR reservation.
 While a line is held, ``lsu_l2_snp_ready`` is low while the offered snoop is
-for that line, and snoops of other lines are accepted as usual. The 8-cycle
+for that line. The snoop channel waits behind a snoop kept off this way, and
+a snoop of another line offered when none waits is accepted as usual. The 8-cycle
 answer bound counts from acceptance, so a snoop kept waiting by a hold does
 not count against it. One line is held at a time, and a hold that starts on
 another line ends the current one. The holds are listed below. Each starts in
@@ -1239,8 +1262,10 @@ snoops the L2 offers, when all of the following hold:
 2. the SC finds its line in the data cache and performs within ATOMIC_HOLD
    cycles of its start, as an SC that hits does,
 3. when the LR reached the data cache, no snoop of its line that an earlier
-   hold had refused was still offered (the rule above), and
-4. the line is not evicted between the LR and the SC.
+   hold had refused was still offered (the rule above).
+
+A held line is never chosen as a victim (section 7), so no eviction takes the
+line between the LR and the SC while the hold lasts.
 
 A constrained LR/SC loop of up to 16 integer instructions between the LR and
 the SC meets the first two conditions when the SC reaches the head of the

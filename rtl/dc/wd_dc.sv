@@ -40,7 +40,10 @@ module wd_dc
     output logic          dc_mhu_fill_ready,
     output wd_fill_done_t dc_mhu_fill_done,
     output wd_victim_t    dc_mhu_victim,
-    output wd_resv_t      dc_mhu_resv
+    output wd_resv_t      dc_mhu_resv,
+
+    // Line kept from victim choice
+    input wd_line_inval_t mhu_dc_hold
 );
 
   localparam int unsigned TAG_COPIES = NUM_LD_PIPES + 1;
@@ -460,6 +463,7 @@ module wd_dc
       .dc_mhu_fill_ready (dc_mhu_fill_ready),
       .dc_mhu_fill_done  (dc_mhu_fill_done),
       .dc_mhu_victim     (dc_mhu_victim),
+      .mhu_dc_hold       (mhu_dc_hold),
       .cb_dc_wr_req      (cb_dc_wr_req),
       .dc_cb_wr_ready    (dc_cb_wr_ready),
       .dc_cb_wr_rsp      (dc_cb_wr_rsp),
