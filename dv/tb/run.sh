@@ -57,13 +57,14 @@ review_tests="$review_tests review_squash_l2_error review_squash_snoop review_sq
 snoopgap_tests="snoop_gap_sweep amo_release_order"
 amospin_tests="amo_spin_progress"
 lrsc_tests="lrsc_progress"
+loadhold_tests="load_progress"
 full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests $killmeet_tests $rules_tests
   $review_tests $snoopgap_tests"
 spec_tests="spec_lr_claim spec_lr_alias spec_link_elim spec_holdoff_bounds spec_nc_cross
   spec_nc_misaligned spec_walk_first spec_wb_commit spec_cross_store_snoop spec_overflow_cycle
   spec_bare_high"
 full_tests="$full_tests $spec_tests"
-full_tests="$full_tests $amospin_tests $lrsc_tests"
+full_tests="$full_tests $amospin_tests $lrsc_tests $loadhold_tests"
 # Seeds that failed in make regress, run on the full build only
 seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)
 all_combos="111 110 101 100 011 010 001 000"

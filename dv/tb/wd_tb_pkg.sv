@@ -36,5 +36,6 @@ package wd_tb_pkg;
 `include "wd_tb_review2.svh"
 `include "wd_tb_amospin.svh"
 `include "wd_tb_lrsc.svh"
+`include "wd_tb_loadhold.svh"
 
 endpackage
