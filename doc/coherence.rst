@@ -102,7 +102,14 @@ model run found a counterexample without them (section 4).
    is not held: the MSHR sends a GetM with the hint at once and wakes its
    waiters only after that grant, because a store could not complete on the S
    copy. A snoop of the held line, or its eviction, ends the hold, since the
-   line is gone or may no longer serve a store. No access waits on a held
+   line is gone or may no longer serve a store. A line installed for a
+   load's miss, in either cache, also keeps snoops of that line waiting on
+   the snoop channel until its first waiter completes or is gone, for
+   LOAD_HOLD cycles at most (Interface Specification, section 7.1). The
+   woken load replays a few cycles after the install, and a snoop offered
+   right after every grant acknowledgement would otherwise take the line
+   before that replay each time, so the load would miss for ever. No access
+   waits on a held
    line for ever, because every first waiter completes or is squashed without
    needing the other cache, and two sides that share a line take turns, each
    completing at least one access a turn.

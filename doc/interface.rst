@@ -1178,14 +1178,17 @@ GetS of the line is legal.
 7.1 Snoop holds
 ---------------
 
-A line can be held against snoops for an atomic or for an LR reservation.
-While a line is held, ``lsu_l2_snp_ready`` is low while the offered snoop is
-for that line, and snoops of other lines are accepted as usual. The 8-cycle
-answer bound counts from acceptance, so a snoop kept waiting by a hold does
-not count against it. One line is held at a time, and a hold that starts on
-another line ends the current one. The holds are listed below. Each starts in
-the cycle given and ends in the cycle after its end event or after its
-cycle count, whichever comes first.
+A line can be held against snoops for an atomic, for an LR reservation or
+for the load that missed on it. While a line is held, ``lsu_l2_snp_ready`` is
+low while the offered snoop is for that line, and snoops of other lines are
+accepted as usual. The 8-cycle answer bound counts from acceptance, so a
+snoop kept waiting by a hold does not count against it. The install, LR
+lookup and reservation holds share one register, so they hold one line at a
+time, and a hold of these kinds that starts on another line ends the current
+one. Every MSHR keeps a load install hold of its own, so any number of lines
+can be held for loads at once, beside the shared one. The holds are listed
+below. Each starts in the cycle given and ends in the cycle after its end
+event or after its cycle count, whichever comes first.
 
 =============  ======================================  ================================  =========================
 Hold           Starts                                  Ends after                        Cycle count
@@ -1198,7 +1201,19 @@ LR lookup      the third cycle after the start of an   the data cache answers th
 reservation    the second cycle after the LR performs  the reservation is cleared        LRSC_HOLD (64), then
                and sets the reservation                (section 6.1)                     ATOMIC_HOLD (32) from the
                                                                                          SC start
+load install   the cycle after a line is installed in  the load completes or is gone     LOAD_HOLD (16)
+               either cache for an MSHR whose first    (Coherence Protocol document,
+               waiter is a load                        section 1.2, rule 8), or the
+                                                       line leaves its cache
 =============  ======================================  ================================  =========================
+
+The match of the offered snoop against the load install holds is taken from
+a register, because ``l2_lsu_snp`` to ``lsu_l2_snp_ready`` is a path from
+input to output. While any line is held for a load, ``lsu_l2_snp_ready`` is
+therefore low in the first cycle of every snoop offer, whatever its line, and
+from the second cycle on it depends on the holds of the offered line only.
+This relies on the rule of every valid/ready channel that an offer stays
+unchanged until it is taken.
 
 A hold of a line passes from one row to the next without a gap when the same
 line needs it. The LR lookup takes over the install hold of the LR's own
@@ -1209,11 +1224,24 @@ ATOMIC_HOLD cycles, counted from the third cycle after the SC's start is
 granted. A start of any hold on the line already held changes nothing else,
 so a second LR of the reserved line neither restarts nor extends the hold.
 
-When a hold ends, for any reason, while a snoop of its line is offered, no
-hold of that line starts until that snoop is accepted. A snoop is therefore
-kept waiting by holds for at most 128 cycles in a row (ATOMIC_HOLD, LRSC_HOLD
-and ATOMIC_HOLD), after which it waits only for the other conditions of
-``lsu_l2_snp_ready`` above.
+When a hold of any kind ends, for any reason, while a snoop of its line is
+offered, no hold of that line, of any kind, starts until that snoop is
+accepted. A snoop is therefore kept waiting by the shared register's holds
+for at most 128 cycles in a row (ATOMIC_HOLD, LRSC_HOLD and ATOMIC_HOLD), and
+by load install holds alone for at most LOAD_HOLD + 1 (17) cycles in a row,
+the first cycle of its offer included. A load install hold can overlap the
+holds of the shared register on the same line, so a snoop is kept waiting by
+holds of every kind for at most 145 cycles in a row (128 + LOAD_HOLD + 1),
+after which it waits only for the other conditions of ``lsu_l2_snp_ready``
+above.
+
+A load that is the first waiter of its MSHR is woken at the install and
+normally completes within a few cycles, well inside LOAD_HOLD. It then
+completes on the first install of its line, even while a snoop of the line
+is offered right after every grant acknowledgement. A load that merged into
+the MSHR of another access is woken at the same install but has no hold of
+its own, so it can miss again and then becomes the first waiter of a new
+MSHR.
 
 An atomic performs its write and completes within ATOMIC_HOLD cycles of its
 install, so it completes on the first grant of its line in M even while a

@@ -319,6 +319,18 @@ any other hold. Starts and hand-overs are decided in one cycle from the
 fields below, which the data cache's atomic engine drives from flops, so
 that the snoop ready never depends on the shared pipe.
 
+The load install hold is a flag and a 4-bit count in every MSHR. The flag is
+set in the cycle after a fill done on either cache port for an MSHR whose
+first waiter is a load, when the MSHR enters its hold phase with that waiter
+still in place. It is cleared in the cycle after the first waiter is gone,
+the MSHR leaves its hold phase or the count runs out. A third register keeps
+the line of a snoop that was offered when a load hold ended, with the same
+rule as the second register, and each of the two blocks starts of both kinds
+on its line. Every MSHR's line is compared with the offered snoop and the
+result registered. The MSHR block drives ``mshr_snoop_load_hold`` from flops
+only: high while any load hold is set and either the offer is in its first
+cycle or the registered compare finds a set flag on the offered line.
+
 The fields of ``dc_mhu_resv`` are listed below.
 
 ============  ===  ==========================================================

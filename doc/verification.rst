@@ -271,6 +271,9 @@ Test                               Stimulus
 ``lrsc_progress``                  constrained LR/SC increment loops while the
                                    second agent invalidates the line to write
                                    it whenever this L1 holds it
+``load_progress``                  a stream of loads while the second agent
+                                   takes every loaded line right after each
+                                   grant acknowledgement
 =================================  ===========================================
 
 ``amo_spin_progress`` and ``lrsc_progress`` check the snoop holds of the
@@ -298,6 +301,23 @@ an LR lookup or a reservation of its line is in place, lasts at most 128
 cycles on one line, and does not return to a line whose refused snoop is
 still offered. The data-cache checker requires an LR to perform on a line
 in M or E.
+
+``load_progress`` checks the load install hold. It runs 48 rounds of three
+loads, one sp-based load claimed early (from the stack cache where it is
+built) and two loads on eight lines of a data page, on both load pipes. An
+invalidation that writes nothing waits behind every grant of each of these
+twelve lines, so the L2 model offers it in the first cycle after the grant
+acknowledgement. Every load must return its trace value within 1,024
+cycles of its decode (16 MSHR rounds of 64 cycles: 24 cycles of L2 latency,
+two beats, a fill of at most 7 cycles and the 16-cycle hold), every snoop of
+these lines must be accepted within 144 cycles of its offer, at least one
+invalidation a round must be accepted, and commits must never stop for the
+testbench's stall limit. The miss-handling checker checks the load holds
+cycle by cycle: an install for a load's miss starts its MSHR's hold in the
+next cycle, no snoop of a held line is accepted, a hold lasts at most
+LOAD_HOLD cycles and only while its first waiter is the load, and no hold of
+either kind returns to a line whose snoop a load hold refused while that
+snoop is still offered.
 
 The ``killmeet`` tests hold each round's branch and place the recovery, the
 flush and the grant from what the ports show (the cycle the start request
