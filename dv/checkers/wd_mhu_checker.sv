@@ -277,6 +277,123 @@ module wd_mhu_checker
     snoop_all_inval.valid |-> !sc_mhu_victim.valid);
 
   // ==========================================================================
+  // Load install hold
+  // ==========================================================================
+
+  logic [MSHR_ENTRIES-1:0] load_held;
+  logic [MSHR_ENTRIES-1:0] load_held_offered;
+  logic [MSHR_ENTRIES-1:0] load_install_due;
+  logic                    load_line_offered;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      load_held[idx]         = u_mshr.load_hold_q[idx];
+      load_held_offered[idx] = load_held[idx] && l2_mhu_snp.valid
+                            && (l2_mhu_snp.line == mshr_all_line[idx]);
+      load_install_due[idx]  = ((dc_mhu_fill_done.valid
+                                 && (dc_mhu_fill_done.mshr == mshr_idx_t'(idx)))
+                                || (sc_mhu_fill_done.valid
+                                    && (sc_mhu_fill_done.mshr == mshr_idx_t'(idx))))
+                            && (u_mshr.entry_q[idx].waiter == WAITER_LOAD)
+                            && (u_mshr.entry_d[idx].phase == MS_HOLD)
+                            && (u_mshr.entry_d[idx].waiter == WAITER_LOAD);
+    end
+  end
+
+  assign load_line_offered = |load_held_offered;
+
+  // No snoop of a line held for a load is accepted
+  a_load_hold_keeps_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_fire |-> !load_line_offered);
+
+  // Consecutive cycles of each entry's hold
+  int load_age_q[MSHR_ENTRIES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        load_age_q[idx] <= 0;
+      end
+    end else begin
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        load_age_q[idx] <= load_held[idx] ? load_age_q[idx] + 1 : 0;
+      end
+    end
+  end
+
+  // An install for a load's miss starts the hold in the next cycle, unless
+  // a snoop of the line is offered in the install cycle, which only happens
+  // after a migration and may be owed by an ended hold. The hold lasts for
+  // LOAD_HOLD cycles at most and only while the first waiter is the load.
+  for (genvar idx = 0; idx < MSHR_ENTRIES; idx++) begin : g_load_hold
+    a_load_hold_starts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_install_due[idx]
+      && !(l2_mhu_snp.valid && (l2_mhu_snp.line == u_mshr.entry_q[idx].line))
+      |=> load_held[idx]);
+
+    a_load_hold_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_held[idx] |-> load_age_q[idx] < int'(LOAD_HOLD));
+
+    a_load_hold_waiter :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_held[idx] |-> (u_mshr.entry_q[idx].phase == MS_HOLD)
+                         && (u_mshr.entry_q[idx].waiter == WAITER_LOAD));
+  end
+
+  // A snoop refused by a load hold that has ended, still offered. Until it
+  // is accepted, no hold of either kind may start on its line.
+  logic       load_refused_q;
+  line_addr_t load_refused_line_q;
+  logic       load_owed_start;
+  logic       load_owed;
+  line_addr_t load_owed_line;
+  logic       load_owed_q;
+  line_addr_t load_owed_line_q;
+  logic       load_owed_offered;
+  logic       load_blocked_q;
+  line_addr_t load_blocked_line_q;
+
+  assign load_owed_start = load_refused_q && !load_line_offered && l2_mhu_snp.valid
+                        && (l2_mhu_snp.line == load_refused_line_q);
+  assign load_owed         = load_owed_start || load_owed_q;
+  assign load_owed_line    = load_owed_start ? load_refused_line_q : load_owed_line_q;
+  assign load_owed_offered = load_owed && l2_mhu_snp.valid && (l2_mhu_snp.line == load_owed_line);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_refused_q      <= 1'b0;
+      load_refused_line_q <= '0;
+      load_owed_q         <= 1'b0;
+      load_owed_line_q    <= '0;
+      load_blocked_q      <= 1'b0;
+      load_blocked_line_q <= '0;
+    end else begin
+      load_refused_q      <= load_line_offered && !snp_fire;
+      load_refused_line_q <= l2_mhu_snp.line;
+      load_owed_q         <= load_owed_offered && !snp_fire;
+      load_owed_line_q    <= load_owed_line;
+      load_blocked_q      <= load_owed_offered;
+      load_blocked_line_q <= load_owed_line;
+    end
+  end
+
+  logic [MSHR_ENTRIES-1:0] load_held_blocked;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      load_held_blocked[idx] = load_held[idx] && (mshr_all_line[idx] == load_blocked_line_q);
+    end
+  end
+
+  a_load_no_back_to_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_blocked_q |-> !(|load_held_blocked)
+                       && !(mshr_snoop_hold && (mshr_snoop_hold_line == load_blocked_line_q)));
+
+  // ==========================================================================
   // Atomic snoop hold
   // ==========================================================================
 
@@ -429,7 +546,9 @@ module wd_mhu_checker
       start_due_q    <= start_due;
       start_line_q   <= start_line;
       start_exempt_q <= (owed_offered && (owed_line == start_line))
-                     || (offered_held && (mshr_snoop_hold_line == start_line));
+                     || (offered_held && (mshr_snoop_hold_line == start_line))
+                     || (load_owed_offered && (load_owed_line == start_line))
+                     || (load_line_offered && (l2_mhu_snp.line == start_line));
     end
   end
 

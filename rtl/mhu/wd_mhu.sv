@@ -171,6 +171,7 @@ module wd_mhu
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    mshr_snoop_hold;
   line_addr_t              mshr_snoop_hold_line;
+  logic                    mshr_snoop_load_hold;
 
   wd_mhu_mshr #(
       .STACK_CACHE(STACK_CACHE),
@@ -199,6 +200,7 @@ module wd_mhu
       .mshr_all_to_stack       (mshr_all_to_stack),
       .mshr_snoop_hold         (mshr_snoop_hold),
       .mshr_snoop_hold_line    (mshr_snoop_hold_line),
+      .mshr_snoop_load_hold    (mshr_snoop_load_hold),
       .mshr_coh_lookup_dc      (mshr_coh_lookup_dc),
       .coh_mshr_lookup_dc_taken(coh_mshr_lookup_dc_taken),
       .mshr_coh_lookup_sc      (mshr_coh_lookup_sc),
@@ -261,6 +263,7 @@ module wd_mhu
       .mshr_snoop_fill_busy    (mshr_all_fill_dc_busy || mshr_all_fill_sc_busy),
       .mshr_snoop_hold         (mshr_snoop_hold),
       .mshr_snoop_hold_line    (mshr_snoop_hold_line),
+      .mshr_snoop_load_hold    (mshr_snoop_load_hold),
       .snoop_all_busy          (snoop_all_busy),
       .snoop_all_accept        (snoop_all_accept),
       .snoop_mshr_open         (snoop_mshr_open),

@@ -40,6 +40,7 @@ module wd_mhu_mshr
     output logic           [             MSHR_ENTRIES-1:0] mshr_all_to_stack,
     output logic                                           mshr_snoop_hold,
     output line_addr_t                                     mshr_snoop_hold_line,
+    output logic                                           mshr_snoop_load_hold,
 
     // Lookups of the other cache
     output mshr_lookup_t mshr_coh_lookup_dc,
@@ -828,6 +829,11 @@ module wd_mhu_mshr
   logic                    offered_here;
   logic                    offered_owed;
 
+  // Snoop owed by an ended load hold, from the section below
+  logic                    load_owed_offered;
+  logic                    load_owed_set;
+  line_addr_t              load_owed_line_q;
+
   assign look_here    = dc_mshr_resv.look && (dc_mshr_resv.look_line == hold_line_q);
   assign resv_here    = dc_mshr_resv.valid && (dc_mshr_resv.line == hold_line_q);
   assign offered_here = l2_mshr_snp.valid && (l2_mshr_snp.line == hold_line_q);
@@ -886,6 +892,8 @@ module wd_mhu_mshr
   // A snoop refused by a hold that ends goes ahead of the next hold of its
   // line, so holds cannot follow one another on a line for ever
   assign start_blocked = (offered_owed && (start_line == owed_line_q))
+                      || (load_owed_offered && (start_line == load_owed_line_q))
+                      || (load_owed_set && (start_line == l2_mshr_snp.line))
                       || (hold_end && offered_here && (start_line == hold_line_q));
   assign new_start     = start_valid && !start_blocked
                       && !(hold_q && !hold_end && (start_line == hold_line_q));
@@ -935,6 +943,101 @@ module wd_mhu_mshr
 
   assign mshr_snoop_hold      = hold_q;
   assign mshr_snoop_hold_line = hold_line_q;
+
+  // ==========================================================================
+  // Snoop hold for a load's install
+  // ==========================================================================
+
+  // A line installed for the miss of a load, its first waiter, keeps snoops
+  // of that line waiting until the load completes or is gone, or for
+  // LOAD_HOLD cycles. Without it, a snoop offered right after every grant
+  // acknowledgement takes the line before the woken load replays, and the
+  // load misses for ever. Any number of entries can hold at once, so each
+  // keeps its own flag and count.
+  logic [MSHR_ENTRIES-1:0]                   load_hold_q;
+  logic [MSHR_ENTRIES-1:0][LOAD_COUNT_W-1:0] load_count_q;
+  logic [MSHR_ENTRIES-1:0]                   load_install;
+  logic [MSHR_ENTRIES-1:0]                   load_start;
+  logic [MSHR_ENTRIES-1:0]                   load_end;
+  logic [MSHR_ENTRIES-1:0]                   load_offered;
+  logic                                      load_owed_q;
+
+  assign load_owed_offered = load_owed_q && l2_mshr_snp.valid
+                          && (l2_mshr_snp.line == load_owed_line_q);
+
+  // A start is refused on a line owed a snoop by an ended hold of either
+  // kind, also in the cycle the hold ends. Two entries never share a line,
+  // so a load hold that ends cannot meet a load start of its line.
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      load_offered[idx] = l2_mshr_snp.valid && (l2_mshr_snp.line == entry_q[idx].line);
+      load_install[idx] = (dc_mhu_fill_done.valid && (dc_mhu_fill_done.mshr == mshr_idx_t'(idx)))
+                       || (sc_mhu_fill_done.valid && (sc_mhu_fill_done.mshr == mshr_idx_t'(idx)));
+      load_start[idx] = (idx < ENTRIES) && load_install[idx]
+                     && (entry_q[idx].waiter == WAITER_LOAD)
+                     && (entry_d[idx].phase == MS_HOLD) && (entry_d[idx].waiter == WAITER_LOAD)
+                     && !(load_owed_offered && (entry_q[idx].line == load_owed_line_q))
+                     && !(offered_owed && (entry_q[idx].line == owed_line_q))
+                     && !(hold_end && offered_here && (entry_q[idx].line == hold_line_q));
+      load_end[idx] = load_hold_q[idx]
+                   && ((entry_d[idx].phase != MS_HOLD) || (entry_d[idx].waiter != WAITER_LOAD)
+                       || (load_count_q[idx] == '0));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_hold_q  <= '0;
+      load_count_q <= '0;
+    end else begin
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        if (load_start[idx]) begin
+          load_hold_q[idx]  <= 1'b1;
+          load_count_q[idx] <= LOAD_COUNT_W'(LOAD_HOLD - 1);
+        end else if (load_end[idx]) begin
+          load_hold_q[idx] <= 1'b0;
+        end else if (load_hold_q[idx]) begin
+          load_count_q[idx] <= load_count_q[idx] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // A snoop refused by a load hold that ends goes ahead of the next hold of
+  // its line
+  assign load_owed_set = |(load_end & load_offered);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_owed_q      <= 1'b0;
+      load_owed_line_q <= '0;
+    end else if (load_owed_set) begin
+      load_owed_q      <= 1'b1;
+      load_owed_line_q <= l2_mshr_snp.line;
+    end else if (load_owed_q && (!load_owed_offered || snoop_mshr_accept)) begin
+      load_owed_q <= 1'b0;
+    end
+  end
+
+  // The snoop port's ready is an input-to-output path, so the compare with
+  // every entry's line is registered and used from the second cycle of an
+  // offer, which stays unchanged until it is taken. While any load hold is
+  // open, ready is low in the first cycle of an offer. A held entry had the
+  // same line in the previous cycle, because it was filling or holding.
+  logic                    offer_seen_q;
+  logic [MSHR_ENTRIES-1:0] offer_match_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_seen_q  <= 1'b0;
+      offer_match_q <= '0;
+    end else begin
+      offer_seen_q  <= l2_mshr_snp.valid && !snoop_mshr_accept;
+      offer_match_q <= load_offered;
+    end
+  end
+
+  assign mshr_snoop_load_hold = |load_hold_q && (!offer_seen_q || |(load_hold_q & offer_match_q));
 
   // ==========================================================================
   // Line buffers

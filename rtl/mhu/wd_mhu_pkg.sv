@@ -25,6 +25,12 @@ package wd_mhu_pkg;
   localparam int unsigned LRSC_HOLD = 64;
   localparam int unsigned HOLD_COUNT_W = 6;
 
+  // A load's first waiter is woken at its install and replays within a few
+  // cycles, so 16 cycles cover its reissue and 4-cycle hit with room for
+  // wake and pipe contention.
+  localparam int unsigned LOAD_HOLD = 16;
+  localparam int unsigned LOAD_COUNT_W = 4;
+
   // Commit-buffer writes in flight at one store port
   localparam int unsigned WR_TRACK_DEPTH = 4;
   localparam int unsigned WR_TRACK_W = 2;

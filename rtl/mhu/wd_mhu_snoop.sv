@@ -37,9 +37,10 @@ module wd_mhu_snoop
     output logic snoop_all_busy,
     output logic snoop_all_accept,
 
-    // Line held for an installed atomic
+    // Line held for an installed atomic, and the offer refused by a load hold
     input logic       mshr_snoop_hold,
     input line_addr_t mshr_snoop_hold_line,
+    input logic       mshr_snoop_load_hold,
 
     // Lines of the snoops not yet answered
     output logic       [SNOOP_SLOTS-1:0] snoop_mshr_open,
@@ -85,7 +86,8 @@ module wd_mhu_snoop
 
   assign snoop_offer = live_i && l2_mhu_snp.valid && (count_q < slot_count_t'(SNOOP_SLOTS))
                     && !mshr_snoop_fill_busy
-                    && !(mshr_snoop_hold && (l2_mhu_snp.line == mshr_snoop_hold_line));
+                    && !(mshr_snoop_hold && (l2_mhu_snp.line == mshr_snoop_hold_line))
+                    && !mshr_snoop_load_hold;
   assign sc_open = !STACK_CACHE || sc_mhu_coh_ready;
   assign dc_snoop = snoop_offer && sc_open;
   assign sc_snoop = STACK_CACHE && dc_snoop && dc_mhu_coh_ready;
