@@ -380,18 +380,38 @@ module wd_mhu_checker
     end
   end
 
-  logic [MSHR_ENTRIES-1:0] load_held_blocked;
+  // A hold that was already on the line, of the other kind, may go on
+  logic [MSHR_ENTRIES-1:0] load_held_q;
+  logic                    shared_held_q;
+  line_addr_t              shared_line_q;
+  logic [MSHR_ENTRIES-1:0] load_start_blocked;
+  logic                    shared_start_blocked;
 
-  always_comb begin
-    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      load_held_blocked[idx] = load_held[idx] && (mshr_all_line[idx] == load_blocked_line_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_held_q   <= '0;
+      shared_held_q <= 1'b0;
+      shared_line_q <= '0;
+    end else begin
+      load_held_q   <= load_held;
+      shared_held_q <= mshr_snoop_hold;
+      shared_line_q <= mshr_snoop_hold_line;
     end
   end
 
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      load_start_blocked[idx] = load_held[idx] && !load_held_q[idx]
+                             && (mshr_all_line[idx] == load_blocked_line_q);
+    end
+  end
+
+  assign shared_start_blocked = mshr_snoop_hold && (mshr_snoop_hold_line == load_blocked_line_q)
+                             && !(shared_held_q && (shared_line_q == load_blocked_line_q));
+
   a_load_no_back_to_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_blocked_q |-> !(|load_held_blocked)
-                       && !(mshr_snoop_hold && (mshr_snoop_hold_line == load_blocked_line_q)));
+    load_blocked_q |-> !(|load_start_blocked) && !shared_start_blocked);
 
   // ==========================================================================
   // Atomic snoop hold
