@@ -29,8 +29,8 @@ class wd_tb_loadhold extends wd_tb_lrsc;
   bit          taken_watch;
   bit          load_entry[int];
   bit          load_completed[int];
-  bit          load_counted[int];
-  bit          load_late[int];
+  bit          load_seen[int];
+  wd_tb_uop    load_watch[$];
   int          worst_load = -1;
   int          loads_checked;
   int          taken_snoops;
@@ -99,25 +99,35 @@ class wd_tb_loadhold extends wd_tb_lrsc;
       end
     end
 
-    // Decode to result of every load on the right path
+    // Every load of the stream is watched from its decode, also after it
+    // leaves the ROB, until its result or its squash
     foreach (core.rob[i]) begin
       wd_tb_uop uop = core.rob[i];
-      int       latency;
       if (uop.wrong_path || !load_entry.exists(uop.index) || uop.d_cycle < 0) continue;
-      if (load_counted.exists(uop.seq)) continue;
+      if (load_seen.exists(uop.seq)) continue;
+      load_seen[uop.seq] = 1;
+      load_watch.push_back(uop);
+    end
+
+    // Decode to result
+    for (int i = load_watch.size() - 1; i >= 0; i--) begin
+      wd_tb_uop uop = load_watch[i];
+      int       latency = int'(cycle - uop.d_cycle);
       if (uop.result_seen) begin
         latency = int'(uop.result_cycle - uop.d_cycle);
-        load_counted[uop.seq] = 1;
         load_completed[uop.index] = 1;
         loads_checked++;
         if (latency > worst_load) worst_load = latency;
         if (latency > LOAD_BOUND)
           log.error("load_progress", $sformatf("load %0d took %0d cycles from decode to its result, bound %0d",
                                                uop.index, latency, LOAD_BOUND));
-      end else if (cycle - uop.d_cycle > LOAD_BOUND && !load_late.exists(uop.seq)) begin
-        load_late[uop.seq] = 1;
+        load_watch.delete(i);
+      end else if (uop.squashed || uop.wrong_path) begin
+        load_watch.delete(i);
+      end else if (latency > LOAD_BOUND) begin
         log.error("load_progress", $sformatf("load %0d without a result %0d cycles after its decode: %s",
                                              uop.index, LOAD_BOUND, uop.describe()));
+        load_watch.delete(i);
       end
     end
   endfunction
