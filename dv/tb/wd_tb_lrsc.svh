@@ -31,7 +31,6 @@ class wd_tb_lrsc extends wd_tb_amospin;
     logic [37:0] line;
     logic [63:0] initial_value;
     int          loops;
-    int          completed;
   } lock_t;
 
   lock_t       locks[$];
@@ -107,7 +106,6 @@ class wd_tb_lrsc extends wd_tb_amospin;
     gen.memory.write_word({counter_va[63:3], 3'b000}, doubleword);
     gen.trace.initial_memory.write_word({counter_va[63:3], 3'b000}, doubleword);
     lock.loops = 0;
-    lock.completed = 0;
     lock_loops(gen, lock);
     locks.push_back(lock);
   endfunction
@@ -141,13 +139,11 @@ class wd_tb_lrsc extends wd_tb_amospin;
 
   // While this L1 holds a lock line, an invalidation for a write is kept
   // waiting at every moment; while it does not, the agent writes the line
-  // at once every AGENT_GAP cycles. The agent leaves a line once its last SC
-  // has completed, because a load that takes the line in S has no hold and
-  // can lose it to every invalidation, which is not what this test checks.
+  // at once every AGENT_GAP cycles, also after the last SC of the line.
   function void drive_agent(longint cycle);
     foreach (locks[i]) begin
       logic [37:0] line = locks[i].line;
-      if (locks[i].completed >= locks[i].loops || l2.snoop_pending(line)) continue;
+      if (l2.snoop_pending(line)) continue;
       if (l2.state_of(line) != MESI_I) begin
         l2.inject_snoop(line, SNP_INV, 1);
         agent_snoops++;
@@ -210,7 +206,6 @@ class wd_tb_lrsc extends wd_tb_amospin;
       return;
     end
     sc_done++;
-    locks[lock_of_entry[uop.index]].completed++;
     if (done.exc || done.data != 0) sc_failures++;
     if (lr_done_at.exists(lock_of_entry[uop.index])) begin
       int distance = int'(cycle - lr_done_at[lock_of_entry[uop.index]]);
