@@ -288,7 +288,8 @@ completion. ``lrsc_progress`` runs 24 constrained increment loops on a
 doubleword counter and 24 on a word counter, with 0 to 15 integer uops after
 the increment, while the second agent offers an invalidation for a write
 whenever this L1 holds a lock line and writes the line directly every 8
-cycles while it does not, until the last SC on that line has completed.
+cycles while it does not, for the whole run, so the read-back load of each
+counter depends on the load install hold as well.
 Every SC must succeed on its first try, no snoop of
 a lock line may be accepted between an LR's completion and its SC's start
 grant, every snoop of a lock line must be accepted within 144 cycles of its
