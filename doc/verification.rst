@@ -277,6 +277,10 @@ Test                               Stimulus
 ``evict_under_snoops``             dirty and clean evictions while the L2
                                    offers snoops of absent lines back to
                                    back on a slow snoop-response channel
+
+``load_progress``                  a stream of loads while the second agent
+                                   takes every loaded line right after each
+                                   grant acknowledgement
 =================================  ===========================================
 
 ``amo_spin_progress`` and ``lrsc_progress`` check the snoop holds of the
@@ -291,7 +295,8 @@ completion. ``lrsc_progress`` runs 24 constrained increment loops on a
 doubleword counter and 24 on a word counter, with 0 to 15 integer uops after
 the increment, while the second agent offers an invalidation for a write
 whenever this L1 holds a lock line and writes the line directly every 8
-cycles while it does not, until the last SC on that line has completed.
+cycles while it does not, for the whole run, so the read-back load of each
+counter depends on the load install hold as well.
 Every SC must succeed on its first try, no snoop of
 a lock line may be accepted between an LR's completion and its SC's start
 grant, every snoop of a lock line must be accepted within 144 cycles of its
@@ -332,6 +337,23 @@ first beat of the set's next eviction against the bound of 80. The checker
 counts the same cycles from the victim report for every writeback entry
 (``a_evict_srsp_bound``). With the snoop hold-off taken out of a copy of the
 RTL, that assertion failed in this test.
+
+``load_progress`` checks the load install hold. It runs 48 rounds of three
+loads, one sp-based load claimed early (from the stack cache where it is
+built) and two loads on eight lines of a data page, on both load pipes. An
+invalidation that writes nothing waits behind every grant of each of these
+twelve lines, so the L2 model offers it in the first cycle after the grant
+acknowledgement. Every load must return its trace value within 1,024
+cycles of its decode (16 MSHR rounds of 64 cycles: 24 cycles of L2 latency,
+two beats, a fill of at most 7 cycles and the 16-cycle hold), every snoop of
+these lines must be accepted within 144 cycles of its offer, at least one
+invalidation a round must be accepted, and commits must never stop for the
+testbench's stall limit. The miss-handling checker checks the load holds
+cycle by cycle: an install for a load's miss starts its MSHR's hold in the
+next cycle, no snoop of a held line is accepted, a hold lasts at most
+LOAD_HOLD cycles and only while its first waiter is the load, and no hold of
+either kind returns to a line whose snoop a load hold refused while that
+snoop is still offered.
 
 The ``killmeet`` tests hold each round's branch and place the recovery, the
 flush and the grant from what the ports show (the cycle the start request
