@@ -789,8 +789,10 @@ class wd_tb_core;
       end
       if (producer[uop.insn.rd] == uop) producer[uop.insn.rd] = null;
       if (!uop.wrong_path && !uop.insn.fp && uop.insn.rd != 0 &&
-          !(uop.insn.klass inside {"store", "branch"}))
+          !(uop.insn.klass inside {"store", "branch"})) begin
         commit_regs[uop.insn.rd] = uop.insn.rd_value;
+        if (uop.is_load()) keep_delivered(uop);
+      end
       if (uop.wrong_path)
         log.error("core", $sformatf("wrong-path uop reached commit: %s", uop.describe()));
       if (uop.dec.op == OP_TLBSYS || uop.flush_at_commit) begin
@@ -805,6 +807,23 @@ class wd_tb_core;
     commit.oldest_valid = rob.size() > 0;
     commit.oldest_tag = rob.size() > 0 ? rob[0].dec.rob_tag : '0;
     commit_count = count;
+  endfunction
+
+  // A dead load may commit a second-agent value that the trace does not hold.
+  // Wrong-path uops can still read its register, and the core computes from
+  // delivered values (Interface Specification, section 4.4), so the register
+  // takes the delivered value until a younger uop writes it.
+  function void keep_delivered(wd_tb_uop load);
+    int rd = load.insn.rd;
+    if (load.value === load.insn.rd_value) return;
+    commit_regs[rd] = load.value;
+    foreach (rob[i])
+      if (!rob[i].wrong_path && writes_integer(rob[i].dec) && rob[i].insn.rd == rd) return;
+    foreach (presented[i])
+      if (!presented[i].wrong_path && writes_integer(presented[i].dec) && presented[i].insn.rd == rd)
+        return;
+    decode_regs[rd] = load.value;
+    if (producer[rd] == null) wrong_regs[rd] = load.value;
   endfunction
 
   // Values and exceptions are checked when the uop reaches commit, since a
