@@ -67,6 +67,8 @@ Test                               Stimulus
                                    counts (section 2.4)
 ``random_stream``                  random programs, busy ports
 ``random_quiet``                   random programs, idle ports
+``random_squash``                  random programs, busy ports, with uops
+                                   offered for issue in their squash cycle
 ``csrrw_sp_trap``                  csrrw sp, addi sp and an sp load in one
                                    group, writeback in the flush cycle
 ``recover_sp_unknown``             recovery to a checkpoint with sp PENDING on

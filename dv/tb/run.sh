@@ -34,7 +34,7 @@ opt_slow=${OPT_SLOW:--O0}
 # ----------------------------------------------------------------------------
 # Default suite
 # ----------------------------------------------------------------------------
-full_tests="programs programs_measure random_stream random_quiet csrrw_sp_trap
+full_tests="programs programs_measure random_stream random_quiet random_squash csrrw_sp_trap
   recover_sp_unknown four_sp_updates reset_traffic early_stack_d6 snoop_stress
   sfence_remap l2_error_fill fed_overflow_recover snoop_burst throughput
   lrsc_migration amo_after_store amo_start_grant evict_then_miss forward_bytes

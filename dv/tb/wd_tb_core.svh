@@ -25,6 +25,8 @@ class wd_tb_core;
   int              alu_latency_max  = 3;
   int              grant_delay_max  = 3;
   int              interrupt_before_grant_pct = 0;
+  // Share of uops squashed in a cycle that are still offered for issue in it
+  int              squash_issue_pct = 0;
   // Keep decoding while an sfence.vma or satp write waits for done
   bit              decode_in_sfence = 0;
   int              rob_limit        = 160;
@@ -147,6 +149,7 @@ class wd_tb_core;
   int              hit_latency[$];
   int              restart_index = -1;
   int              flush_with_wb;
+  int              squashed_issues;
   int              eliminations;
   int              budget_holds;
   int              model_ld_all[2];
@@ -1118,12 +1121,28 @@ class wd_tb_core;
     end
   endfunction
 
+  // A uop squashed in this cycle may still be offered, and if it is taken the
+  // block discards it (Interface Specification, section 3.3)
+  function bit drop_squashed(wd_tb_uop uop, longint cycle);
+    if (uop == null || !uop.squashed) return 0;
+    if (squash_issue_pct == 0 || uop.squash_cycle != cycle) return 1;
+    return $urandom_range(99) >= squash_issue_pct;
+  endfunction
+
   function void choose_issue(longint cycle);
-    int port = 0;
-    foreach (load_port[i]) if (load_port[i] != null && load_port[i].squashed) load_port[i] = null;
-    if (store_port != null && store_port.squashed) store_port = null;
-    foreach (rob[i]) begin
-      wd_tb_uop uop = rob[i];
+    wd_tb_uop candidates[$] = rob;
+    int       port = 0;
+    foreach (load_port[i]) if (drop_squashed(load_port[i], cycle)) load_port[i] = null;
+    if (drop_squashed(store_port, cycle)) store_port = null;
+
+    // The core may have picked a uop before it saw this cycle's squash
+    if (squash_issue_pct > 0)
+      foreach (squashed_now[i])
+        if (squashed_now[i].d_cycle >= 0 && $urandom_range(99) < squash_issue_pct)
+          candidates.push_back(squashed_now[i]);
+
+    foreach (candidates[i]) begin
+      wd_tb_uop uop = candidates[i];
       bit       taken = 0;
       if (!uop.is_load() || uop.issued || uop.claimed || !uop.claim_seen) continue;
       if (cycle < uop.d_cycle + 6 || !uop.sources_ready()) continue;
@@ -1135,8 +1154,8 @@ class wd_tb_core;
       load_port[port] = uop;
     end
     if (store_port == null) begin
-      foreach (rob[i]) begin
-        wd_tb_uop uop = rob[i];
+      foreach (candidates[i]) begin
+        wd_tb_uop uop = candidates[i];
         if (!uop.has_address() || uop.issued || cycle < uop.d_cycle + 6) continue;
         if (!uop.sources_ready() || $urandom_range(99) < issue_delay_pct) continue;
         store_port = uop;
@@ -1454,12 +1473,14 @@ class wd_tb_core;
     foreach (load_port[i]) begin
       if (load_port[i] == null) continue;
       if (vif.lsu_core_ld_issue_ready[i]) begin
+        if (load_port[i].squashed) squashed_issues++;
         load_port[i].issued = 1;
         load_port[i].issue_cycle = cycle;
         load_port[i] = null;
       end
     end
     if (store_port != null && vif.lsu_core_st_issue_ready) begin
+      if (store_port.squashed) squashed_issues++;
       store_port.issued = 1;
       store_port.issue_cycle = cycle;
       store_port = null;

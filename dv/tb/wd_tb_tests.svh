@@ -54,6 +54,7 @@ class wd_tb_tests extends wd_tb_env;
       "programs_measure":   test_programs(0);
       "random_stream":      test_random(name, 1);
       "random_quiet":       test_random(name, 0);
+      "random_squash":      test_random(name, 1, 50);
       "csrrw_sp_trap":      test_csrrw_sp_trap();
       "recover_sp_unknown": test_recover_sp_unknown();
       "four_sp_updates":    test_four_sp_updates();
@@ -235,7 +236,9 @@ class wd_tb_tests extends wd_tb_env;
   // Random programs
   // --------------------------------------------------------------------------
 
-  task test_random(string name, bit busy);
+  // With squash_pct, a uop squashed while it waits on an issue port stays
+  // offered in its squash cycle in that share of cases
+  task test_random(string name, bit busy, int squash_pct = 0);
     wd_tb_gen gen = new(name);
     watchdog = 1000000;
     gen.amo_pct = busy ? 2 : 0;
@@ -243,8 +246,15 @@ class wd_tb_tests extends wd_tb_env;
     gen.random_program(busy ? 120 : 80);
     start_block();
     busy_system(busy);
+    core.squash_issue_pct = squash_pct;
     load_program(gen.trace);
     run_program(600000);
+    if (squash_pct > 0) begin
+      $display("measure: %0d squashed uops taken on an issue port in their squash cycle",
+               core.squashed_issues);
+      if (core.squashed_issues == 0)
+        log.error("test", "no squashed uop was taken on an issue port in its squash cycle");
+    end
     read_counters();
     report_counters();
   endtask
