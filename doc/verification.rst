@@ -633,6 +633,45 @@ passes in ``make test``. The release scope (seeds 1 to 200 on builds 111 and
 000 and on the tracker unit testbench, 1 to 50 on the other six builds) has
 not been run.
 
+A later run covered ``snoop_stress`` and ``random_stream`` on builds 111 and
+000 and the tracker unit testbench, on the RTL of this tree with the
+testbench before the core-model change described below. Its results are
+listed below. On build 000, ``snoop_stress`` seeds 169 to 200 and every
+``random_stream`` seed ran outside ``make regress``, with the same binary,
+command and pass rule. The ``random_squash`` rows ran after the change, on
+the seeds listed, and the other six builds were not run.
+
+==========================  =====  ======  ======  ======  ======
+Run                         Build  Seeds   Passed  Failed  CPU s
+==========================  =====  ======  ======  ======  ======
+``snoop_stress``            111    1-200   199     1       4,688
+``random_stream``           111    1-200   200     0       1,529
+``snoop_stress``            000    1-200   200     0       6,635
+``random_stream``           000    1-200   199     1       1,149
+unit testbench, full        unit   1-200   200     0       489
+unit testbench, reduced     unit   1-200   200     0       490
+``random_squash``           111    1-100   100     0       925
+``random_squash``           000    1-60    59      1       383
+==========================  =====  ======  ======  ======  ======
+
+Seed 16 of ``snoop_stress`` on build 111 stopped on ``assert_known_sound`` of
+``wd_rvt_checker`` for a0. A wrong-path addi read a1, whose last writer was a
+committed load of a doubleword that the second agent had rewritten, and the
+core model computed the addi from the commit-log value instead of the value
+the load had delivered. Section 4.4 of the Interface Specification requires
+the delivered value, so the tracker learned a value that the shadow register
+file could not give. The core model now keeps a committed load's delivered
+value in its register, and the seed passes on builds 111 and 000.
+
+Seed 52 of ``random_stream`` on build 000 stops on ``a_atomic_done_in_hold``
+of ``wd_mhu_checker``. An amoadd.d to a line held in S sends its GetM with the
+S hint after its start grant, the line is granted in M and installed, the
+wake and the snoop hold start in the cycle after the install, and the atomic
+has not completed 32 cycles later, against section 7 of the Interface
+Specification. Seed 40 of ``random_squash`` on build 000 stops on the same
+assertion after the same sequence. Both seeds run in ``make test`` from
+``dv/tests/seeds.txt``.
+
 2.4 Measured targets
 --------------------
 
