@@ -144,6 +144,21 @@ proc per_unit {delay corner} {
   }
 }
 
+# Recovery and flush reach the outputs only through the result kill select
+puts "=== recovery and flush to outputs WC (slack ps, depth, start unit, end unit)"
+set kill_ports [get_ports -quiet {core_*_recover* core_*_flush*}]
+if {[llength $kill_ports] > 0} {
+  set ends [find_timing_paths -from $kill_ports -to [all_outputs] -path_delay max \
+    -corner WC -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+  foreach path_end $ends {
+    puts [path_line $path_end]
+  }
+} elseif {$top eq "wd_lsu"} {
+  puts "=== FAILED: no recovery or flush port"
+} else {
+  puts "no recovery or flush port"
+}
+
 puts "=== worst setup path per end unit WC"
 per_unit max WC
 puts "=== worst hold path per end unit BC"
