@@ -6,10 +6,11 @@
 #
 # The qualifiers of a packed struct are its one-bit valid field if it has
 # one, and otherwise its one-bit fields. Every other field of a struct with
-# qualifiers is payload. All remaining output bits (plain ports, qualifiers
-# and fields of structs with no one-bit field) are control outputs, which
-# must be 0 or 1 in the last reset cycle and in every idle cycle.
-# A control output whose name ends in ready must also be 0 in reset.
+# qualifiers is payload. A plain port is payload only when PAYLOAD lists it.
+# All remaining output bits (plain ports, qualifiers and fields of structs
+# with no one-bit field) are control outputs, which must be 0 or 1 in the
+# last reset cycle and in every idle cycle. A control output whose name ends
+# in ready must also be 0 in reset.
 import json
 import re
 import subprocess
@@ -18,6 +19,13 @@ from pathlib import Path
 
 RESET_CYCLES = 8
 IDLE_CYCLES = 16
+
+# Plain output ports that the port tables call payload, with their qualifiers
+PAYLOAD = {
+    "wd_lq": {
+        "lq_mhu_miss_idx": "dc_mhu_miss[0:1].valid and sc_mhu_miss[0:1].valid",
+    },
+}
 
 rtl_dir, top, netlist, bench = sys.argv[1:5]
 slang_options = sys.argv[5:]
@@ -172,9 +180,20 @@ outputs = [port for port in ports if port["direction"] == "Out"]
 if len(inputs) + len(outputs) + 2 != len(ports):
     sys.exit("gate: a port is neither input nor output, or the clock or reset is missing")
 
+# A payload entry that no longer names a plain output stops the check
+payload = PAYLOAD.get(top, {})
+plain_outputs = [port["name"] for port in outputs
+                 if resolve(port["type"])["kind"] != "PackedStructType"
+                 and not is_struct_array(port["type"])]
+for name, qualifiers in payload.items():
+    if name not in plain_outputs:
+        sys.exit(f"gate: payload port {name} is not a plain output of {top}")
+    print(f"gate: {name} is payload, qualified by {qualifiers}")
+
 checks = []
 for port in outputs:
-    checks += control_slices(port["type"], port["name"], 0)
+    if port["name"] not in payload:
+        checks += control_slices(port["type"], port["name"], 0)
 control_bits = sum(bits for _, _, bits in checks)
 readies = [check for check in checks if check[0].endswith("ready")]
 if not checks:
@@ -254,4 +273,5 @@ lines = [
 ]
 Path(bench).write_text("\n".join(lines) + "\n")
 print(f"gate: {top} has {len(inputs)} inputs and {len(outputs)} outputs, "
-      f"{control_bits} control bits in {len(checks)} fields")
+      f"{control_bits} control bits in {len(checks)} fields, "
+      f"{len(payload)} plain payload ports")
