@@ -10,7 +10,7 @@
 # All remaining output bits (plain ports, qualifiers and fields of structs
 # with no one-bit field) are control outputs, which must be 0 or 1 in the
 # last reset cycle and in every idle cycle. A control output whose name ends
-# in ready must also be 0 in reset.
+# in ready, or in ready and a cycle suffix (_d), must also be 0 in reset.
 import json
 import re
 import subprocess
@@ -195,7 +195,7 @@ for port in outputs:
     if port["name"] not in payload:
         checks += control_slices(port["type"], port["name"], 0)
 control_bits = sum(bits for _, _, bits in checks)
-readies = [check for check in checks if check[0].endswith("ready")]
+readies = [check for check in checks if re.search(r"(^|[_.])ready(_[a-z]\d*)?$", check[0])]
 if not checks:
     sys.exit(f"gate: {top} has no control output")
 
