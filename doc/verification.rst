@@ -1509,17 +1509,37 @@ cycles. The bench is generated at run time by ``syn/wd_gate_bench.py`` from
 the top's port types, as slang elaborates them, and the port widths must
 match the netlist.
 
-The qualifiers of a packed struct are its one-bit ``valid`` field if it has
-one, and otherwise all of its one-bit fields (``recover`` and ``flush`` of
-the kill broadcast, for example). The other fields of a struct with
-qualifiers are payload. Every remaining output bit is a control output: plain
-ports, qualifiers, and every field of a struct that has no one-bit field.
-Control outputs must be 0 or 1 in the last reset cycle and in every idle
-cycle. An output whose name ends in ``ready`` must also be 0 while reset is
-asserted. The check fails on any unknown control bit, a ready output that is
-not low in reset, a width mismatch, a build error, a simulation that ends
-without a verdict or a missing netlist. Icarus is limited to 6 GB of virtual
-memory (``GATE_MEMORY_GB``).
+Outputs are classified by the port tables of the Interface Specification
+(sections 3 and 3.10) and of the Microarchitecture document (section 3).
+Valid, ready, kill, request and state outputs are control outputs. A field
+that the tables qualify by a valid, such as an index, an address or data, is
+payload and is not checked. In a packed struct every field other than
+``valid`` carries no meaning while ``valid`` is low, so the qualifiers of a
+struct are its one-bit ``valid`` field if it has one, and otherwise all of
+its one-bit fields (``recover`` and ``flush`` of the kill broadcast, for
+example). The other fields of a struct with qualifiers are payload. A plain
+port is a control output unless the payload table of
+``syn/wd_gate_bench.py`` lists it. The table holds the ports below, each with
+the outputs that qualify it.
+
+=======  ===================  ===============================================
+Unit     Port                 Qualified by
+=======  ===================  ===============================================
+wd_lq    ``lq_mhu_miss_idx``  ``valid`` of ``dc_mhu_miss[0:1]`` and
+                              ``sc_mhu_miss[0:1]`` (Microarchitecture
+                              document, section 3.9)
+=======  ===================  ===============================================
+
+The bench is not built when a listed port is not a plain output of its unit,
+so a renamed port cannot drop out of the table unnoticed. Every remaining
+output bit is a control output: plain ports, qualifiers, and every field of a
+struct that has no one-bit field. Control outputs must be 0 or 1 in the last
+reset cycle and in every idle cycle. An output whose name ends in ``ready``,
+alone or before a cycle suffix (``lq_top_dec_ready_d``), must also be 0 while
+reset is asserted. The check fails on any unknown control bit, a ready output
+that is not low in reset, a width mismatch, a build error, a simulation that
+ends without a verdict or a missing netlist. Icarus is limited to 6 GB of
+virtual memory (``GATE_MEMORY_GB``).
 
 The check was run on a copy of the stack-cache netlist in which the reset pin
 of every flop was tied high. It failed, with valid and ready outputs unknown
@@ -1534,8 +1554,11 @@ The unit's source file in a copy of the RTL is replaced by the netlist, in
 which Yosys first replaces every cell by its Liberty function. The
 RAM macros keep the models of ``syn/wd_macros_sim.v``. Binds into the unit
 are left out, and so is any bound checker that reads inside the unit's
-instance by name (``wd_lsu_checker`` for the two caches). Line coverage is
-not collected.
+instance by name (``wd_lsu_checker`` for the two caches). Binds into the
+unit's submodules (``wd_cb`` in the store queue, ``wd_fed`` in the early
+address unit, ``wd_lq_order`` in the load queue) stay in the bind file but
+find no instance, because the netlist is flattened. Line coverage is not
+collected.
 
 The netlist keeps no parameters, but the top passes its build options to most
 units. slang elaborates the unit alone (with ``GATE_SLANG``) and the unit's

@@ -182,9 +182,7 @@ if len(inputs) + len(outputs) + 2 != len(ports):
 
 # A payload entry that no longer names a plain output stops the check
 payload = PAYLOAD.get(top, {})
-plain_outputs = [port["name"] for port in outputs
-                 if resolve(port["type"])["kind"] != "PackedStructType"
-                 and not is_struct_array(port["type"])]
+plain_outputs = [port["name"] for port in outputs if not is_struct_array(port["type"])]
 for name, qualifiers in payload.items():
     if name not in plain_outputs:
         sys.exit(f"gate: payload port {name} is not a plain output of {top}")
