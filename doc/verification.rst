@@ -1587,35 +1587,55 @@ Liberty-derived netlist passes them (section 7.3).
 7.3 Results
 -----------
 
-The netlists below come from one ``make synth`` run of the full-size RTL,
-except the stack cache and the data cache, which were synthesized again with
-``syn/run.sh unit`` after their reduced-size parameters were added (the
-stack-cache netlist is equivalent to the one before, and the data cache's has
-43,189 cells against 43,064). The joined block netlist was not checked,
-because Icarus passed 14 GB building it. The reset checks are listed below,
-with wall time and peak memory on a shared machine.
+The reset checks are listed below, with wall time and peak memory on a
+machine shared with layouts and testbench builds. A synthesis netlist is the
+output of ``make synth`` at full size, or of the synthesis step of a layout
+run at the reduced size named in the row, and a routed netlist is the final
+netlist of a layout. The RTL column gives the commit of the RTL snapshot the
+netlist was built from. Rows marked earlier come from the previous
+``make synth`` run, of older RTL whose commit was not recorded, and were
+checked under the struct rule alone, before the payload table and the ready
+suffix rule.
 
-=====================  =========  ==============  =======  ==========  ==========
-Netlist                Cells      Control fields  Result   Wall time   Memory
-=====================  =========  ==============  =======  ==========  ==========
-``wd_regs``            10,308     4               pass     6 s         0.2 GB
-``wd_dc``              43,064     14              pass     20 s        0.5 GB
-``wd_dtlb``            55,639     9               pass     22 s        0.7 GB
-``wd_sc``              68,267     12              pass     43 s        0.7 GB
-``wd_eau``             85,229     29              pass     31 s        1.0 GB
-``wd_mhu``             185,581    22              pass     81 s        1.9 GB
-``wd_sq``              198,990    30              pass     79 s        2.1 GB
-``wd_rvt``             390,876    19              pass     unmeasured  unmeasured
-``wd_lq``              none       none            not run  none        none
-=====================  =========  ==============  =======  ==========  ==========
+=========  ===========================  =========  =======  =======  =========  =======  =========
+Unit       Netlist                      Cells      Control  Result   Wall time  Memory   RTL
+                                                   fields
+=========  ===========================  =========  =======  =======  =========  =======  =========
+wd_regs    routed                       11,419     4        pass     3 s        0.2 GB   5beda91
+wd_sc      synthesis                    68,267     12       pass     24 s       0.7 GB   5beda91
+wd_sc      synthesis, ``SETS`` 8        27,429     12       pass     6 s        0.3 GB   5beda91
+wd_sq      synthesis, ``ENTRIES`` 4,    28,813     30       pass     7 s        0.3 GB   5beda91
+           ``CB_DEPTH`` 1
+wd_dc      synthesis                    43,064     14       pass     20 s       0.5 GB   earlier
+wd_dtlb    synthesis                    55,639     9        pass     22 s       0.7 GB   earlier
+wd_eau     synthesis                    85,229     29       pass     31 s       1.0 GB   earlier
+wd_mhu     synthesis                    185,581    22       pass     81 s       1.9 GB   earlier
+wd_sq      synthesis                    198,990    30       pass     79 s       2.1 GB   earlier
+wd_rvt     synthesis                    390,876    19       pass     unknown    unknown  earlier
+wd_lq      synthesis                    none       none     not run  none       none     5beda91
+=========  ===========================  =========  =======  =======  =========  =======  =========
 
-The data-cache row is its netlist from before the way-count parameter. The
-reduced netlists of the stack cache (8 sets) and the data cache (4 ways) also
-pass. The load-queue synthesis of this run had not finished when the checks
-were made. The load queue passed the check on an earlier full-size netlist of
-the same load-queue RTL less the non-cacheable finish change (295,899 cells,
-36 control fields). The reduced sizes of the other units have not been
-checked.
+The routed register-block netlist was built from an older snapshot, in which
+the register block's sources are those of 5beda91. The earlier data-cache row
+is its netlist from before the way-count parameter, and the reduced netlists
+of the stack cache (8 sets) and the data cache (4 ways) of that run also
+passed. The joined block netlist was not checked, because Icarus passed 14 GB
+building it. No routed netlist of the reduced tracker was on the machine, so
+the tracker has been checked at full size only.
+
+With the payload table the load queue has 35 control fields, one fewer than
+under the struct rule alone (36 fields on an earlier full-size netlist of
+295,899 cells), and its decode ready (``lq_top_dec_ready_d``) is now also
+checked low in reset, as is the store queue's (``sq_top_dec_ready_d``).
+
+The check was rerun on two planted faults, each in a copy of a netlist of the
+table above. In the register-block netlist the set pin of ``early_en_q``,
+which takes the reset of that flop, was tied high, and the check failed on
+``regs_all_ctrl.early_en``, unknown in the last reset cycle and in all 16
+idle cycles. In the reduced store-queue netlist the reset pin of bit 0 of the
+tail pointer was tied high, and the check failed on ``sq_top_tail_d``,
+``sq_eau_inflight`` and ``sq_eau_empty`` in every checked cycle. Both
+unmodified netlists passed.
 
 The top-level tests on a netlist are listed below. Each ran on the full
 build, one build at a time with two compile jobs. Wall time and peak memory
