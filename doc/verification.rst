@@ -1606,11 +1606,11 @@ wd_sc      synthesis                    68,267     12       pass     24 s       
 wd_sc      synthesis, ``SETS`` 8        27,429     12       pass     6 s        0.3 GB   5beda91
 wd_sq      synthesis, ``ENTRIES`` 4,    28,813     30       pass     7 s        0.3 GB   5beda91
            ``CB_DEPTH`` 1
+wd_sq      synthesis                    198,190    30       pass     56 s       2.1 GB   5beda91
 wd_dc      synthesis                    43,064     14       pass     20 s       0.5 GB   earlier
 wd_dtlb    synthesis                    55,639     9        pass     22 s       0.7 GB   earlier
 wd_eau     synthesis                    85,229     29       pass     31 s       1.0 GB   earlier
 wd_mhu     synthesis                    185,581    22       pass     81 s       1.9 GB   earlier
-wd_sq      synthesis                    198,990    30       pass     79 s       2.1 GB   earlier
 wd_rvt     synthesis                    390,876    19       pass     unknown    unknown  earlier
 wd_lq      synthesis                    none       none     not run  none       none     5beda91
 =========  ===========================  =========  =======  =======  =========  =======  =========
