@@ -1607,19 +1607,17 @@ wd_sc      synthesis, ``SETS`` 8        27,429     12       pass     6 s        
 wd_sq      synthesis, ``ENTRIES`` 4,    28,813     30       pass     7 s        0.3 GB   5beda91
            ``CB_DEPTH`` 1
 wd_sq      synthesis                    198,190    30       pass     56 s       2.1 GB   5beda91
-wd_dc      synthesis                    43,064     14       pass     20 s       0.5 GB   earlier
+wd_mhu     synthesis                    185,802    22       pass     43 s       2.0 GB   5beda91
+wd_dc      synthesis                    43,189     14       pass     14 s       0.5 GB   5beda91
 wd_dtlb    synthesis                    55,639     9        pass     22 s       0.7 GB   earlier
 wd_eau     synthesis                    85,229     29       pass     31 s       1.0 GB   earlier
-wd_mhu     synthesis                    185,581    22       pass     81 s       1.9 GB   earlier
 wd_rvt     synthesis                    390,876    19       pass     unknown    unknown  earlier
 wd_lq      synthesis                    none       none     not run  none       none     5beda91
 =========  ===========================  =========  =======  =======  =========  =======  =========
 
 The routed register-block netlist was built from an older snapshot, in which
-the register block's sources are those of 5beda91. The earlier data-cache row
-is its netlist from before the way-count parameter, and the reduced netlists
-of the stack cache (8 sets) and the data cache (4 ways) of that run also
-passed. The joined block netlist was not checked, because Icarus passed 14 GB
+the register block's sources are those of 5beda91. The reduced data-cache
+netlist (4 ways) of the earlier run also passed. The joined block netlist was not checked, because Icarus passed 14 GB
 building it. No routed netlist of the reduced tracker was on the machine, so
 the tracker has been checked at full size only.
 
