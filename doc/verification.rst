@@ -1663,6 +1663,18 @@ Verilator holds about 4.9 GB through the compile of that netlist, so the
 build needs about 8 GB. The stack-cache netlist had earlier also passed
 ``programs``.
 
+The steps of ``gate-test`` before the testbench build were run on the
+full-size store-queue netlist of section 7.3, with the build replaced by a
+Verilator lint run of the same file lists. The parameters of the netlist
+matched the full build (``STACK_CACHE`` 1, ``ENTRIES`` 48, ``CB_DEPTH`` 8),
+the netlist converted, the two binds into ``wd_sq`` were left out, and the
+testbench elaborated with no error in 8.5 minutes and 4.8 GB. slang gives
+the tracker and the load queue the same port parameters alone as in the full
+build (``TRACK_ALL_GPRS`` 1, ``NUM_CKPT`` 24, ``DECODE_SLOTS`` 4,
+``LEARN_PORTS`` 9, and ``STACK_CACHE`` 1, ``ENTRIES`` 64), and no checker
+reads inside either unit by name, so their runs pass the same steps. The
+tests themselves were not run on these three units.
+
 
 8. Synthesis and layout
 =======================
