@@ -1672,8 +1672,9 @@ testbench elaborated with no error in 8.5 minutes and 4.8 GB. slang gives
 the tracker and the load queue the same port parameters alone as in the full
 build (``TRACK_ALL_GPRS`` 1, ``NUM_CKPT`` 24, ``DECODE_SLOTS`` 4,
 ``LEARN_PORTS`` 9, and ``STACK_CACHE`` 1, ``ENTRIES`` 64), and no checker
-reads inside either unit by name, so their runs pass the same steps. The
-tests themselves were not run on these three units.
+reads inside either unit by name, so the parameter comparison and the bind
+removal will not stop their runs. Their conversion and elaboration were not
+run, and no test has run on any of these three netlists.
 
 
 8. Synthesis and layout
