@@ -1602,6 +1602,7 @@ Unit       Netlist                      Cells      Control  Result   Wall time  
                                                    fields
 =========  ===========================  =========  =======  =======  =========  =======  =========
 wd_regs    routed                       11,419     4        pass     3 s        0.2 GB   5beda91
+wd_regs    synthesis                    10,308     4        pass     4 s        0.2 GB   5beda91
 wd_sc      synthesis                    68,267     12       pass     24 s       0.7 GB   5beda91
 wd_sc      synthesis, ``SETS`` 8        27,429     12       pass     6 s        0.3 GB   5beda91
 wd_sq      synthesis, ``ENTRIES`` 4,    28,813     30       pass     7 s        0.3 GB   5beda91
