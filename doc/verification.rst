@@ -1618,14 +1618,17 @@ wd_lq      synthesis                    none       none     not run  none       
 
 The routed register-block netlist was built from an older snapshot, in which
 the register block's sources are those of 5beda91. The reduced data-cache
-netlist (4 ways) of the earlier run also passed. The joined block netlist was not checked, because Icarus passed 14 GB
-building it. No routed netlist of the reduced tracker was on the machine, so
-the tracker has been checked at full size only.
+netlist (4 ways) of the earlier run also passed. The load-queue and tracker
+syntheses of the 5beda91 run had not finished when the checks were made. The
+joined block netlist was not checked, because Icarus passed 14 GB building
+it. No routed netlist of the reduced tracker was on the machine, so the
+tracker has been checked at full size only.
 
-With the payload table the load queue has 35 control fields, one fewer than
-under the struct rule alone (36 fields on an earlier full-size netlist of
-295,899 cells), and its decode ready (``lq_top_dec_ready_d``) is now also
-checked low in reset, as is the store queue's (``sq_top_dec_ready_d``).
+With the payload table, the bench generated from the load queue's 5beda91
+ports has 35 control fields, one fewer than under the struct rule alone (36
+fields, with which an earlier full-size netlist of 295,899 cells passed), and
+its decode ready (``lq_top_dec_ready_d``) is now also checked low in reset,
+as is the store queue's (``sq_top_dec_ready_d``).
 
 The check was rerun on two planted faults, each in a copy of a netlist of the
 table above. In the register-block netlist the set pin of ``early_en_q``,
