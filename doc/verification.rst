@@ -1611,7 +1611,7 @@ wd_sq      synthesis                    198,190    30       pass     56 s       
 wd_mhu     synthesis                    185,802    22       pass     43 s       2.0 GB   5beda91
 wd_dc      synthesis                    43,189     14       pass     14 s       0.5 GB   5beda91
 wd_eau     synthesis                    85,229     29       pass     19 s       1.0 GB   5beda91
-wd_dtlb    synthesis                    55,639     9        pass     22 s       0.7 GB   earlier
+wd_dtlb    synthesis                    55,639     9        pass     18 s       0.7 GB   5beda91
 wd_rvt     synthesis                    390,876    19       pass     unknown    unknown  earlier
 wd_lq      synthesis                    none       none     not run  none       none     5beda91
 =========  ===========================  =========  =======  =======  =========  =======  =========
