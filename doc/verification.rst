@@ -1642,9 +1642,10 @@ unmodified netlists passed.
 The top-level tests on a netlist are listed below. Each ran on the full
 build, one build at a time with two compile jobs. Wall time and peak memory
 are those of the whole command, build included, on a machine shared with
-layouts and other builds. The ``wd_mhu`` and ``wd_sc`` rows use the netlists
-of the table above. The other passing rows use netlists of an earlier run, of
-RTL before the kill-path rework.
+layouts and other builds. The ``wd_mhu`` and ``wd_sc`` rows use netlists of
+the previous ``make synth`` run, not those of the table above. The other
+passing rows use netlists of a run before it, of RTL before the kill-path
+rework.
 
 =============  ===========================================  ===========  ==========  =======
 Netlist        Tests                                        Result       Wall time   Memory
@@ -1668,17 +1669,18 @@ build needs about 8 GB. The stack-cache netlist had earlier also passed
 ``programs``.
 
 The steps of ``gate-test`` before the testbench build were run on the
-full-size store-queue netlist of section 7.3, with the build replaced by a
-Verilator lint run of the same file lists. The parameters of the netlist
-matched the full build (``STACK_CACHE`` 1, ``ENTRIES`` 48, ``CB_DEPTH`` 8),
-the netlist converted, the two binds into ``wd_sq`` were left out, and the
-testbench elaborated with no error in 8.5 minutes and 4.8 GB. slang gives
-the tracker and the load queue the same port parameters alone as in the full
-build (``TRACK_ALL_GPRS`` 1, ``NUM_CKPT`` 24, ``DECODE_SLOTS`` 4,
-``LEARN_PORTS`` 9, and ``STACK_CACHE`` 1, ``ENTRIES`` 64), and no checker
-reads inside either unit by name, so the parameter comparison and the bind
-removal will not stop their runs. Their conversion and elaboration were not
-run, and no test has run on any of these three netlists.
+full-size store-queue netlist of the reset-check table, with the build
+replaced by a Verilator lint run of the same file lists. The parameters of
+the netlist matched the full build (``STACK_CACHE`` 1, ``ENTRIES`` 48,
+``CB_DEPTH`` 8), the netlist converted, the two binds into ``wd_sq`` were
+left out, and the testbench elaborated with no error in 8.5 minutes and
+4.8 GB. slang gives the tracker and the load queue the same port parameters
+alone as in the full build (``TRACK_ALL_GPRS`` 1, ``NUM_CKPT`` 24,
+``DECODE_SLOTS`` 4, ``LEARN_PORTS`` 9, and ``STACK_CACHE`` 1, ``ENTRIES``
+64), and no checker reads inside either unit by name, so the parameter
+comparison and the bind removal will not stop their runs. Their conversion
+and elaboration were not run, and no test has run on any of these three
+netlists.
 
 
 8. Synthesis and layout
