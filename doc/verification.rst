@@ -1614,13 +1614,12 @@ wd_eau     synthesis                    85,229     29       pass     19 s       
 wd_dtlb    synthesis                    55,639     9        pass     18 s       0.7 GB   5beda91
 wd_rvt     synthesis                    383,820    21       fail     108 s      4.1 GB   5beda91
 wd_rvt     synthesis                    390,876    19       pass     unknown    unknown  earlier
-wd_lq      synthesis                    none       none     not run  none       none     5beda91
+wd_lq      synthesis                    297,136    35       pass     90 s       3.1 GB   5beda91
 =========  ===========================  =========  =======  =======  =========  =======  =========
 
 The routed register-block netlist was built from an older snapshot, in which
 the register block's sources are those of 5beda91. The reduced data-cache
-netlist (4 ways) of the earlier run also passed. The load-queue synthesis of
-the 5beda91 run had not finished when the checks were made. The joined block
+netlist (4 ways) of the earlier run also passed. The joined block
 netlist was not checked, because Icarus passed 14 GB building it. No routed
 netlist of the reduced tracker was on the machine, so the tracker has been
 checked at full size only.
@@ -1636,9 +1635,9 @@ these two ports, so under the rule of section 7.1 they are control outputs.
 The load queue registers a kill bit per row from them, and only the row named
 by a recovery is read.
 
-With the payload table, the bench generated from the load queue's 5beda91
-ports has 35 control fields, one fewer than under the struct rule alone (36
-fields, with which an earlier full-size netlist of 295,899 cells passed), and
+With the payload table the load queue has 35 control fields, one fewer than
+under the struct rule alone (36 fields, with which an earlier full-size
+netlist of 295,899 cells passed), and
 its decode ready (``lq_top_dec_ready_d``) is now also checked low in reset,
 as is the store queue's (``sq_top_dec_ready_d``).
 
