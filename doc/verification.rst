@@ -1637,17 +1637,37 @@ cycles. The bench is generated at run time by ``syn/wd_gate_bench.py`` from
 the top's port types, as slang elaborates them, and the port widths must
 match the netlist.
 
-The qualifiers of a packed struct are its one-bit ``valid`` field if it has
-one, and otherwise all of its one-bit fields (``recover`` and ``flush`` of
-the kill broadcast, for example). The other fields of a struct with
-qualifiers are payload. Every remaining output bit is a control output: plain
-ports, qualifiers, and every field of a struct that has no one-bit field.
-Control outputs must be 0 or 1 in the last reset cycle and in every idle
-cycle. An output whose name ends in ``ready`` must also be 0 while reset is
-asserted. The check fails on any unknown control bit, a ready output that is
-not low in reset, a width mismatch, a build error, a simulation that ends
-without a verdict or a missing netlist. Icarus is limited to 6 GB of virtual
-memory (``GATE_MEMORY_GB``).
+Outputs are classified by the port tables of the Interface Specification
+(sections 3 and 3.10) and of the Microarchitecture document (section 3).
+Valid, ready, kill, request and state outputs are control outputs. A field
+that the tables qualify by a valid, such as an index, an address or data, is
+payload and is not checked. In a packed struct every field other than
+``valid`` carries no meaning while ``valid`` is low, so the qualifiers of a
+struct are its one-bit ``valid`` field if it has one, and otherwise all of
+its one-bit fields (``recover`` and ``flush`` of the kill broadcast, for
+example). The other fields of a struct with qualifiers are payload. A plain
+port is a control output unless the payload table of
+``syn/wd_gate_bench.py`` lists it. The table holds the ports below, each with
+the outputs that qualify it.
+
+=======  ===================  ===============================================
+Unit     Port                 Qualified by
+=======  ===================  ===============================================
+wd_lq    ``lq_mhu_miss_idx``  ``valid`` of ``dc_mhu_miss[0:1]`` and
+                              ``sc_mhu_miss[0:1]`` (Microarchitecture
+                              document, section 3.9)
+=======  ===================  ===============================================
+
+The bench is not built when a listed port is not a plain output of its unit,
+so a renamed port cannot drop out of the table unnoticed. Every remaining
+output bit is a control output: plain ports, qualifiers, and every field of a
+struct that has no one-bit field. Control outputs must be 0 or 1 in the last
+reset cycle and in every idle cycle. An output whose name ends in ``ready``,
+alone or before a cycle suffix (``lq_top_dec_ready_d``), must also be 0 while
+reset is asserted. The check fails on any unknown control bit, a ready output
+that is not low in reset, a width mismatch, a build error, a simulation that
+ends without a verdict or a missing netlist. Icarus is limited to 6 GB of
+virtual memory (``GATE_MEMORY_GB``).
 
 The check was run on a copy of the stack-cache netlist in which the reset pin
 of every flop was tied high. It failed, with valid and ready outputs unknown
@@ -1662,8 +1682,11 @@ The unit's source file in a copy of the RTL is replaced by the netlist, in
 which Yosys first replaces every cell by its Liberty function. The
 RAM macros keep the models of ``syn/wd_macros_sim.v``. Binds into the unit
 are left out, and so is any bound checker that reads inside the unit's
-instance by name (``wd_lsu_checker`` for the two caches). Line coverage is
-not collected.
+instance by name (``wd_lsu_checker`` for the two caches). Binds into the
+unit's submodules (``wd_cb`` in the store queue, ``wd_fed`` in the early
+address unit, ``wd_lq_order`` in the load queue) stay in the bind file but
+find no instance, because the netlist is flattened. Line coverage is not
+collected.
 
 The netlist keeps no parameters, but the top passes its build options to most
 units. slang elaborates the unit alone (with ``GATE_SLANG``) and the unit's
@@ -1692,42 +1715,76 @@ Liberty-derived netlist passes them (section 7.3).
 7.3 Results
 -----------
 
-The netlists below come from one ``make synth`` run of the full-size RTL,
-except the stack cache and the data cache, which were synthesized again with
-``syn/run.sh unit`` after their reduced-size parameters were added (the
-stack-cache netlist is equivalent to the one before, and the data cache's has
-43,189 cells against 43,064). The joined block netlist was not checked,
-because Icarus passed 14 GB building it. The reset checks are listed below,
-with wall time and peak memory on a shared machine.
+The reset checks are listed below, with wall time and peak memory on a
+machine shared with layouts and testbench builds. A synthesis netlist is the
+output of ``make synth`` at full size, or of the synthesis step of a layout
+run at the reduced size named in the row, and a routed netlist is the final
+netlist of a layout. The RTL column gives the commit of the RTL snapshot the
+netlist was built from. Rows marked earlier come from the previous
+``make synth`` run, of older RTL whose commit was not recorded, and were
+checked under the struct rule alone, before the payload table and the ready
+suffix rule.
 
-=====================  =========  ==============  =======  ==========  ==========
-Netlist                Cells      Control fields  Result   Wall time   Memory
-=====================  =========  ==============  =======  ==========  ==========
-``wd_regs``            10,308     4               pass     6 s         0.2 GB
-``wd_dc``              43,064     14              pass     20 s        0.5 GB
-``wd_dtlb``            55,639     9               pass     22 s        0.7 GB
-``wd_sc``              68,267     12              pass     43 s        0.7 GB
-``wd_eau``             85,229     29              pass     31 s        1.0 GB
-``wd_mhu``             185,581    22              pass     81 s        1.9 GB
-``wd_sq``              198,990    30              pass     79 s        2.1 GB
-``wd_rvt``             390,876    19              pass     unmeasured  unmeasured
-``wd_lq``              none       none            not run  none        none
-=====================  =========  ==============  =======  ==========  ==========
+=========  ===========================  =========  =======  =======  =========  =======  =========
+Unit       Netlist                      Cells      Control  Result   Wall time  Memory   RTL
+                                                   fields
+=========  ===========================  =========  =======  =======  =========  =======  =========
+wd_regs    routed                       11,419     4        pass     3 s        0.2 GB   5beda91
+wd_regs    synthesis                    10,308     4        pass     4 s        0.2 GB   5beda91
+wd_sc      synthesis                    68,267     12       pass     24 s       0.7 GB   5beda91
+wd_sc      synthesis, ``SETS`` 8        27,429     12       pass     6 s        0.3 GB   5beda91
+wd_sq      synthesis, ``ENTRIES`` 4,    28,813     30       pass     7 s        0.3 GB   5beda91
+           ``CB_DEPTH`` 1
+wd_sq      synthesis                    198,190    30       pass     56 s       2.1 GB   5beda91
+wd_mhu     synthesis                    185,802    22       pass     43 s       2.0 GB   5beda91
+wd_dc      synthesis                    43,189     14       pass     14 s       0.5 GB   5beda91
+wd_eau     synthesis                    85,229     29       pass     19 s       1.0 GB   5beda91
+wd_dtlb    synthesis                    55,639     9        pass     18 s       0.7 GB   5beda91
+wd_rvt     synthesis                    383,820    21       fail     108 s      4.1 GB   5beda91
+wd_rvt     synthesis                    390,876    19       pass     unknown    unknown  earlier
+wd_lq      synthesis                    297,136    35       pass     90 s       3.1 GB   5beda91
+=========  ===========================  =========  =======  =======  =========  =======  =========
 
-The data-cache row is its netlist from before the way-count parameter. The
-reduced netlists of the stack cache (8 sets) and the data cache (4 ways) also
-pass. The load-queue synthesis of this run had not finished when the checks
-were made. The load queue passed the check on an earlier full-size netlist of
-the same load-queue RTL less the non-cacheable finish change (295,899 cells,
-36 control fields). The reduced sizes of the other units have not been
-checked.
+The routed register-block netlist was built from an older snapshot, in which
+the register block's sources are those of 5beda91. The reduced data-cache
+netlist (4 ways) of the earlier run also passed. The joined block
+netlist was not checked, because Icarus passed 14 GB building it. No routed
+netlist of the reduced tracker was on the machine, so the tracker has been
+checked at full size only.
+
+The tracker fails on its two outputs added since the earlier run,
+``rvt_lq_ckpt_tails_next`` and ``rvt_sq_ckpt_tails_next``, whose every bit is
+X in the last reset cycle and in all 16 idle cycles. They show the queue tails
+of every checkpoint row, and the tails of a row are held in flops without
+reset that are written only when the row is taken, so they stay X until each
+of the 24 rows has been written once. A row is valid only after that write,
+but no output carries the row valid, and the port tables do not describe
+these two ports, so under the rule of section 7.1 they are control outputs.
+The load queue registers a kill bit per row from them, and only the row named
+by a recovery is read.
+
+With the payload table the load queue has 35 control fields, one fewer than
+under the struct rule alone (36 fields, with which an earlier full-size
+netlist of 295,899 cells passed), and
+its decode ready (``lq_top_dec_ready_d``) is now also checked low in reset,
+as is the store queue's (``sq_top_dec_ready_d``).
+
+The check was rerun on two planted faults, each in a copy of a netlist of the
+table above. In the register-block netlist the set pin of ``early_en_q``,
+which takes the reset of that flop, was tied high, and the check failed on
+``regs_all_ctrl.early_en``, unknown in the last reset cycle and in all 16
+idle cycles. In the reduced store-queue netlist the reset pin of bit 0 of the
+tail pointer was tied high, and the check failed on ``sq_top_tail_d``,
+``sq_eau_inflight`` and ``sq_eau_empty`` in every checked cycle. Both
+unmodified netlists passed.
 
 The top-level tests on a netlist are listed below. Each ran on the full
 build, one build at a time with two compile jobs. Wall time and peak memory
 are those of the whole command, build included, on a machine shared with
-layouts and other builds. The ``wd_mhu`` and ``wd_sc`` rows use the netlists
-of the table above. The other passing rows use netlists of an earlier run, of
-RTL before the kill-path rework.
+layouts and other builds. The ``wd_mhu`` and ``wd_sc`` rows use netlists of
+the previous ``make synth`` run, not those of the table above. The other
+passing rows use netlists of a run before it, of RTL before the kill-path
+rework.
 
 =============  ===========================================  ===========  ==========  =======
 Netlist        Tests                                        Result       Wall time   Memory
@@ -1749,6 +1806,20 @@ compile, when the machine's free memory fell under 3 GB beside two layouts.
 Verilator holds about 4.9 GB through the compile of that netlist, so the
 build needs about 8 GB. The stack-cache netlist had earlier also passed
 ``programs``.
+
+The steps of ``gate-test`` before the testbench build were run on the
+full-size store-queue netlist of the reset-check table, with the build
+replaced by a Verilator lint run of the same file lists. The parameters of
+the netlist matched the full build (``STACK_CACHE`` 1, ``ENTRIES`` 48,
+``CB_DEPTH`` 8), the netlist converted, the two binds into ``wd_sq`` were
+left out, and the testbench elaborated with no error in 8.5 minutes and
+4.8 GB. slang gives the tracker and the load queue the same port parameters
+alone as in the full build (``TRACK_ALL_GPRS`` 1, ``NUM_CKPT`` 24,
+``DECODE_SLOTS`` 4, ``LEARN_PORTS`` 9, and ``STACK_CACHE`` 1, ``ENTRIES``
+64), and no checker reads inside either unit by name, so the parameter
+comparison and the bind removal will not stop their runs. Their conversion
+and elaboration were not run, and no test has run on any of these three
+netlists.
 
 
 8. Synthesis and layout
