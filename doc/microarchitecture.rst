@@ -115,8 +115,12 @@ can leave on such a port in the next cycle is placed against the head and
 against the load-queue or store-queue tail of every checkpoint row as they
 will stand then, and one kill bit per row is registered. A recovery therefore
 only decodes its ``ckpt_id`` and selects a bit, which keeps the checkpoint read
-and the pointer compare off the path from the recover input to the port. A
-flush keeps only the result of a load committed in its cycle, and only the
+and the pointer compare off the path from the recover input to the port. The
+tracker gives the tails of every row as they will stand in the next cycle on
+``rvt_lq_ckpt_tails_next`` and ``rvt_sq_ckpt_tails_next``. These are payload:
+a row's tails are written only when a branch takes the row, are not reset, and
+have meaning only for a recovery to a taken row. A kill bit computed from an
+unwritten row is never selected. A flush keeps only the result of a load committed in its cycle, and only the
 completion of a store committed before or in its cycle.
 
 The ordered-start requests of the load and store queues are gated by

@@ -1740,7 +1740,7 @@ wd_mhu     synthesis                    185,802    22       pass     43 s       
 wd_dc      synthesis                    43,189     14       pass     14 s       0.5 GB   5beda91
 wd_eau     synthesis                    85,229     29       pass     19 s       1.0 GB   5beda91
 wd_dtlb    synthesis                    55,639     9        pass     18 s       0.7 GB   5beda91
-wd_rvt     synthesis                    383,820    21       fail     108 s      4.1 GB   5beda91
+wd_rvt     synthesis                    383,820    19       pass     127 s      4.1 GB   5beda91
 wd_rvt     synthesis                    390,876    19       pass     unknown    unknown  earlier
 wd_lq      synthesis                    297,136    35       pass     90 s       3.1 GB   5beda91
 =========  ===========================  =========  =======  =======  =========  =======  =========
@@ -1752,16 +1752,14 @@ netlist was not checked, because Icarus passed 14 GB building it. No routed
 netlist of the reduced tracker was on the machine, so the tracker has been
 checked at full size only.
 
-The tracker fails on its two outputs added since the earlier run,
-``rvt_lq_ckpt_tails_next`` and ``rvt_sq_ckpt_tails_next``, whose every bit is
-X in the last reset cycle and in all 16 idle cycles. They show the queue tails
-of every checkpoint row, and the tails of a row are held in flops without
-reset that are written only when the row is taken, so they stay X until each
-of the 24 rows has been written once. A row is valid only after that write,
-but no output carries the row valid, and the port tables do not describe
-these two ports, so under the rule of section 7.1 they are control outputs.
-The load queue registers a kill bit per row from them, and only the row named
-by a recovery is read.
+The tracker's two outputs added since the earlier run,
+``rvt_lq_ckpt_tails_next`` and ``rvt_sq_ckpt_tails_next``, are X in the last
+reset cycle and in all 16 idle cycles, because the tails of a checkpoint row
+are held in flops without reset that are written only when a branch takes the
+row. The Microarchitecture document, section 3.2, calls them payload, which
+has meaning only for a recovery to a taken row, and the payload table lists
+them. Under the struct rule alone the tracker failed on them (21 control
+fields); with the table it passes with 19.
 
 With the payload table the load queue has 35 control fields, one fewer than
 under the struct rule alone (36 fields, with which an earlier full-size

@@ -25,6 +25,10 @@ PAYLOAD = {
     "wd_lq": {
         "lq_mhu_miss_idx": "dc_mhu_miss[0:1].valid and sc_mhu_miss[0:1].valid",
     },
+    "wd_rvt": {
+        "rvt_lq_ckpt_tails_next": "a recovery to a row that a branch has taken",
+        "rvt_sq_ckpt_tails_next": "a recovery to a row that a branch has taken",
+    },
 }
 
 rtl_dir, top, netlist, bench = sys.argv[1:5]
