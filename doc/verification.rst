@@ -1836,56 +1836,40 @@ each measured from the clock arrival at a flop of the unit.
 port budgets, and ``syn/run.sh sta`` times the last block netlist again.
 
 The block figures below come from one ``make synth`` run of the RTL with the
-non-cacheable finish change. Its unit netlists were joined again with
-``SYNTH_KEEP=1`` after the stack cache and the data cache gained their
-reduced-size parameters and were synthesized again with ``syn/run.sh unit``.
-The same run joined with its own stack-cache and data-cache netlists gives
-the same WC, BC and hold slacks. The round-robin fill pick of the
-miss-handling unit came after this run.
+per-row result kill and the registered invalidation compare, before the LR
+reservation hold, the held-victim rule, the eviction bound and the load
+install hold, which changed the miss-handling unit, the data cache and the
+top. It took 11,236 s of wall time with four unit runs at once on a machine
+shared with two layouts and several testbench builds, most of it in the ABC
+runs of the tracker and the load queue.
 
 =======================  ===========================================
 Figure                   Block, full build, before placement
 =======================  ===========================================
-cells                    1,336,335
-WC setup slack           -56.1 ps (TNS -249.8 ps, 15 endpoints)
-BC setup slack           +489.8 ps
+cells                    1,327,606
+WC setup slack           +173.2 ps
+BC setup slack           +648.8 ps
 WC hold slack            +16.1 ps
-BC hold slack            +16.4 ps
+BC hold slack            +16.6 ps
 =======================  ===========================================
 
-The failing endpoints are of two kinds. Four are the valid bits of the four
-result ports, on port-to-port paths from the checkpoint number of
-``core_lsu_recover`` through the checkpoint row and the load queue's kill
-compare to ``lsu_core_result`` (25 and 26 levels, -56.1 ps and -14.0 ps).
-Eleven are the far-search registers of the load queue's ordering unit
-(``far_idx_q``, ``far_tag_q``), on a path from the snoop slot of the
-miss-handling unit through the invalidation compare and the far search (59
-levels, -15.0 ps at worst).
-
-Three rounds of rework without a change at the ports took the other recovery
-paths off the checkpoint row into flops. The ordered-start requests drop for
-a flush alone, the replay marks take the store resolution before its kill,
-the DTLB requests come from the E2 flops, and the store data wake is sent in
-its squash cycle. The non-cacheable finish is gated by the flush alone,
-because a granted non-cacheable load is never squashed by a recovery. The
-rounds moved the block from -418.1 ps to -337.7 ps, -38.8 ps and then
--56.1 ps.
-
-Two fixes are left, and neither has been made. The result valid bits drop
-for a recovery in their own cycle, on a port-to-port path from
-``core_lsu_recover`` that has 40 % of the period between the port budgets.
-It passed with +25.4 ps on the earlier load-queue netlist and fails by
-56.1 ps on this one. The kill of next cycle's registered results can be
-computed one cycle ahead for each checkpoint row, so that the recovery only
-selects a bit. The path from the snoop slot into the far search crosses two
-units and has no port budget between them. It needs the invalidation
-registered at the load queue or the far search split over two cycles, which
-changes replay timing and must go through the Interface Specification first.
+The worst setup paths run from the tracker's learn flops through the T2 add
+to ``lsu_core_elim_t2`` (33 levels, +173.2 ps) and from the snoop slot of the
+miss-handling unit through the load queue's registered invalidation into the
+near search (54 levels, +185.6 ps). The report lists the worst paths from
+``core_lsu_recover`` and ``core_lsu_flush`` to any output. The worst is from
+the checkpoint number of the recovery to a valid bit of ``lsu_core_result``,
+11 levels with +544.3 ps, against 25 levels and -56.1 ps before the kill
+bits were registered a cycle ahead. The flush reaches ``lsu_core_claim_d4``
+in 9 levels (+635.9 ps). The path from the snoop slot into the far search,
+-15.0 ps at 59 levels before, is no longer among the worst 20.
 
 The units alone are listed below with their own port budgets, from
-``syn/run.sh unit`` or from ``syn/run.sh sta`` on the netlists of the same
-runs. The tracker row comes from an earlier unit run than the latest
-``make synth``, whose tracker netlist has 390,876 cells (section 7.3).
+``syn/run.sh unit`` or from OpenSTA with ``syn/sta.tcl`` on a unit netlist.
+The store-queue and miss-handling rows are timed on the netlists of the run
+above. The other rows come from earlier runs, and the tracker and load-queue
+rows from RTL before the per-row result kill and the registered invalidation
+compare.
 
 ==================  =========  ==========  ==============  ==================================================
 Unit                Cells      Area (um2)  WC setup alone  Worst path alone
@@ -1894,8 +1878,9 @@ Unit                Cells      Area (um2)  WC setup alone  Worst path alone
                                                            ``rvt_core_elim_t2``, 32 levels
 ``wd_lq``           298,230    34,543      +210.2 ps       ``sq_lq_fwd_rsp_e4`` to the ordering unit's E4
                                                            registers (``e4_tag_q``), 38 levels
-``wd_sq``           198,990    24,341      +301.0 ps       ``eau_cb_probe_d4`` to ``cb_eau_probe_hit_d4``
-``wd_mhu``          185,581    22,508      +174.1 ps       not recorded
+``wd_sq``           198,190    24,155      +288.6 ps       ``eau_cb_probe_d4`` to ``cb_eau_probe_hit_d4``,
+                                                           16 levels
+``wd_mhu``          185,802    22,761      +198.4 ps       writeback entry to ``mhu_l2_req``, 31 levels
 ``wd_eau``          85,229     10,923      +300.0 ps       ``core_eau_dec_uop_d`` to ``eau_top_fed_tail_d``,
                                                            18 levels
 ``wd_sc``           68,267     12,073      +706.5 ps       not recorded
