@@ -52,9 +52,13 @@ scheme follows *Early Load Address Resolution Via Register Tracking*
   sfence.vma.
 - 16 MSHRs with merging, migration, snoop pipeline and writeback buffer on
   five L2 channels. Fills, lookups, wakes, grant acknowledgements and
-  writeback drains rotate over their requesters with stated wait bounds, and
-  an atomic holds snoops of its freshly installed line until it completes. A migrated line stays until its first waiter completes or
-  is gone, and GetM carries the S hint on an upgrade.
+  writeback drains rotate over their requesters with stated wait bounds.
+  Snoops of a line wait, for a bounded time, while an atomic completes on its
+  freshly installed line, while an LR's reservation waits for its SC, and
+  while the load whose miss fetched the line reads it. A held line is never
+  a victim, evictions have a wait bound behind snoop answers, a migrated line
+  stays until its first waiter completes or is gone, and GetM carries the S
+  hint on an upgrade.
 
 The ports, timing and registers are specified in the Interface
 Specification, the unit contracts in the Microarchitecture document, the L2
@@ -90,7 +94,7 @@ targets are listed below.
 | `make lint`        | Verilator `-Wall` and slang on the eight builds                    | yes   |
 | `make elab`        | Yosys structural checks on the eight builds                        | yes   |
 | `make test`        | tracker unit testbench and the top-level suite on the eight builds | yes   |
-| `make coverage`    | line, branch and cover-point coverage of 62 tests of the suite     | yes   |
+| `make coverage`    | line, branch and cover-point coverage of every run of the suite    | yes   |
 | `make formal`      | the three SymbiYosys proofs                                        | yes   |
 | `make mutants`     | every row of the mutant table                                      | yes   |
 | `make formal-pair` | tracker soundness proof with two uops a group                      | no    |
@@ -149,29 +153,29 @@ Tests listed in `dv/tests/known_failures.txt` fail and are reported by
 `make test` without failing it. Each line below gives an issue and its
 reason.
 
-- `amo_spin_progress` fails in its LR and SC rounds on the builds listed in `dv/tests/known_failures.txt`, because an LR that merges into a younger load's miss after its GetS was sent gets the line in S and upgrades to M before the atomic snoop hold (Interface Specification, section 7) can start, while the test expects an S install to be held for an LR.
-- An LR and SC loop has no progress bound against a second agent that invalidates the reserved line between the LR and the SC each time, because the atomic snoop hold covers only the SC's own grant (found by reasoning, not run).
-- An eviction can still take an atomic's line during its snoop hold (eight fills to one set within 32 cycles), because the hold blocks snoops only (found by reasoning, not run).
-- Evictions wait behind snoop answers on the snoop-response channel, so no bound is given for an eviction while the L2 keeps both snoop slots busy.
+- A constrained LR/SC try can fail once after a hold of its line ended with a second agent's snoop still offered, because no hold of that line starts until that snoop is accepted (Interface Specification, section 7.1, condition 3); `lrsc_progress` saw none.
+- The LR/SC progress bound needs the SC to find its line in the data cache, so an SC whose line the core's own stack accesses moved can fail when the migration outlasts its 32 cycles (found by reasoning, not run).
+- A line held for a load's first waiter can still be evicted by fills to its set during its 16-cycle hold, because the victim rule covers only the line of the shared atomic and LR hold (found by reasoning, not run).
+- A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
 - The block has not been synthesized since the result kill moved to per-checkpoint-row flops and the load queue registered its invalidation compare, so the block figure (-56.1 ps) is from the RTL before both changes, and `make synth` was not run on the machine shared with layouts and test builds (one unit alone took 70 minutes there).
 - Only the tracker (reduced) and `wd_regs` have finished layouts, because a layout of about 25,000 cells takes about 3 hours and 8 GB on the shared machine, and the stack cache's first run at 30 % utilization stopped in clock-tree synthesis (DPL-0036, one clock buffer not legalized), with six units not yet run.
 - The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
 - The load queue's layout size (8 entries) is still above the 40,000 cells of one layout, at 50,195 cells.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
-- The gate-level reset check has not run on a load-queue netlist of the current RTL, on the joined block netlist (Icarus passed 14 GB) or on reduced sizes other than the two caches, because none was synthesized in this tree.
-- The gate-level reset check still treats `lq_mhu_miss_idx` as a control output, because `syn/wd_gate_bench.py` classifies outputs by their struct type, not by the port tables that call it payload qualified by the caches' miss valids.
+- The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB), or on the reduced sizes of the tracker, load queue, miss-handling unit, early address unit and DTLB, and no routed netlist of the reduced tracker is kept.
+- The gate-level reset check requires valid outputs only to be known after reset, not low in reset as section 2.1 of the Interface Specification states (found by reasoning, not run).
 - The top-level test on a netlist has not run for `wd_sq`, `wd_rvt` and `wd_lq`, because the `wd_sq` build needs about 8 GB, and the `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` passes are on netlists of older RTL.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
-- `make regress` has not run at the release scope (seeds 1 to 200 on builds 111 and 000 and the tracker unit testbench, 1 to 50 on the other six), and since the rotating fill pick only `snoop_stress` and `random_stream` seeds 1 to 125 on build 111 ran (all pass, on the RTL with the fill change alone).
-- `make coverage` collects 62 of the 96 top-level tests, because its lists leave out the recovery, atomic, `killmeet`, rule, review, invalidation-sweep, specification and spin tests.
+- `make regress` has run at the release scope only for `snoop_stress` and `random_stream` on builds 111 and 000 and for the tracker unit testbench, on the RTL before the snoop holds of section 7.1 were extended; the other four random tests and the other six builds were not run, and `random_squash` is not in its list.
+- The random tests reach no LR/SC, non-cacheable access, page fault, L2 error, satp write or upgrade race, and the L2 model never snoops a line between taking its request and granting it, so those rules rest on directed tests.
+- The core model never presents OP_TLBSYS with a destination register, so the rd rule of the Interface Specification (section 4.1) for it is checked only by the tracker unit testbench.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded machine, because `programs` ran past it once at a load average above 20.
 - `make ci` took 2,351 s of wall time on 8 cores against the half hour it aims at, because the suite grew to 96 tests on each of the eight builds.
-- The block counts a load decided in the decode cycle of an sfence.vma or satp write as a `DROP_HOLDOFF` drop, though the hold-off starts in the next cycle (Interface Specification, section 3.7), so the counter check of `kill_walk_across_sfence` leaves that cycle open.
 - `make model` ran its largest configuration in 281 s of its 300 s limit on a loaded machine, so it may time out under load.
 - Tracker soundness (depth 7, and 8 with two uops a group) and the disambiguator proof (depth 8) are bounded, because k-induction fails without invariants that are not written or did not finish.
 - The Interface Specification names the `aq` and `rl` bits but gives them no rule of their own, because the ordered start (section 6.1) already orders every AMO after all older stores, and no test checks `aq`.
-- The flush keep of a load that completes and commits in one cycle is untested, because the load-queue checker's `commit_only_returned` never lets the core model commit a load in its result cycle, which section 3.5 of the Interface Specification allows.
+- Seeded reruns of `random_stream` and `random_quiet` draw the commit-in-result-cycle mode from their seed, so those in `dv/tests/seeds.txt` no longer repeat the commit timing of their original failure.
 - `review_squash_snoop` invalidates the line while the squashed load's GetS waits at the port, because the L2 model never snoops between accepting a GetS and granting it.
 - Where two second-agent values are legal, the reference model judges each doubleword of a load alone, so a load across two doublewords could mix them unnoticed.
 - A claimed load waiting in the early-issue queue counts as performed from its claim, so an invalidation before its read can replay it needlessly (no loop seen).
