@@ -1972,7 +1972,11 @@ Unit         Build parameters                  Cells      Result
                                                           routing). The next was stopped at 10 % of the
                                                           first detailed-routing pass after 30 minutes of
                                                           it, and the last during synthesis, each to free
-                                                          the machine.
+                                                          the machine. The latest run, with clock buffers
+                                                          up to x8, passed clock-tree synthesis and was
+                                                          stopped by the out-of-memory handler at 10 % of
+                                                          the first detailed-routing pass (6.7 GB peak,
+                                                          50 minutes of routing).
 ``wd_mhu``   ``MSHR_DEPTH 1 WB_DEPTH 2``       33,009     not run
 ``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8        30,516     not run
              FED_DEPTH 8``
