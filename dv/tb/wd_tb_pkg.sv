@@ -37,5 +37,6 @@ package wd_tb_pkg;
 `include "wd_tb_amospin.svh"
 `include "wd_tb_lrsc.svh"
 `include "wd_tb_evict.svh"
+`include "wd_tb_victim.svh"
 
 endpackage
