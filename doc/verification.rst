@@ -277,6 +277,9 @@ Test                               Stimulus
 ``evict_under_snoops``             dirty and clean evictions while the L2
                                    offers snoops of absent lines back to
                                    back on a slow snoop-response channel
+``evict_reserved_line``            an LR reserves the pseudo-LRU way of its
+                                   set while a load misses on a ninth line
+                                   of the set at swept delays
 =================================  ===========================================
 
 ``amo_spin_progress`` and ``lrsc_progress`` check the snoop holds of the
@@ -318,6 +321,29 @@ Values are checked at commit against the reference model. With the victim
 rule taken out of a copy of the RTL the test still passed, because no fill
 during a hold chose the held line under the pseudo-LRU order, so the rule
 rests on the checker's ``a_held_not_dc_victim`` in every test.
+
+``evict_reserved_line`` runs 48 LR/SC pairs, each on a fresh data-cache
+set, 24 on doublewords and 24 on words. Seven lines of the set are made
+resident, then the LR misses on an eighth, the reserved line, which takes the
+last free way. Loads that wait on the LR's result then hit the seven other
+lines in the reverse of their install order, in three groups that each wait
+on a result of the group before. With the ways filled in order this leaves
+the reserved line as the pseudo-LRU victim. A load misses on a ninth line of
+the set, its base taken after the first hit through 2 to 7 dependent integer
+uops, and the SC follows it. The L2 answers at a fixed 4 cycles, so that the
+fill and the SC's start fit in the hold.
+
+The test checks that no PutM or eviction notice of the reserved line starts
+within 59 cycles of the LR's completion and before the SC's completion. The
+59 cycles are the 63 of condition 1 of the Interface Specification, section
+7.1, less a margin for the LR performing before it completes. A round
+reaches the case when the ninth line is acknowledged inside that window and
+at least 6 cycles after the last hit's result, so that its victim was chosen
+after the hits. In such a round the reserved line must never be evicted and
+another line of the set must be. An SC whose start is granted within 59
+cycles of the LR's completion must succeed. Values are checked at commit
+against the reference model. The test fails when fewer than 24 rounds reach
+the case or fewer than 24 SCs start within the bound.
 
 ``evict_under_snoops`` stores to twelve lines of one set and loads twelve
 lines of another in each of 24 rounds, so that every round owes eight
