@@ -319,8 +319,8 @@ between (Interface Specification, section 7). It counts the other lines of
 the set installed and evicted during the holds and fails below 12 fills.
 Values are checked at commit against the reference model. With the victim
 rule taken out of a copy of the RTL the test still passed, because no fill
-during a hold chose the held line under the pseudo-LRU order, so the rule
-rests on the checker's ``a_held_not_dc_victim`` in every test.
+during a hold chose the held line under the pseudo-LRU order.
+``evict_reserved_line`` reaches that case.
 
 ``evict_reserved_line`` runs 48 LR/SC pairs, each on a fresh data-cache
 set, 24 on doublewords and 24 on words. Seven lines of the set are made
@@ -343,7 +343,10 @@ after the hits. In such a round the reserved line must never be evicted and
 another line of the set must be. An SC whose start is granted within 59
 cycles of the LR's completion must succeed. Values are checked at commit
 against the reference model. The test fails when fewer than 24 rounds reach
-the case or fewer than 24 SCs start within the bound.
+the case or fewer than 24 SCs start within the bound. With the held-way term
+taken out of the data cache's victim choice in a copy of the RTL, and the
+checker's ``a_held_not_dc_victim`` disabled there, the test failed at its
+first round on a PutM of the reserved line, and no SC succeeded.
 
 ``evict_under_snoops`` stores to twelve lines of one set and loads twelve
 lines of another in each of 24 rounds, so that every round owes eight
