@@ -38,5 +38,6 @@ package wd_tb_pkg;
 `include "wd_tb_lrsc.svh"
 `include "wd_tb_evict.svh"
 `include "wd_tb_loadhold.svh"
+`include "wd_tb_victim.svh"
 
 endpackage
