@@ -785,7 +785,11 @@ wake and the snoop hold start in the cycle after the install, and the atomic
 has not completed 32 cycles later, against section 7 of the Interface
 Specification. Seed 40 of ``random_squash`` on build 000 stops on the same
 assertion after the same sequence. Both seeds run in ``make test`` from
-``dv/tests/seeds.txt``.
+``dv/tests/seeds.txt``. Both pass on the RTL with the reworked snoop hold
+register of section 7.1 of the Interface Specification (one register passed
+from the install hold to the LR lookup and the reservation), on which neither
+the commit-in-result-cycle mode nor any other stimulus of theirs changed. The
+cause in the earlier RTL was not isolated.
 
 2.4 Measured targets
 --------------------
