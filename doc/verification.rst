@@ -787,9 +787,9 @@ Specification. Seed 40 of ``random_squash`` on build 000 stops on the same
 assertion after the same sequence. Both seeds run in ``make test`` from
 ``dv/tests/seeds.txt``. Both pass on the RTL with the reworked snoop hold
 register of section 7.1 of the Interface Specification (one register passed
-from the install hold to the LR lookup and the reservation), on which neither
-the commit-in-result-cycle mode nor any other stimulus of theirs changed. The
-cause in the earlier RTL was not isolated.
+from the install hold to the LR lookup and the reservation), with the
+commit-in-result-cycle mode off as in the failing runs. The cause in the
+earlier RTL was not isolated, so the rework is not shown to have removed it.
 
 2.4 Measured targets
 --------------------
