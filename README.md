@@ -168,6 +168,7 @@ reason.
 - The top-level test on a netlist has not run for `wd_sq`, `wd_rvt` and `wd_lq`, because the `wd_sq` build needs about 8 GB, and the `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` passes are on netlists of older RTL.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
 - `make regress` has run at the release scope only for `snoop_stress` and `random_stream` on builds 111 and 000 and for the tracker unit testbench, on the RTL before the snoop holds of section 7.1 were extended; the other four random tests and the other six builds were not run, and `random_squash` is not in its list.
+- `random_stream+52@000` and `random_squash+40@000` failed `a_atomic_done_in_hold` (an AMO upgraded from S not done within its 32-cycle hold) before the snoop hold register was reworked and pass after it, but the cause was not isolated.
 - The random tests reach no LR/SC, non-cacheable access, page fault, L2 error, satp write or upgrade race, and the L2 model never snoops a line between taking its request and granting it, so those rules rest on directed tests.
 - The core model never presents OP_TLBSYS with a destination register, so the rd rule of the Interface Specification (section 4.1) for it is checked only by the tracker unit testbench.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded machine, because `programs` ran past it once at a load average above 20.
