@@ -1896,6 +1896,23 @@ bits were registered a cycle ahead. The flush reaches ``lsu_core_claim_d4``
 in 9 levels (+635.9 ps). The path from the snoop slot into the far search,
 -15.0 ps at 59 levels before, is no longer among the worst 20.
 
+The same run was joined again with ``SYNTH_KEEP=1`` after the miss-handling
+unit and the data cache were synthesized on the present RTL, with the LR
+reservation hold, the held-victim rule, the eviction bound and the load
+install hold. The other units are unchanged by those features, apart from a
+type added to the package. The joined block has 1,337,405 cells. BC setup
+(+648.8 ps) and hold at both corners (+16.1 ps and +16.6 ps) are as before,
+but WC setup fails by 42.0 ps at 21 endpoints, all of them bits of the
+shared snoop hold register's line in the MSHR file (``mshr_snoop_hold_line``).
+The path (56 levels) starts at the snoop slot, passes the MSHR next-state
+logic that a snoop changes, and reaches the register's enable through the
+start conditions of a new hold, which read the next phase of the filling
+MSHR (install hold) and of every entry with a load hold (the no-back-to-back
+rule). Computing those conditions from the registered phase, or refusing a
+start while a load hold refuses the offered snoop of its line, would take
+the snoop slot off this path. Neither has been made, and no unit run of the
+miss-handling unit alone has been made on this RTL.
+
 The units alone are listed below with their own port budgets, from
 ``syn/run.sh unit`` or from OpenSTA with ``syn/sta.tcl`` on a unit netlist.
 The store-queue and miss-handling rows are timed on the netlists of the run
