@@ -135,11 +135,14 @@ core model no longer left open the first hold-off cycle in its count of
 | the same mix offered for 2,000 cycles               | no refusal                   | 0 refusals                                                                                | `make test` (`sustained_throughput`)      |
 | worst snoop answer                                  | at most 8 cycles             | 6 cycles over 1,076 snoops | `make test` (`snoop_burst`)               |
 | worst migration round on one line                   | at most 400 cycles (test)    | 157 cycles | `make test` (`migration_progress`)        |
-| random seeds 1 to 200                               | every seed, every build      | since the rotating fill pick, `snoop_stress` and `random_stream` seeds 1 to 125 pass on 111; release scope not run | `make regress`                            |
-| block clock, before placement                       | 2.5 ns                       | WC setup -56.1 ps (15 endpoints), hold met, on the RTL before the last two path changes | `make synth`                              |
-| every unit alone, before placement                  | 2.5 ns                       | met, worst WC setup +174.1 ps (`wd_mhu`)                                                  | `make synth`, then `syn/run.sh unit`      |
+| LR/SC loops against a writing second agent          | every SC on its first try    | 48 of 48 on each build, worst snoop wait 32 of 128 cycles                                 | `make test` (`lrsc_progress`)             |
+| loads against a line taken after every grant        | every load, no stall         | 144 of 144 on each build, worst 146 cycles from decode, worst snoop wait 20 cycles        | `make test` (`load_progress`)             |
+| eviction wait behind snoop answers                  | at most 80 ready cycles      | at most 15 on each build                                                                  | `make test` (`evict_under_snoops`)        |
+| random seeds 1 to 200                               | every seed, every build      | `snoop_stress` and `random_stream` on 111 and 000: 798 of 800 pass (one core-model fault, fixed, and one atomic-hold failure that passes since the hold rework); tracker unit testbench 400 of 400; other builds not run | `make regress`                            |
+| block clock, before placement                       | 2.5 ns                       | WC setup -42.0 ps (21 endpoints, the snoop hold register, added by the hold rework), BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC; +173.2 ps WC before the hold rework | `make synth`                              |
+| every unit alone, before placement                  | 2.5 ns                       | met before the hold rework, worst WC setup +198.4 ps (`wd_mhu`); `wd_mhu` not run alone since | `make synth`, then `syn/run.sh unit`      |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced) and `wd_regs` meet every target (`wd_regs` WC setup +835.2 ps, hold +46.2 ps, BC +1302.1 ps and +29.6 ps, 0 DRC); 7 not finished or not run | `make pnr`                                |
-| gate-level reset check from X                       | every unit                   | 9 of 9 units on earlier netlists, and the routed `wd_regs` netlist; `wd_lq` not on the current RTL | `make synth`, then `syn/run.sh gate`      |
+| gate-level reset check from X                       | every unit                   | 9 of 9 units at full size before the hold rework, reduced `wd_sc` and `wd_sq`, routed `wd_regs` | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 6 of 9 units pass, `wd_sq`, `wd_rvt` and `wd_lq` not run                                  | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except the stack cache's lines at 99.0 %                                           | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96 | `make coverage`                           |
