@@ -160,7 +160,7 @@ reason.
 - The LR/SC progress bound needs the SC to find its line in the data cache, so an SC whose line the core's own stack accesses moved can fail when the migration outlasts its 32 cycles (found by reasoning, not run).
 - A line held for a load's first waiter can still be evicted by fills to its set during its 16-cycle hold, because the victim rule covers only the line of the shared atomic and LR hold (found by reasoning, not run).
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
-- The block has not been synthesized since the result kill moved to per-checkpoint-row flops and the load queue registered its invalidation compare, so the block figure (-56.1 ps) is from the RTL before both changes, and `make synth` was not run on the machine shared with layouts and test builds (one unit alone took 70 minutes there).
+- The block misses 2.5 ns at WC by 42.0 ps on the path from the snoop slot through the MSHR next state into the line of the shared snoop hold register (`make synth`), because the start conditions of a new hold read the next MSHR phase; the fix (start conditions from registered state) is not made.
 - Only the tracker (reduced) and `wd_regs` have finished layouts, because a layout of about 25,000 cells takes about 3 hours and 8 GB on the shared machine, and the stack cache's first run at 30 % utilization stopped in clock-tree synthesis (DPL-0036, one clock buffer not legalized), with six units not yet run.
 - The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
 - The load queue's layout size (8 entries) is still above the 40,000 cells of one layout, at 50,195 cells.
