@@ -1650,6 +1650,20 @@ test stage counted 703 passed and one failed, ``snoop_stress+12@000``, a
 listed known failure. CI aims at half an hour, which the runs on this shared
 machine have not met.
 
+The latest clean-clone run of ``.ci/run`` ran with one elaboration and three
+testbench builds at once (``ELAB_JOBS=1``, ``BUILD_PARALLEL=3``), beside a
+layout in detailed routing at 12 to 14 GB, and took 3,645 s of wall time
+(lint 23 s, elab 1,768 s, test 1,494 s, coverage 41 s, formal 40 s and
+mutants 278 s) and about 9,400 CPU seconds. Lint, elab, coverage and formal
+passed. The test stage counted 904 passed and 3 failed: ``atomic_mshr@110``,
+``evict_reserved_line@101`` and ``evict_reserved_line@100``, which were then
+listed as known failures. Coverage reached every unit's target (data cache
+lines 99.3 % and branches 98.0 %, stack cache lines 99.0 %, every other unit
+100 %) and 96 of 96 cover points. The mutant stage failed: 29 rows killed, 2
+out of the table and M07 (the early-issue queue's age update) survived its
+four tests, which had killed it by the watchdog in ``fed_overflow_recover``
+before the snoop holds changed the miss timing.
+
 7. Gate-level checks
 ====================
 
