@@ -1662,7 +1662,8 @@ lines 99.3 % and branches 98.0 %, stack cache lines 99.0 %, every other unit
 100 %) and 96 of 96 cover points. The mutant stage failed: 29 rows killed, 2
 out of the table and M07 (the early-issue queue's age update) survived its
 four tests, which had killed it by the watchdog in ``fed_overflow_recover``
-before the snoop holds changed the miss timing.
+in the earlier runs. The cause of the change (the testbench models or the
+miss timing of the snoop holds) was not found.
 
 7. Gate-level checks
 ====================
