@@ -118,11 +118,8 @@ simulator.
 The figures below were measured in this tree by the make target named, on
 the full build unless a row says otherwise, and `make test` prints each of
 its figures as a `MEASURE` line. The figures of the CI targets come from the
-last clean-clone run of `.ci/run`, whose RTL is the current one except the
-start condition of the atomic snoop hold, changed after it. In that run
-`kill_walk_across_sfence` failed on builds 111, 110, 101 and 100, because the
-core model no longer left open the first hold-off cycle in its count of
-`DROP_HOLDOFF`; that cycle is left open again since. The Verification document describes every run.
+last clean-clone run of `.ci/run`, on the current RTL and tests, after which
+only the list of known failures and documents changed. The Verification document describes every run.
 
 | Figure                                              | Target                       | Measured                                                                                  | Make target                               |
 |-----------------------------------------------------|------------------------------|-------------------------------------------------------------------------------------------|-------------------------------------------|
@@ -144,11 +141,11 @@ core model no longer left open the first hold-off cycle in its count of
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced) and `wd_regs` meet every target (`wd_regs` WC setup +835.2 ps, hold +46.2 ps, BC +1302.1 ps and +29.6 ps, 0 DRC); 7 not finished or not run | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size before the hold rework, reduced `wd_sc` and `wd_sq`, routed `wd_regs` | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 6 of 9 units pass, `wd_sq`, `wd_rvt` and `wd_lq` not run                                  | `make synth`, then `syn/run.sh gate-test` |
-| line and branch coverage, every unit                | 90 % each                    | 100 %, except the stack cache's lines at 99.0 %                                           | `make coverage`                           |
-| cover points hit                                    | every point                  | 96 of 96 | `make coverage`                           |
-| mutants killed                                      | 30, at most 2 waived         | 29 of 30 live rows, none waived; M26 could not run, its test failing on the unmodified RTL (fixed since) | `make mutants`                            |
+| line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.3 % and branches 98.0 %, stack-cache lines 99.0 %      | `make coverage`                           |
+| cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
+| mutants killed                                      | 30, at most 2 waived         | 29 of 30 live rows, none waived; M07 survived                                             | `make mutants`                            |
 | protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 1,681,235 states                                                     | `make model`                              |
-| CI run time                                         | about 30 minutes             | 2,351 s wall, about 9,900 CPU s on 8 cores | `make ci`                                 |
+| CI run time                                         | about 30 minutes             | 3,645 s wall, about 9,400 CPU s, one elaboration and three builds at once beside a layout | `make ci`                                 |
 
 ## 5. Known issues
 
@@ -177,7 +174,7 @@ reason.
 - The random tests reach no LR/SC, non-cacheable access, page fault, L2 error, satp write or upgrade race, and the L2 model never snoops a line between taking its request and granting it, so those rules rest on directed tests.
 - The core model never presents OP_TLBSYS with a destination register, so the rd rule of the Interface Specification (section 4.1) for it is checked only by the tracker unit testbench.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded machine, because `programs` ran past it once at a load average above 20.
-- `make ci` took 2,351 s of wall time on 8 cores against the half hour it aims at, because the suite grew to 96 tests on each of the eight builds.
+- `make ci` took 3,645 s of wall time on 8 cores beside a layout, with one elaboration and three testbench builds at once, against the half hour it aims at, because the suite grew to 105 tests on each of the eight builds.
 - `make model` ran its largest configuration in 281 s of its 300 s limit on a loaded machine, so it may time out under load.
 - Tracker soundness (depth 7, and 8 with two uops a group) and the disambiguator proof (depth 8) are bounded, because k-induction fails without invariants that are not written or did not finish.
 - The Interface Specification names the `aq` and `rl` bits but gives them no rule of their own, because the ordered start (section 6.1) already orders every AMO after all older stores, and no test checks `aq`.
