@@ -155,6 +155,7 @@ reason.
 
 - `atomic_mshr` fails on build 110 (seen first in the clean-clone run after the snoop hold merges): an AMO that the test expects to wait on a fill answered with an L2 error completes with data and no access fault; whether the AMO waited on that fill (a block fault) or missed afresh after it (a stimulus that depends on timing) was not found.
 - `evict_reserved_line` fails its own reach threshold on builds 101 and 100 (20 of 48 rounds fill the reserved line's set during its hold, 24 needed), and seed 7 on build 000 (19), because the hits run later there; no eviction of the reserved line and no failed SC was seen.
+- Mutant M07 (the early-issue queue's age update never written) survived its four tests in the last clean-clone run, which had killed it before; the change that let it pass was not found, so `make mutants` fails on it.
 - A constrained LR/SC try can fail once after a hold of its line ended with a second agent's snoop still offered, because no hold of that line starts until that snoop is accepted (Interface Specification, section 7.1, condition 3); `lrsc_progress` saw none.
 - The LR/SC progress bound needs the SC to find its line in the data cache, so an SC whose line the core's own stack accesses moved can fail when the migration outlasts its 32 cycles (found by reasoning, not run).
 - A line held for a load's first waiter can still be evicted by fills to its set during its 16-cycle hold, because the victim rule covers only the line of the shared atomic and LR hold (found by reasoning, not run).
