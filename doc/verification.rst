@@ -1353,7 +1353,7 @@ M03  rvt   ``rtl/rvt/wd_rvt.sv:217``        killed           unit testbench ``ra
 M04  rvt   ``rtl/rvt/wd_rvt_slot.sv:101``   killed           unit testbench ``four_sp_updates``   3
 M05  ckpt  ``rtl/ckpt/wd_ckpt.sv:63``       killed           tracker unit testbench               0
 M06  ckpt  ``rtl/ckpt/wd_ckpt.sv:41``       killed           tracker unit testbench               0
-M07  eau   ``rtl/eau/wd_eau_eiq.sv:203``    killed           ``fed_overflow_recover``, watchdog   8
+M07  eau   ``rtl/eau/wd_eau_eiq.sv:203``    see below        ``throughput``, assertion            8
 M08  eau   ``rtl/eau/wd_eau.sv:132``        killed           ``early_stack_d6``, assertion        1
 M09  eau   ``rtl/eau/wd_eau.sv:349``        killed           ``four_sp_updates``                  11
 M10  fed   ``rtl/fed/wd_fed.sv:74``         killed           ``fed_overflow_recover``, assertion  1
@@ -1663,7 +1663,13 @@ lines 99.3 % and branches 98.0 %, stack cache lines 99.0 %, every other unit
 out of the table and M07 (the early-issue queue's age update) survived its
 four tests, which had killed it by the watchdog in ``fed_overflow_recover``
 in the earlier runs. The cause of the change (the testbench models or the
-miss timing of the snoop holds) was not found.
+miss timing of the snoop holds) was not found. After the run, the mutant was
+applied by hand to a copy and ten tests were run on it: ``throughput``,
+``sustained_throughput``, ``random_stream`` and ``random_quiet`` stopped on
+assertions of the early address unit's and the load queue's checkers
+(``throughput`` on ``a_dc_offer_stable`` at 405 ns), and ``programs_measure``
+and ``early_over_misaligned_store`` on the watchdog. ``throughput`` was added
+to the row's tests. ``make mutants`` has not run with it.
 
 7. Gate-level checks
 ====================
