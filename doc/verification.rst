@@ -1667,7 +1667,7 @@ miss timing of the snoop holds) was not found. After the run, the mutant was
 applied by hand to a copy and ten tests were run on it: ``throughput``,
 ``sustained_throughput``, ``random_stream`` and ``random_quiet`` stopped on
 assertions of the early address unit's and the load queue's checkers
-(``throughput`` on ``a_dc_offer_stable`` at 405 ns), and ``programs_measure``
+(``throughput`` on ``a_dc_offer_stable``), and ``programs_measure``
 and ``early_over_misaligned_store`` on the watchdog. ``throughput`` was added
 to the row's tests. ``make mutants`` has not run with it.
 

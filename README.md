@@ -143,7 +143,7 @@ only the list of known failures and documents changed. The Verification document
 | one top-level test on a unit netlist                | every unit                   | 6 of 9 units pass, `wd_sq`, `wd_rvt` and `wd_lq` not run                                  | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.3 % and branches 98.0 %, stack-cache lines 99.0 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
-| mutants killed                                      | 30, at most 2 waived         | 29 of 30 live rows, none waived; M07 survived                                             | `make mutants`                            |
+| mutants killed                                      | 30, at most 2 waived         | 29 of 30 live rows, none waived; M07 survived, and `throughput`, added to its row after, kills it in a copy | `make mutants`                            |
 | protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 1,681,235 states                                                     | `make model`                              |
 | CI run time                                         | about 30 minutes             | 3,645 s wall, about 9,400 CPU s, one elaboration and three builds at once beside a layout | `make ci`                                 |
 
@@ -155,7 +155,7 @@ reason.
 
 - `atomic_mshr` fails on build 110 (seen first in the clean-clone run after the snoop hold merges): an AMO that the test expects to wait on a fill answered with an L2 error completes with data and no access fault; whether the AMO waited on that fill (a block fault) or missed afresh after it (a stimulus that depends on timing) was not found.
 - `evict_reserved_line` fails its own reach threshold on builds 101 and 100 (20 of 48 rounds fill the reserved line's set during its hold, 24 needed), and seed 7 on build 000 (19), because the hits run later there; no eviction of the reserved line and no failed SC was seen.
-- Mutant M07 (the early-issue queue's age update never written) survived its four tests in the last clean-clone run, which had killed it before; the change that let it pass was not found, so `make mutants` fails on it.
+- Mutant M07 (the early-issue queue's age update never written) survived its four tests in the last clean-clone run, which had killed it before, so `throughput` (which stops on a checker assertion with the mutant applied by hand) was added to its row; `make mutants` has not run with it, and the change that let M07 pass the four tests was not found.
 - A constrained LR/SC try can fail once after a hold of its line ended with a second agent's snoop still offered, because no hold of that line starts until that snoop is accepted (Interface Specification, section 7.1, condition 3); `lrsc_progress` saw none.
 - The LR/SC progress bound needs the SC to find its line in the data cache, so an SC whose line the core's own stack accesses moved can fail when the migration outlasts its 32 cycles (found by reasoning, not run).
 - A line held for a load's first waiter can still be evicted by fills to its set during its 16-cycle hold, because the victim rule covers only the line of the shared atomic and LR hold (found by reasoning, not run).
