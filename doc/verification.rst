@@ -2051,10 +2051,16 @@ Unit         Build parameters                  Cells      Result
 ``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8        30,516     not run
              FED_DEPTH 8``
 ``wd_dtlb``  ``ENTRIES 24``                    29,996     not run
-``wd_sc``    ``SETS 8``                        27,429     stopped in clock-tree synthesis after 65 minutes,
-                                                          at 30 % utilization and 0.45 placement density:
-                                                          detailed placement could not legalize one clock
-                                                          leaf buffer (DPL-0036).
+``wd_sc``    ``SETS 8``                        27,429     meets every layout target with clock buffers up
+                                                          to x8: 30,823 cells placed, 7,179.5 um2, 31.5 %
+                                                          utilization, 0 open nets, 0 DRC violations, WC
+                                                          setup +66.7 ps, WC hold +10.0 ps, BC setup
+                                                          +844.0 ps, BC hold +10.0 ps. 16,261 s on 3
+                                                          threads on a machine at a load of 12 to 25, with
+                                                          a detailed-routing peak of 14 GB. The first run,
+                                                          with the platform's buffer choice, stopped in
+                                                          clock-tree synthesis (DPL-0036, one BUFx24 leaf
+                                                          buffer not legalized).
 ``wd_dc``    ``WAYS 4``                        27,842     not run
 ``wd_regs``  full size                         10,308     meets every layout target with the minimum
                                                           delays: 11,419 cells placed, 1,462.3 um2, 32.0 %

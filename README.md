@@ -138,7 +138,7 @@ only the list of known failures and documents changed. The Verification document
 | random seeds 1 to 200                               | every seed, every build      | `snoop_stress` and `random_stream` on 111 and 000: 798 of 800 pass (one core-model fault, fixed, and one atomic-hold failure that passes since the hold rework); tracker unit testbench 400 of 400; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup -42.0 ps (21 endpoints, the snoop hold register, added by the hold rework), BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC; +173.2 ps WC before the hold rework | `make synth`                              |
 | every unit alone, before placement                  | 2.5 ns                       | met before the hold rework, worst WC setup +198.4 ps (`wd_mhu`); `wd_mhu` not run alone since | `make synth`, then `syn/run.sh unit`      |
-| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced) and `wd_regs` meet every target (`wd_regs` WC setup +835.2 ps, hold +46.2 ps, BC +1302.1 ps and +29.6 ps, 0 DRC); 7 not finished or not run | `make pnr`                                |
+| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs` and `wd_sc` (8 sets) meet every target (`wd_sc` WC setup +66.7 ps, hold +10.0 ps, BC +844.0 ps and +10.0 ps, 0 DRC); 6 not finished or not run | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size before the hold rework, reduced `wd_sc` and `wd_sq`, routed `wd_regs` | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 6 of 9 units pass, `wd_sq`, `wd_rvt` and `wd_lq` not run                                  | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.3 % and branches 98.0 %, stack-cache lines 99.0 %      | `make coverage`                           |
@@ -161,7 +161,7 @@ reason.
 - A line held for a load's first waiter can still be evicted by fills to its set during its 16-cycle hold, because the victim rule covers only the line of the shared atomic and LR hold (found by reasoning, not run).
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
 - The block misses 2.5 ns at WC by 42.0 ps on the path from the snoop slot through the MSHR next state into the line of the shared snoop hold register (`make synth`), because the start conditions of a new hold read the next MSHR phase; the fix (start conditions from registered state) is not made.
-- Only the tracker (reduced) and `wd_regs` have finished layouts, because a layout of about 25,000 cells takes about 3 hours and 8 GB on the shared machine, and the stack cache's first run at 30 % utilization stopped in clock-tree synthesis (DPL-0036, one clock buffer not legalized), with six units not yet run.
+- Only the tracker (reduced), `wd_regs` and the stack cache (8 sets) have finished layouts, because a layout of about 25,000 cells takes 3 to 4.5 hours and up to 14 GB on the shared machine; the store queue's run was stopped by the out-of-memory handler in detailed routing (not an attempt), and five units have not been run.
 - The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
 - The load queue's layout size (8 entries) is still above the 40,000 cells of one layout, at 50,195 cells.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
