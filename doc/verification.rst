@@ -2076,6 +2076,9 @@ A layout of about 25,000 cells takes about 3 hours and 8 GB on the shared
 machine, most of it in detailed routing. The runs of ``wd_regs`` and
 ``wd_sc`` above used 30 % core utilization and 0.45 placement density, a
 trial to cut detailed-routing passes. The earlier rows used 40 % and 0.55.
+The clock tree is built from BUFx4 and BUFx8 cells (``CTS_BUF_LIST``) since
+the stack cache's first run, so the tracker and ``wd_regs`` layouts used the
+platform's own buffer choice.
 
 Sizes below the defaults are built only for layout. They pass lint and
 synthesis, but ``make test`` runs none of them, because the testbench and the
