@@ -130,10 +130,10 @@ only the list of known failures and documents changed. The Verification document
 | data-cache hit latency from issue                   | 4 cycles                     | 4 cycles                                                                                  | `make test` (`dcache_hit_latency`)        |
 | 2 back-end loads, 1 store, 2 early loads, in bursts | no stall                     | 0 ready-low and 0 decode-stall cycles in 120 burst cycles                                 | `make test` (`throughput`)                |
 | the same mix offered for 2,000 cycles               | no refusal                   | 0 refusals                                                                                | `make test` (`sustained_throughput`)      |
-| worst snoop answer                                  | at most 8 cycles             | 6 cycles over 1,076 snoops | `make test` (`snoop_burst`)               |
-| worst migration round on one line                   | at most 400 cycles (test)    | 157 cycles | `make test` (`migration_progress`)        |
-| LR/SC loops against a writing second agent          | every SC on its first try    | 48 of 48 on each build, worst snoop wait 32 of 128 cycles                                 | `make test` (`lrsc_progress`)             |
-| loads against a line taken after every grant        | every load, no stall         | 144 of 144 on each build, worst 146 cycles from decode, worst snoop wait 20 cycles        | `make test` (`load_progress`)             |
+| worst snoop answer                                  | at most 8 cycles             | 6 cycles over 1,029 snoops                                                                | `make test` (`snoop_burst`)               |
+| worst migration round on one line                  | at most 400 cycles (test)    | 164 cycles                                                                                | `make test` (`migration_progress`)        |
+| LR/SC loops against a writing second agent          | every SC on its first try    | 48 of 48, worst lock-line snoop wait 35 cycles (bound 145)                                | `make test` (`lrsc_progress`)             |
+| loads against a line taken after every grant        | every load, no stall         | 144 of 144, worst 111 cycles from decode to result, worst snoop wait 18 cycles            | `make test` (`load_progress`)             |
 | eviction wait behind snoop answers                  | at most 80 ready cycles      | at most 15 on each build                                                                  | `make test` (`evict_under_snoops`)        |
 | random seeds 1 to 200                               | every seed, every build      | `snoop_stress` and `random_stream` on 111 and 000: 798 of 800 pass (one core-model fault, fixed, and one atomic-hold failure that passes since the hold rework); tracker unit testbench 400 of 400; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup -42.0 ps (21 endpoints, the snoop hold register, added by the hold rework), BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC; +173.2 ps WC before the hold rework | `make synth`                              |
