@@ -1255,7 +1255,9 @@ so a second LR of the reserved line neither restarts nor extends the hold.
 
 When a hold of any kind ends, for any reason, while a snoop of its line is
 offered, no hold of that line, of any kind, starts until that snoop is
-accepted. A snoop is therefore kept waiting by the shared register's holds
+accepted. No hold of the shared register starts on a line while a load
+install hold of that line refuses an offered snoop, whether or not the load
+hold ends in that cycle. A snoop is therefore kept waiting by the shared register's holds
 for at most 128 cycles in a row (ATOMIC_HOLD, LRSC_HOLD and ATOMIC_HOLD), and
 by load install holds alone for at most LOAD_HOLD + 1 (17) cycles in a row,
 the first cycle of its offer included. A load install hold can overlap the
@@ -1290,7 +1292,8 @@ snoops the L2 offers, when all of the following hold:
 2. the SC finds its line in the data cache and performs within ATOMIC_HOLD
    cycles of its start, as an SC that hits does,
 3. when the LR reached the data cache, no snoop of its line that an earlier
-   hold had refused was still offered (the rule above).
+   hold had refused, or that a load install hold of the line refused, was
+   still offered (the rules above).
 
 A held line is never chosen as a victim (section 7), so no eviction takes the
 line between the LR and the SC while the hold lasts.

@@ -808,10 +808,10 @@ module wd_mhu_mshr
   // in M or E. An install in S asks again for M, or leaves the atomic to miss
   // again if a load's GetS was already sent. A stack-cache install of a line
   // the atomic merged into still has to migrate, which can take longer than
-  // the hold.
+  // the hold. An install in M or E always enters MS_HOLD (installed above),
+  // so the start reads no next state.
   assign install_start = dc_mhu_fill_done.valid && atomic_wait
                       && (dc_mhu_fill_done.mshr == atomic_wait_idx)
-                      && (entry_d[dc_mhu_fill_done.mshr].phase == MS_HOLD)
                       && (entry_q[dc_mhu_fill_done.mshr].state inside {MESI_M, MESI_E});
   assign install_line = entry_q[dc_mhu_fill_done.mshr].line;
 
@@ -829,9 +829,10 @@ module wd_mhu_mshr
   logic                    offered_here;
   logic                    offered_owed;
 
-  // Snoop owed by an ended load hold, from the section below
+  // Snoop owed by an ended load hold, and a snoop refused by an open one,
+  // from the section below
   logic                    load_owed_offered;
-  logic                    load_owed_set;
+  logic                    load_refusing;
   line_addr_t              load_owed_line_q;
 
   assign look_here    = dc_mshr_resv.look && (dc_mshr_resv.look_line == hold_line_q);
@@ -890,10 +891,13 @@ module wd_mhu_mshr
   end
 
   // A snoop refused by a hold that ends goes ahead of the next hold of its
-  // line, so holds cannot follow one another on a line for ever
+  // line, so holds cannot follow one another on a line for ever. A snoop
+  // that a load hold refuses keeps the shared hold off its line as well,
+  // whether or not the load hold ends in this cycle, so the start depends
+  // on registered holds and not on the MSHRs' next state.
   assign start_blocked = (offered_owed && (start_line == owed_line_q))
                       || (load_owed_offered && (start_line == load_owed_line_q))
-                      || (load_owed_set && (start_line == l2_mshr_snp.line))
+                      || (load_refusing && (start_line == l2_mshr_snp.line))
                       || (hold_end && offered_here && (start_line == hold_line_q));
   assign new_start     = start_valid && !start_blocked
                       && !(hold_q && !hold_end && (start_line == hold_line_q));
@@ -967,7 +971,9 @@ module wd_mhu_mshr
 
   // A start is refused on a line owed a snoop by an ended hold of either
   // kind, also in the cycle the hold ends. Two entries never share a line,
-  // so a load hold that ends cannot meet a load start of its line.
+  // so a load hold that ends cannot meet a load start of its line. An
+  // install enters MS_HOLD unless it asks again for M (installed above), and
+  // only then starts no hold.
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       load_offered[idx] = l2_mshr_snp.valid && (l2_mshr_snp.line == entry_q[idx].line);
@@ -975,7 +981,7 @@ module wd_mhu_mshr
                        || (sc_mhu_fill_done.valid && (sc_mhu_fill_done.mshr == mshr_idx_t'(idx)));
       load_start[idx] = (idx < ENTRIES) && load_install[idx]
                      && (entry_q[idx].waiter == WAITER_LOAD)
-                     && (entry_d[idx].phase == MS_HOLD) && (entry_d[idx].waiter == WAITER_LOAD)
+                     && !(entry_q[idx].want_m && (entry_q[idx].state == MESI_S))
                      && !(load_owed_offered && (entry_q[idx].line == load_owed_line_q))
                      && !(offered_owed && (entry_q[idx].line == owed_line_q))
                      && !(hold_end && offered_here && (entry_q[idx].line == hold_line_q));
@@ -1005,7 +1011,10 @@ module wd_mhu_mshr
 
   // A snoop refused by a load hold that ends goes ahead of the next hold of
   // its line
+  logic load_owed_set;
+
   assign load_owed_set = |(load_end & load_offered);
+  assign load_refusing = |(load_hold_q & load_offered);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
