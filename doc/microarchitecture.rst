@@ -339,7 +339,10 @@ still in place. It is cleared in the cycle after the first waiter is gone,
 the MSHR leaves its hold phase or the count runs out. A third register keeps
 the line of a snoop that was offered when a load hold ended, with the same
 rule as the second register, and each of the two blocks starts of both kinds
-on its line. Every MSHR's line is compared with the offered snoop and the
+on its line. A start of the shared register is also refused while a set
+load flag's line is offered a snoop, so the start reads the load flags and
+not the MSHRs' next state, which depends on the snoop probe of the same
+cycle. Every MSHR's line is compared with the offered snoop and the
 result registered. The MSHR block drives ``mshr_snoop_load_hold`` from flops
 only: high while any load hold is set and either the offer is in its first
 cycle or the registered compare finds a set flag on the offered line.
