@@ -3,36 +3,29 @@
 # run.sh  Synthesis, timing and layout on ASAP7
 # ============================================================================
 # Usage: run.sh synth                   every unit, then the block, timed at WC and BC
-#        run.sh unit top                synthesize and time one unit alone
-#                                       (WD_REDUCED=1: at its layout size)
-#        run.sh sta                     time the last block netlist again
+#        run.sh unit top                one unit alone (WD_REDUCED=1: at its layout size)
+#        run.sh sta [top]               time the last netlist of the block or a unit again
 #        run.sh pnr [unit ...]          full flow per unit, one flow at a time
-#        run.sh signoff unit...         routed checks of the last layouts
 #        run.sh gate top                reset check of a netlist from X
 #        run.sh gate-test unit test...  top-level tests with a unit's netlist
 # The gate modes take NETLIST, GATE_RTL and GATE_SLANG (slang options such as
 # -G ENTRIES=8) for a netlist other than the last synthesis.
 set -euo pipefail
 
-mode=${1:?usage: run.sh synth|unit|sta|pnr|signoff|gate|gate-test [top or units]}
+mode=${1:?usage: run.sh synth|unit|sta|pnr|gate|gate-test [top or units]}
 shift
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${BUILD:-$root/build}/syn")
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}"
 export NUM_CORES=${NUM_CORES:-3}
 
-# The block is synthesized unit by unit, each unit as its own top, largest
-# first. A single run of wd_lsu maps every module in one ABC process after
-# another, and a flat run of the tracker alone did not finish ABC in 85
-# minutes. Layouts also go unit by unit, the largest timing risk first, since
-# the block is far past 40,000 cells.
+# Synthesis goes unit by unit, largest first, because one run of wd_lsu maps
+# every module in one ABC process after another. Layouts go unit by unit,
+# the largest timing risk first, because the block is far past 40,000 cells.
 UNITS=(wd_rvt wd_sc wd_lq wd_sq wd_mhu wd_dc wd_eau wd_dtlb wd_regs)
 PNR_UNITS=(wd_rvt wd_lq wd_sq wd_mhu wd_eau wd_dtlb wd_sc wd_dc wd_regs)
 
-fail() {
-  echo "$*"
-  exit 1
-}
+fail() { echo "$*"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Flow runs
@@ -41,40 +34,22 @@ fail() {
 flow() {
   local run=$1 top=$2
   shift 2
-  make -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$run/src/syn/config.mk" \
-    WORK_HOME="$run" \
-    WD_RTL_DIR="$run/src/rtl" \
-    WD_TOP="$top" \
-    WD_REDUCED="${WD_REDUCED:-0}" \
-    "$@"
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$run/src/syn/config.mk" WORK_HOME="$run" \
+    WD_RTL_DIR="$run/src/rtl" WD_TOP="$top" WD_REDUCED="${WD_REDUCED:-0}" "$@"
 }
 
 # Each run works on a snapshot of the sources, so edits made during a long
-# run do not mix into its netlist. The parameter overrides that the flow
-# applies to the top are kept with the run.
+# run do not mix into its netlist, and keeps the flow's parameters of its top
 start_run() {
-  local run=$1 top=$2
-  rm -rf "$run"
-  mkdir -p "$run/src"
-  cp -r "$root/rtl" "$root/syn" "$run/src/"
-  flow "$run" "$top" print-VERILOG_TOP_PARAMS |
-    sed -n 's/^VERILOG_TOP_PARAMS: *//p' >"$run/params"
+  rm -rf "$1"
+  mkdir -p "$1/src"
+  cp -r "$root/rtl" "$root/syn" "$1/src/"
+  flow "$1" "$2" print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: *//p' >"$1/params"
 }
 
-results() {
-  echo "$1/results/asap7/$2/base"
-}
-
-netlist_of() {
-  echo "$(results "$1" "$2")/1_2_yosys.v"
-}
-
-run_of() {
-  local suffix=
-  [ "${WD_REDUCED:-0}" != 1 ] || suffix=-reduced
-  echo "$out/$1-$2$suffix"
-}
+results() { echo "$1/results/asap7/$2/base"; }
+netlist_of() { echo "$(results "$1" "$2")/1_2_yosys.v"; }
+run_of() { if [ "${WD_REDUCED:-0}" = 1 ]; then echo "$out/$1-$2-reduced"; else echo "$out/$1-$2"; fi; }
 
 # ----------------------------------------------------------------------------
 # Synthesis and static timing
@@ -84,47 +59,30 @@ synth_top() {
   local top=$1 run begin=$SECONDS
   run=$(run_of synth "$top")
   start_run "$run" "$top"
-  if flow "$run" "$top" "$(netlist_of "$run" "$top")" "${@:2}" >"$run/flow.log" 2>&1; then
-    echo "synth $top: yosys done in $((SECONDS - begin)) s"
-  else
-    echo "synth $top: FAILED after $((SECONDS - begin)) s, see $run/flow.log"
-    return 1
-  fi
+  flow "$run" "$top" "$(netlist_of "$run" "$top")" "${@:2}" >"$run/flow.log" 2>&1 ||
+    { echo "synth $top: FAILED after $((SECONDS - begin)) s, see $run/flow.log"; return 1; }
+  echo "synth $top: yosys done in $((SECONDS - begin)) s"
 }
 
 synth() {
-  local WD_REDUCED=0
-  local begin=$SECONDS block=$out/synth-wd_lsu failed=0 unit
-  local jobs=${SYNTH_JOBS:-$(($(nproc) / 2))}
+  local WD_REDUCED=0 begin=$SECONDS block=$out/synth-wd_lsu jobs=$(($(nproc) / 2)) failed=0 unit
   [ "$jobs" -ge 1 ] || jobs=1
   mkdir -p "$out"
 
   # Units in parallel jobs, each writing its own status so that no failure is
-  # lost. SYNTH_KEEP=1 keeps the unit runs whose status is ok, so that only
-  # units whose RTL changed are synthesized again before the block is joined.
+  # lost, and with SYNTH_KEEP=1 only units that did not finish run again
   echo "synth: ${#UNITS[@]} units, $jobs jobs, NUM_CORES $NUM_CORES"
   for unit in "${UNITS[@]}"; do
     if [ "${SYNTH_KEEP:-0}" = 1 ] && [ "$(cat "$out/synth-$unit.status" 2>/dev/null)" = ok ]; then
       echo "synth $unit: kept from $(readlink -f "$out/synth-$unit")"
       continue
     fi
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-      wait -n || true
-    done
-    (
-      if synth_top "$unit"; then
-        echo ok >"$out/synth-$unit.status"
-      else
-        echo failed >"$out/synth-$unit.status"
-      fi
-    ) &
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n || true; done
+    (synth_top "$unit" && echo ok >"$out/synth-$unit.status" || echo failed >"$out/synth-$unit.status") &
   done
   wait
   for unit in "${UNITS[@]}"; do
-    if [ "$(cat "$out/synth-$unit.status" 2>/dev/null)" != ok ]; then
-      echo "synth $unit: FAILED"
-      failed=1
-    fi
+    [ "$(cat "$out/synth-$unit.status" 2>/dev/null)" = ok ] || { echo "synth $unit: FAILED"; failed=1; }
   done
   [ $failed = 0 ] || exit 1
 
@@ -132,36 +90,28 @@ synth() {
   # OpenSTA reads no parameter overrides, so the shell's are dropped, and the
   # unit netlists were built with the same values as defaults.
   synth_top wd_lsu WD_BLACKBOX_UNITS="${UNITS[*]}" || exit 1
-  perl -0pe 's/ #\(\s*(?:\.\w+\([^()]*\),?\s*)*\)//g' \
-    "$(netlist_of "$block" wd_lsu)" >"$block/wd_lsu_block.v"
-  for unit in "${UNITS[@]}"; do
-    cat "$(netlist_of "$out/synth-$unit" "$unit")" >>"$block/wd_lsu_block.v"
-  done
+  perl -0pe 's/ #\(\s*(?:\.\w+\([^()]*\),?\s*)*\)//g' "$(netlist_of "$block" wd_lsu)" >"$block/wd_lsu_block.v"
+  for unit in "${UNITS[@]}"; do cat "$(netlist_of "$out/synth-$unit" "$unit")" >>"$block/wd_lsu_block.v"; done
 
   echo "=== units (cells, area in um2)"
-  for unit in "${UNITS[@]}"; do
-    unit_stat "$unit"
-  done
+  for unit in "${UNITS[@]}"; do unit_stat "$unit"; done
   echo "=== RAM macros (instance, macro)"
-  awk '
-    /^module / { module = $2; sub(/\(.*/, "", module) }
-    $1 ~ /^fake(ram|regfile)/ { print module, $1, $2 }
-  ' "$block/wd_lsu_block.v" | sort | uniq -c | sort -k2
+  awk '/^module / { module = $2; sub(/\(.*/, "", module) } $1 ~ /^fake(ram|regfile)/ { print module, $1, $2 }' \
+    "$block/wd_lsu_block.v" | sort | uniq -c | sort -k2
 
-  # The joined block gets no gate-level reset check, since Icarus passed
-  # 14 GB building it.
+  # The joined block gets no gate-level reset check, since Icarus passed 14 GB
   timing wd_lsu
   echo "synth wd_lsu: done in $((SECONDS - begin)) s"
 }
 
 # The last cell count in the report is the total over the kept hierarchy
 unit_stat() {
-  local unit=$1 report cells area
-  report=$(run_of synth "$unit")/reports/asap7/$unit/base/synth_stat.txt
-  cells=$(grep -E "^ +[0-9]+ .*cells$" "$report" | tail -1 | awk '{print $1}')
-  area=$(grep -E "Chip area for (top )?module" "$report" | tail -1 | awk '{print $NF}')
-  [ -n "$cells" ] && [ -n "$area" ] || fail "synth $unit: FAILED, no cell count or area in $report"
-  printf "%-9s %8s cells %12s um2\n" "$unit" "$cells" "$area"
+  local report cells area
+  report=$(run_of synth "$1")/reports/asap7/$1/base/synth_stat.txt
+  cells=$(awk '/^ +[0-9]+ .*cells$/ { count = $1 } END { print count }' "$report")
+  area=$(awk '/Chip area for (top )?module/ { area = $NF } END { print area }' "$report")
+  [ -n "$cells" ] && [ -n "$area" ] || fail "synth $1: FAILED, no cell count or area in $report"
+  printf "%-9s %8s cells %12s um2\n" "$1" "$cells" "$area"
 }
 
 timing() {
@@ -169,36 +119,31 @@ timing() {
   run=$(run_of synth "$top")
   netlist=$(netlist_of "$run" "$top")
   [ "$top" != wd_lsu ] || netlist=$run/wd_lsu_block.v
-  WD_PRE_PLACEMENT=1 WD_TOP="$top" WD_NETLIST="$netlist" \
-    WD_SDC="$run/src/syn/constraint.sdc" \
+  WD_PRE_PLACEMENT=1 WD_TOP="$top" WD_NETLIST="$netlist" WD_SDC="$run/src/syn/constraint.sdc" \
     sta -no_splash -exit "$root/syn/sta.tcl" >"$run/timing.rpt" 2>&1 || true
   sed -n '/^=== summary/,$p' "$run/timing.rpt"
-  if grep -qE "^Error|^=== FAILED|Creating black box" "$run/timing.rpt" ||
-    ! grep -q "^=== end" "$run/timing.rpt"; then
+  if grep -qE "^Error|^=== FAILED|Creating black box" "$run/timing.rpt" || ! grep -q "^=== end" "$run/timing.rpt"; then
     fail "timing $top: FAILED, see $run/timing.rpt"
   fi
   echo "timing $top: report $run/timing.rpt"
 }
 
 unit() {
-  local top=${1:?unit name}
-  synth_top "$top" || exit 1
-  unit_stat "$top"
-  timing "$top"
+  synth_top "${1:?unit name}" || exit 1
+  unit_stat "$1"
+  timing "$1"
 }
 
 # ----------------------------------------------------------------------------
 # Layout
 # ----------------------------------------------------------------------------
 
-# A unit past 40,000 cells is laid out at the reduced size that syn/config.mk
-# gives it
+# A unit past 40,000 cells is laid out at the reduced size of syn/config.mk.
+# syn/layout_report.sh reads the routed checks of syn/signoff.tcl.
 pnr() {
-  local WD_REDUCED=1
-  local units=("${@:-${PNR_UNITS[@]}}") runs=() failed=0 unit run begin
+  local WD_REDUCED=1 units=("${@:-${PNR_UNITS[@]}}") runs=() failed=0 unit run begin
   for unit in "${units[@]}"; do
-    run=$out/pnr-$unit
-    begin=$SECONDS
+    run=$out/pnr-$unit begin=$SECONDS
     start_run "$run" "$unit"
     if flow "$run" "$unit" finish >"$run/flow.log" 2>&1; then
       echo "pnr $unit: finished in $((SECONDS - begin)) s"
@@ -206,19 +151,12 @@ pnr() {
       echo "pnr $unit: FAILED after $((SECONDS - begin)) s, see $run/flow.log"
       failed=1
     fi
-    signoff "$unit"
+    WD_TOP="$unit" WD_RESULTS="$(results "$run" "$unit")" \
+      openroad -no_splash -exit "$root/syn/signoff.tcl" >"$run/signoff.rpt" 2>&1 || true
     runs+=("$run")
   done
   bash "$root/syn/layout_report.sh" "${runs[@]}" || failed=1
   return $failed
-}
-
-# Routed timing at both corners, open nets, cells and area of the final
-# layout, read by syn/layout_report.sh
-signoff() {
-  local unit=$1
-  WD_TOP="$unit" WD_RESULTS="$(results "$out/pnr-$unit" "$unit")" \
-    openroad -no_splash -exit "$root/syn/signoff.tcl" >"$out/pnr-$unit/signoff.rpt" 2>&1 || true
 }
 
 # ----------------------------------------------------------------------------
@@ -383,16 +321,9 @@ gate_test() {
     unit) unit "$@" ;;
     sta) timing "$@" ;;
     pnr) pnr "$@" ;;
-    signoff)
-      for unit in "$@"; do signoff "$unit"; done
-      bash "$root/syn/layout_report.sh" "${@/#/$out/pnr-}"
-      ;;
     gate) gate "$@" ;;
     gate-test) gate_test "$@" ;;
-    *)
-      echo "unknown mode $mode"
-      exit 2
-      ;;
+    *) echo "unknown mode $mode" && exit 2 ;;
   esac
   exit
 }
