@@ -15,28 +15,19 @@ from pathlib import Path
 
 USAGE = """usage: mutants.py draw [--class control|data] UNIT COUNT TEST FILE...
        mutants.py run [ID|UNIT...]"""
-
 root = Path(__file__).resolve().parent.parent
 folder = root / "dv/mutants"
 work = Path(os.environ.get("BUILD", root / "build")).resolve() / "mutants"
-MAX_WAIVERS = 2
 
 # Fixed operator list, first match on a line wins
 OPERATORS = [
-    ("and_or",     r"&&", "||"),
-    ("or_and",     r"\|\|", "&&"),
-    ("eq_ne",      r"(?<![=!<>])==(?!=)", "!="),
-    ("ne_eq",      r"!=(?!=)", "=="),
-    ("lt_ge",      r"(?<![<\-=])<(?![<=])", ">="),
-    ("gt_le",      r"(?<![\->=])>(?![>=])", "<="),
-    ("bit_and_or", r"(?<![&])&(?![&=])", "|"),
-    ("bit_or_and", r"(?<![|])\|(?![|=])", "&"),
-    ("one_zero",   r"1'b1", "1'b0"),
-    ("zero_one",   r"1'b0", "1'b1"),
-    ("drop_not",   r"~(?=[A-Za-z_(])", ""),
-    ("drop_lnot",  r"!(?=[A-Za-z_(])", ""),
-    ("add_sub",    r"(?<![+])\+(?![+:=])", "-"),
-    ("sub_add",    r"(?<![\-])-(?![\-:=>])", "+"),
+    ("and_or",     r"&&", "||"),                       ("or_and",     r"\|\|", "&&"),
+    ("eq_ne",      r"(?<![=!<>])==(?!=)", "!="),       ("ne_eq",      r"!=(?!=)", "=="),
+    ("lt_ge",      r"(?<![<\-=])<(?![<=])", ">="),     ("gt_le",      r"(?<![\->=])>(?![>=])", "<="),
+    ("bit_and_or", r"(?<![&])&(?![&=])", "|"),         ("bit_or_and", r"(?<![|])\|(?![|=])", "&"),
+    ("one_zero",   r"1'b1", "1'b0"),                   ("zero_one",   r"1'b0", "1'b1"),
+    ("drop_not",   r"~(?=[A-Za-z_(])", ""),            ("drop_lnot",  r"!(?=[A-Za-z_(])", ""),
+    ("add_sub",    r"(?<![+])\+(?![+:=])", "-"),       ("sub_add",    r"(?<![\-])-(?![\-:=>])", "+"),
     ("xor_or",     r"\^", "|"),
 ]
 CONTROL = re.compile(r"\b(if|for|case|valid|ready|state|kill|flush|stall|hit|grant|en)\b|_valid|_ready|_en\b")
@@ -59,7 +50,6 @@ def run_shell(command, cwd, env=None):
     res = subprocess.run(command, shell=True, cwd=cwd, env=env, text=True,
                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
     return res.returncode, res.stdout
-
 
 # ----------------------------------------------------------------------------
 # Drawing rows
@@ -104,13 +94,11 @@ def draw(unit, count, test, files, only):
     (folder / "table.tsv").write_text(text)
     print(f"{number - len(rows)} rows added for {unit}")
 
-
 # ----------------------------------------------------------------------------
 # Finding and applying a row
 # ----------------------------------------------------------------------------
 
 def locate(row, lines):
-    """Index of the row's line, or None when the line is gone."""
     num, old = int(row[3]), row[6]
     if num <= len(lines) and lines[num - 1] == old:
         return num - 1
@@ -139,9 +127,7 @@ def copy_tree(tree):
     for name in ("rtl", "dv", "include"):
         shutil.copytree(root / name, tree / name, ignore=shutil.ignore_patterns("build", "obj_dir"))
     listing = tree / "dv/checkers/wd_checkers.f"
-    kept = [line for line in listing.read_text().splitlines() if not line.startswith("--coverage")]
-    listing.write_text("\n".join(kept) + "\n")
-
+    listing.write_text("".join(line + "\n" for line in listing.read_text().splitlines() if line[:10] != "--coverage"))
 
 # ----------------------------------------------------------------------------
 # Mutant schema
@@ -150,14 +136,12 @@ def copy_tree(tree):
 SELECT = "wd_mutant_pkg::mutant_sel"
 SELECT_PACKAGE = """package wd_mutant_pkg;
   function automatic int unsigned plusarg_select();
-    int unsigned value;
-    value = 0;
+    int unsigned value = 0;
     void'($value$plusargs("MUTANT=%d", value));
     return value;
   endfunction
   int unsigned mutant_sel = plusarg_select();
 endpackage
-
 """
 
 # Verible node tags: whole expressions, constant contexts, statement bounds
@@ -179,7 +163,6 @@ def syntax_nodes(text):
     except (ValueError, TypeError, KeyError, StopIteration):
         return None
     nodes = []
-
     def walk(node, above):
         if node is None or "children" not in node:
             return node and (node["start"], node["end"])
@@ -187,13 +170,11 @@ def syntax_nodes(text):
         if spans:
             nodes.append((spans[0][0], spans[-1][1], node["tag"], above))
         return spans and (spans[0][0], spans[-1][1])
-
     walk(top, ())
     return nodes
 
 def guard(row, text, index):
-    """Span and text of the smallest whole expression around the fault in both
-    parses, or why there is none."""
+    """Span and text of the smallest expression around the fault in both parses, or why none."""
     lines = text.split("\n")
     old, new = lines[index], mutate(row, lines[index])
     head = len(os.path.commonprefix([old, new]))
@@ -222,7 +203,7 @@ def build_schema(rows, tree):
     """Guarded rows of the schema copy, and why each other row gets a copy of its own."""
     copy_tree(tree)
     home = tree / "rtl/common/wd_pkg.sv"
-    home.write_text(SELECT_PACKAGE + home.read_text())
+    home.write_text(SELECT_PACKAGE + "\n" + home.read_text())
     own, by_file, guarded, listing = {}, {}, set(), []
     for row in rows:
         text = (tree / row[2]).read_text() if (tree / row[2]).exists() else ""
@@ -258,20 +239,17 @@ def build_schema(rows, tree):
     (tree.parent / "guards.txt").write_text("".join(sorted(listing)))
     return guarded, own
 
-
 # ----------------------------------------------------------------------------
 # Running
 # ----------------------------------------------------------------------------
 
 def steps(test, build="build/mutant"):
-    """A row's commands, one for each top-level test."""
     command = test.replace("{build}", build)
     prefix, _, names = command.partition(TOP_RUN + build + " ")
     return [f"{prefix}{TOP_RUN}{build} {name}" for name in names.split()] if names.strip() else [command]
 
 def execute(commands, tree, build, env):
-    """Verdict and detail of a row, from its commands run until one kills the
-    mutant or cannot run, and the log."""
+    """Verdict, detail and log of a row's commands, run until one kills or cannot run."""
     log, timed_out = "", []
     for command in commands:
         status, output = run_shell(command, tree, env)
@@ -282,15 +260,13 @@ def execute(commands, tree, build, env):
                 ("cannot-run", "build failed"), log + built
 
         # A test that stops with no verdict and no error message has crashed
-        for name, verdict, reason in VERDICT.findall(output):
+        for name, reason in re.findall(r"^TEST (\S+) FAIL(.*)$", output, re.M):
             name, reason = name.split(":")[-1], reason.strip()
-            if verdict == "FAIL" and TIMEOUT.search(reason):
+            crashed = reason.startswith("no verdict") and not re.search(r"%Error|Assertion failed", reason)
+            if TIMEOUT.search(reason):
                 timed_out.append(name)
-            elif verdict == "FAIL" and reason.startswith("no verdict") and \
-                    not re.search(r"%Error|Assertion failed", reason):
-                return ("cannot-run", f"{name} stopped without a verdict: {reason}"[:160]), log
-            elif verdict == "FAIL":
-                return ("killed", f"{name} {reason}"[:160]), log
+            else:
+                return ("cannot-run" if crashed else "killed", f"{name} {reason}"[:160]), log
 
         # The unit testbench leaves its first error in its run log
         if re.search(r"^RUN \S+ FAIL", output, re.M):
@@ -320,40 +296,33 @@ def baseline(rows, tree, env):
     (work / "baseline.txt").write_text(log)
     return failing
 
+# Verdict, detail and line of one row, from a copy of the sources with that row alone
 def run_row(row, env, guarded, failing, schema):
-    """Verdict, detail and line of one row."""
     mid, rel, dest = row[0], row[2], work / row[0]
-    tree = dest / "tree"
+    tree, build, commands = dest / "tree", dest / "tree/build/mutant", steps(row[8])
     shutil.rmtree(dest, ignore_errors=True)
     copy_tree(tree)
     lines = (tree / rel).read_text().splitlines() if (tree / rel).exists() else []
     index = locate(row, lines)
     if index is None:
-        shutil.rmtree(tree)
         return "line-gone", f"{rel}: old text not found", None
     lines[index] = mutate(row, lines[index])
     (tree / rel).write_text("\n".join(lines) + "\n")
 
     # slang, the other front end of make lint, must accept the mutant
-    verdict, commands = None, steps(row[8])
     slang = "slang --quiet --top wd_lsu -F rtl/wd_lsu.f"
     status, output = run_shell(slang, tree) if rel.startswith("rtl/") else (0, "")
-    errors = [line for line in output.splitlines() if " error: " in line]
-    if status or errors:
-        verdict = "no-build", ("slang: " + (errors[0] if errors else f"exit {status}"))[:160]
-    elif any(c in failing for c in commands):
-        verdict = "cannot-run", "fails unmodified: " + " ".join(c.split()[-1] for c in commands if c in failing)
-    if verdict or mid in guarded:
-        shutil.rmtree(tree)
-    if verdict:
-        return verdict + (index + 1,)
+    errors = [line for line in output.splitlines() if " error: " in line] + [f"exit {status}"]
+    if status or len(errors) > 1:
+        return "no-build", f"slang: {errors[0]}"[:160], index + 1
+    bad = [c.split()[-1] for c in commands if c in failing]
+    if bad:
+        return "cannot-run", "fails unmodified: " + " ".join(bad), index + 1
 
     # A guarded row runs the schema models with its own select, linked into a
     # build folder of its own
-    build = tree / "build/mutant"
     if mid in guarded:
         tree, build = schema, schema / "build" / mid
-        shutil.rmtree(build, ignore_errors=True)
         for path in (schema / "build/mutant").rglob("*"):
             if path.is_file() and path.name in ("tb", "wd_rvt_tb", "rtl_dir", "stamp"):
                 link = build / path.relative_to(schema / "build/mutant")
@@ -361,11 +330,8 @@ def run_row(row, env, guarded, failing, schema):
                 (os.link if path.name in ("tb", "wd_rvt_tb") else shutil.copy2)(path, link)
         commands = steps(row[8], f"build/{mid}")
         env = dict(env, PLUSARGS=f"+MUTANT={int(mid[1:])}")
-
     (verdict, detail), log = execute(commands, tree, build, env)
     (dest / "log.txt").write_text(log)
-    if mid not in guarded:
-        shutil.rmtree(tree)
     return verdict, detail, index + 1
 
 def run(selection):
@@ -373,21 +339,19 @@ def run(selection):
     rows = [r for r in read_rows("table.tsv") if not selection or r[0] in selection or r[1] in selection]
     waived, left = ({row[0]: "\t".join(row[1:]).strip() for row in read_rows(name) if row[0].strip()}
                     for name in ("waivers.tsv", "removed.tsv"))
-    if not rows or len(waived) > MAX_WAIVERS:
-        print(f"mutants: {len(rows)} rows selected, {len(waived)} waivers of at most {MAX_WAIVERS}")
+    if not rows or len(waived) > 2:
+        print(f"mutants: {len(rows)} rows selected, {len(waived)} waivers of at most 2")
         return 1
 
     # A removed row names its reason, a line gone or a mutant that does not build
     listed = {mid: "line-gone" if re.search(r"line (is )?gone", reason.lower()) else
               "no-build" if "build" in reason.lower() else None for mid, reason in left.items()}
-    jobs = int(os.environ.get("JOBS", "2"))
     env = {k: v for k, v in os.environ.items() if k not in ("RTL_DIR", "BUILD_DIR")}
-    env.update(JOBS=str(jobs), BUILD_PARALLEL="1", OPT_FAST="-O0", OPT_SLOW="-O0")
+    env.update(JOBS=os.environ.get("JOBS", "2"), BUILD_PARALLEL="1", OPT_FAST="-O0", OPT_SLOW="-O0")
 
     # One copy holds every row that can be guarded, and the others get their own
     schema = work / "schema/tree"
     shutil.rmtree(schema.parent, ignore_errors=True)
-    work.mkdir(parents=True, exist_ok=True)
     live = [r for r in rows if r[0] not in left]
     guarded, own = build_schema(live, schema)
     print("mutants: own copies: " + (", ".join(f"{mid} ({why})" for mid, why in sorted(own.items())) or "none"))
@@ -397,16 +361,16 @@ def run(selection):
 
     def timed(row):
         start = time.time()
-        return run_row(row, env, guarded, failing, schema) + (time.time() - start,)
+        verdict = run_row(row, env, guarded, failing, schema)
+        shutil.rmtree(work / row[0] / "tree", ignore_errors=True)
+        return verdict + (time.time() - start,)
 
-    with ThreadPoolExecutor(max_workers=max(1, (os.cpu_count() or 2) // jobs)) as pool:
+    with ThreadPoolExecutor(max_workers=max(1, (os.cpu_count() or 2) // int(env["JOBS"]))) as pool:
         verdicts = list(pool.map(timed, rows))
 
-    # A waiver or removal that holds passes its row, and any other verdict but
-    # a kill fails the run
+    # A waiver or removal that holds passes its row, any other verdict but a kill fails
     counts = {}
-    for row, (verdict, detail, line, seconds) in zip(rows, verdicts):
-        mid = row[0]
+    for (mid, unit, rel, number, *_), (verdict, detail, line, seconds) in zip(rows, verdicts):
         if verdict == "survived" and mid in waived:
             verdict, detail = "waived", waived[mid]
         elif verdict in ("line-gone", "no-build") and listed.get(mid) == verdict:
@@ -415,11 +379,11 @@ def run(selection):
             detail = f"listed as removed ({left[mid]}), but {verdict}: {detail}"
         label = verdict if verdict in ("killed", "waived", "left") else verdict.upper()
         counts[label] = counts.get(label, 0) + 1
-        print(f"{mid} {row[1]:5} {label:10} {seconds:5.0f} s  {row[2]}:{line or row[3]}  {detail}")
-    failures = sum(count for label, count in counts.items() if label.isupper())
+        print(f"{mid} {unit:5} {label:10} {seconds:5.0f} s  {rel}:{line or number}  {detail}")
+    failed = any(label.isupper() for label in counts)
     print("mutants: " + ", ".join(f"{count} {label}" for label, count in sorted(counts.items()))
-          + f", of {len(rows)} rows in {time.time() - begin:.0f} s: {'FAIL' if failures else 'PASS'}")
-    return 1 if failures else 0
+          + f", of {len(rows)} rows in {time.time() - begin:.0f} s: {'FAIL' if failed else 'PASS'}")
+    return int(failed)
 
 
 if __name__ == "__main__":
