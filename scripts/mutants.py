@@ -266,7 +266,7 @@ def execute(commands, tree, build, env):
             if TIMEOUT.search(reason):
                 timed_out.append(name)
             else:
-                return ("cannot-run" if crashed else "killed", f"{name} {reason}"[:160]), log
+                return ("cannot-run" if crashed else "killed", f"{name} {reason}".strip()[:160]), log
 
         # The unit testbench leaves its first error in its run log
         if re.search(r"^RUN \S+ FAIL", output, re.M):
