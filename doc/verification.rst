@@ -1284,10 +1284,11 @@ row finds its line by the old text, so it follows the line when other edits
 move it. When the text occurs more than once in the file, the line is mapped
 from the file as it was when the row was drawn. A mutant is killed by a test
 failure, the testbench cycle watchdog or a failed assertion. A build error or
-a wall-clock time-out kills nothing, and a test that stops with neither a
-verdict nor an error message, as after a crash, cannot judge its row and fails
-the run. A mutant that Verilator or slang rejects does not build, and every
-mutant is put through slang on a copy of the RTL holding that row alone.
+a wall-clock time-out kills nothing. A test that stops with neither a verdict
+nor an error message, as after a crash, cannot judge its row and fails the
+run, and so does a test command that exits with an error but reports no
+failing test. A mutant that Verilator or slang rejects does not build, and
+every mutant is put through slang on a copy of the RTL holding that row alone.
 
 5.1 Mutant schema
 -----------------
@@ -1353,7 +1354,7 @@ M03  rvt   ``rtl/rvt/wd_rvt.sv:217``        killed           unit testbench ``ra
 M04  rvt   ``rtl/rvt/wd_rvt_slot.sv:101``   killed           unit testbench ``four_sp_updates``   3
 M05  ckpt  ``rtl/ckpt/wd_ckpt.sv:63``       killed           tracker unit testbench               0
 M06  ckpt  ``rtl/ckpt/wd_ckpt.sv:41``       killed           tracker unit testbench               0
-M07  eau   ``rtl/eau/wd_eau_eiq.sv:203``    see below        ``throughput``, assertion            8
+M07  eau   ``rtl/eau/wd_eau_eiq.sv:203``    killed, alone    ``throughput``, assertion            14
 M08  eau   ``rtl/eau/wd_eau.sv:132``        killed           ``early_stack_d6``, assertion        1
 M09  eau   ``rtl/eau/wd_eau.sv:349``        killed           ``four_sp_updates``                  11
 M10  fed   ``rtl/fed/wd_fed.sv:74``         killed           ``fed_overflow_recover``, assertion  1
@@ -1437,6 +1438,28 @@ watchdog. With no row selected, the schema copy of the full build passes the
 test in all of its 60 rounds, and so do the test builds of combinations 111
 and 000. It was not run on the other six combinations, because a run on all
 eight was stopped from outside before its first two builds finished.
+
+Row M07 drops the age update of the early-issue queue, so that every waiting
+load counts as the oldest. This matters only when two claimed loads of one
+side wait in the queue together, because both are then taken through one port
+with their fields merged. The row was killed by the watchdog in
+``fed_overflow_recover`` until the L2 model gained its snoop flood setting,
+whose check draws a random number in every cycle without a waiting snoop,
+also at its default rate of zero. That draw shifts every later random choice
+of the testbench models. With the mutant applied, the test held two loads of
+one side in the queue in 6 cycles (and up to 5 loads) on the commit before
+that change, and never more than one load on the commit after it, so the four
+tests first listed for the row pass. The block did not cause the change,
+because the early address unit is unchanged since its sizes became parameters
+and the data-cache and miss-handling changes made with the flood setting
+still let the test kill the row. On a copy of the present tree whose L2 model
+skips the draw at a rate of zero, ``fed_overflow_recover`` again holds two
+loads of one side in 6 cycles and kills the row by the watchdog. ``throughput`` was added to the row, and a
+run of this row alone with ``scripts/mutants.py run M07`` killed it in
+``throughput`` on the early address unit's assertion ``a_dc_offer_stable``
+(an early data-cache offer withdrawn before it was taken), after its four
+first tests had passed. All five tests passed on the schema copy with no row
+selected. The other rows of the table were not run with it.
 
 Row M13 was waived earlier as equivalent at the ports, and is now killed by
 the load-queue checker's assertion ``kill_covers_squashed``, so the waiver was
@@ -1662,14 +1685,14 @@ lines 99.3 % and branches 98.0 %, stack cache lines 99.0 %, every other unit
 100 %) and 96 of 96 cover points. The mutant stage failed: 29 rows killed, 2
 out of the table and M07 (the early-issue queue's age update) survived its
 four tests, which had killed it by the watchdog in ``fed_overflow_recover``
-in the earlier runs. The cause of the change (the testbench models or the
-miss timing of the snoop holds) was not found. After the run, the mutant was
-applied by hand to a copy and ten tests were run on it: ``throughput``,
+in the earlier runs. The cause, a shifted random sequence of the L2 model, is
+given in section 5.2. After the run, the mutant was applied by hand to a copy
+and ten tests were run on it: ``throughput``,
 ``sustained_throughput``, ``random_stream`` and ``random_quiet`` stopped on
 assertions of the early address unit's and the load queue's checkers
 (``throughput`` on ``a_dc_offer_stable``), and ``programs_measure``
 and ``early_over_misaligned_store`` on the watchdog. ``throughput`` was added
-to the row's tests. ``make mutants`` has not run with it.
+to the row's tests, which kill the row when it is run alone (section 5.2).
 
 7. Gate-level checks
 ====================
