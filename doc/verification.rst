@@ -1941,26 +1941,41 @@ in 9 levels (+635.9 ps). The path from the snoop slot into the far search,
 -15.0 ps at 59 levels before, is no longer among the worst 20.
 
 The same run was joined again with ``SYNTH_KEEP=1`` after the miss-handling
-unit and the data cache were synthesized on the present RTL, with the LR
-reservation hold, the held-victim rule, the eviction bound and the load
-install hold. The other units are unchanged by those features, apart from a
-type added to the package. The joined block has 1,337,405 cells. BC setup
-(+648.8 ps) and hold at both corners (+16.1 ps and +16.6 ps) are as before,
-but WC setup fails by 42.0 ps at 21 endpoints, all of them bits of the
-shared snoop hold register's line in the MSHR file (``mshr_snoop_hold_line``).
-The path (56 levels) starts at the snoop slot, passes the MSHR next-state
-logic that a snoop changes, and reaches the register's enable through the
-start conditions of a new hold, which read the next phase of the filling
-MSHR (install hold) and of every entry with a load hold (the no-back-to-back
-rule). Computing those conditions from the registered phase, or refusing a
-start while a load hold refuses the offered snoop of its line, would take
-the snoop slot off this path. Neither has been made, and no unit run of the
-miss-handling unit alone has been made on this RTL.
+unit and the data cache were synthesized on the RTL with the LR reservation
+hold, the held-victim rule, the eviction bound and the load install hold.
+WC setup then failed by 42.0 ps at 21 endpoints, all bits of the shared
+snoop hold register's line, on a path (56 levels) from the snoop slot
+through the MSHR next-state logic into the start conditions of a new hold.
+The start conditions now read registered state only: an install in M or E
+always enters the hold phase, so the install start needs no next phase, and
+a start is refused while a load hold refuses an offered snoop of its line
+(Interface Specification, section 7.1). The miss-handling unit was
+synthesized again on that RTL and joined with ``SYNTH_KEEP=1`` with the
+other eight unit netlists, whose RTL is unchanged since the full run apart
+from a type added to the package. That run took 5,991 s beside a layout and
+six testbench builds.
+
+=======================  ===========================================
+Figure                   Block, full build, before placement
+=======================  ===========================================
+cells                    1,340,847
+WC setup slack           +114.9 ps
+BC setup slack           +648.8 ps
+WC hold slack            +16.1 ps
+BC hold slack            +16.6 ps
+=======================  ===========================================
+
+The worst setup path now runs from the snoop slot through the MSHR
+next-state logic into the line register of the snoop owed by an ended load
+hold (``load_owed_line_q``, 52 levels, +114.9 ps), and the next from the
+snoop slot through the load queue's registered invalidation into the near
+search (54 levels, +138.6 ps). The recovery and flush paths to outputs are
+unchanged (+544.3 ps and +635.9 ps).
 
 The units alone are listed below with their own port budgets, from
 ``syn/run.sh unit`` or from OpenSTA with ``syn/sta.tcl`` on a unit netlist.
-The store-queue and miss-handling rows are timed on the netlists of the run
-above. The other rows come from earlier runs, and the tracker and load-queue
+The store-queue row is timed on the netlist of the full run above and the
+miss-handling row on that of the later join, on the present RTL. The other rows come from earlier runs, and the tracker and load-queue
 rows from RTL before the per-row result kill and the registered invalidation
 compare.
 
@@ -1973,7 +1988,8 @@ Unit                Cells      Area (um2)  WC setup alone  Worst path alone
                                                            registers (``e4_tag_q``), 38 levels
 ``wd_sq``           198,190    24,155      +288.6 ps       ``eau_cb_probe_d4`` to ``cb_eau_probe_hit_d4``,
                                                            16 levels
-``wd_mhu``          185,802    22,761      +198.4 ps       writeback entry to ``mhu_l2_req``, 31 levels
+``wd_mhu``          198,472    23,980      +167.5 ps       snoop slot to the owed load-hold line
+                                                           (``load_owed_line_q``), 52 levels
 ``wd_eau``          85,229     10,923      +300.0 ps       ``core_eau_dec_uop_d`` to ``eau_top_fed_tail_d``,
                                                            18 levels
 ``wd_sc``           68,267     12,073      +706.5 ps       not recorded
