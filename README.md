@@ -136,14 +136,14 @@ only the list of known failures and documents changed. The Verification document
 | loads against a line taken after every grant        | every load, no stall         | 144 of 144, worst 111 cycles from decode to result, worst snoop wait 18 cycles            | `make test` (`load_progress`)             |
 | eviction wait behind snoop answers                  | at most 80 ready cycles      | at most 15 on each build                                                                  | `make test` (`evict_under_snoops`)        |
 | random seeds 1 to 200                               | every seed, every build      | `snoop_stress` and `random_stream` on 111 and 000: 798 of 800 pass (one core-model fault, fixed, and one atomic-hold failure that passes since the hold rework); tracker unit testbench 400 of 400; other builds not run | `make regress`                            |
-| block clock, before placement                       | 2.5 ns                       | WC setup -42.0 ps (21 endpoints, the snoop hold register, added by the hold rework), BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC; +173.2 ps WC before the hold rework | `make synth`                              |
-| every unit alone, before placement                  | 2.5 ns                       | met before the hold rework, worst WC setup +198.4 ps (`wd_mhu`); `wd_mhu` not run alone since | `make synth`, then `syn/run.sh unit`      |
+| block clock, before placement                       | 2.5 ns                       | WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,340,847 cells; eight unit netlists kept from the full run, whose RTL is unchanged since) | `make synth` (`SYNTH_KEEP=1`)             |
+| every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +167.5 ps (`wd_mhu`)                                      | `make synth`, then `syn/run.sh unit`      |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs` and `wd_sc` (8 sets) meet every target (`wd_sc` WC setup +66.7 ps, hold +10.0 ps, BC +844.0 ps and +10.0 ps, 0 DRC); 6 not finished or not run | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size before the hold rework, reduced `wd_sc` and `wd_sq`, routed `wd_regs` | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 6 of 9 units pass, `wd_sq`, `wd_rvt` and `wd_lq` not run                                  | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.3 % and branches 98.0 %, stack-cache lines 99.0 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
-| mutants killed                                      | 30, at most 2 waived         | 29 of 30 live rows, none waived; M07 survived, and `throughput`, added to its row after, kills it in a copy | `make mutants`                            |
+| mutants killed                                      | 30, at most 2 waived         | 29 of 30 live rows in the last clean-clone run, none waived; M07 survived its first four tests there, and run alone with `throughput` added it is killed on `a_dc_offer_stable` | `make mutants`                            |
 | protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 1,681,235 states                                                     | `make model`                              |
 | CI run time                                         | about 30 minutes             | 3,645 s wall, about 9,400 CPU s, one elaboration and three builds at once beside a layout | `make ci`                                 |
 
@@ -155,12 +155,11 @@ reason.
 
 - `atomic_mshr` fails on build 110 (seen first in the clean-clone run after the snoop hold merges): an AMO that the test expects to wait on a fill answered with an L2 error completes with data and no access fault; whether the AMO waited on that fill (a block fault) or missed afresh after it (a stimulus that depends on timing) was not found.
 - `evict_reserved_line` fails its own reach threshold on builds 101 and 100 (20 of 48 rounds fill the reserved line's set during its hold, 24 needed), and seed 7 on build 000 (19), because the hits run later there; no eviction of the reserved line and no failed SC was seen.
-- Mutant M07 (the early-issue queue's age update never written) survived its four tests in the last clean-clone run, which had killed it before, so `throughput` (which stops on a checker assertion with the mutant applied by hand) was added to its row; `make mutants` has not run with it, and the change that let M07 pass the four tests was not found.
+- Mutant M07 no longer fails its first four tests, because the L2 model's flood check draws a random number every cycle even at rate 0, which shifts the random sequence so that `fed_overflow_recover` never holds two same-side loads in the early-issue queue; `throughput` kills it, and the whole table has not run since.
 - A constrained LR/SC try can fail once after a hold of its line ended with a second agent's snoop still offered, because no hold of that line starts until that snoop is accepted (Interface Specification, section 7.1, condition 3); `lrsc_progress` saw none.
 - The LR/SC progress bound needs the SC to find its line in the data cache, so an SC whose line the core's own stack accesses moved can fail when the migration outlasts its 32 cycles (found by reasoning, not run).
 - A line held for a load's first waiter can still be evicted by fills to its set during its 16-cycle hold, because the victim rule covers only the line of the shared atomic and LR hold (found by reasoning, not run).
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
-- The block misses 2.5 ns at WC by 42.0 ps on the path from the snoop slot through the MSHR next state into the line of the shared snoop hold register (`make synth`), because the start conditions of a new hold read the next MSHR phase; the fix (start conditions from registered state) is not made.
 - Only the tracker (reduced), `wd_regs` and the stack cache (8 sets) have finished layouts, because a layout of about 25,000 cells takes 3 to 4.5 hours and up to 14 GB on the shared machine; the store queue's run was stopped by the out-of-memory handler in detailed routing (not an attempt), and five units have not been run.
 - The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
 - The load queue's layout size (8 entries) is still above the 40,000 cells of one layout, at 50,195 cells.
