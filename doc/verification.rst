@@ -150,7 +150,7 @@ Test                               Stimulus
                                    snoops and a slow snoop-response channel
 ``atomic_mshr``                    AMO and SC behind a long producer while
                                    younger misses take every MSHR, and AMOs
-                                   failed by the L2
+                                   failed by the L2 on their own GetM
 ``drain_on_fill``                  a store held at commit for a swept number
                                    of cycles drains into the line of a
                                    younger load's miss around its fill
@@ -443,6 +443,19 @@ AMO, LR or SC failed by the L2 must clear the reservation, so that the SCs
 after it fail. An LR fetches its line with GetM, so an SC meets an L2
 error only on the upgrade after a snoop downgrade, which the test forces.
 The test passes on all eight builds in ``make test``.
+
+``atomic_mshr`` fails the line of every fourth atomic once at the L2, and in
+those rounds the load of the line after the atomic takes its base from the
+atomic's result in the same way. Its earlier form loaded the line through the
+atomic's own base register. On build 110 that load missed ahead of the
+atomic and took the error response while the atomic waited for its start
+grant. The MSHR was released before the atomic's miss reached the
+miss-handling unit, so the atomic missed again on its own GetM and
+performed, as section 7 of the Interface Specification allows. The test now also checks at the L2 port that each
+failed line was answered with exactly one error, and to a GetM, which only
+the atomic sends for that line. The store-queue checker asserts
+(``a_amo_error_faults``) that an atomic whose MSHR wakes with an error while
+the atomic waits on it completes with an access fault.
 
 The core model checks that a replay never names a load already committed.
 The check was seen to fire in ``lq_order_four`` and ``lq_order_eight`` on a

@@ -27,6 +27,8 @@ module wd_sq_checker
     input logic           [SQ_IDX_W:0] sq_eau_inflight,
     input wd_amo_req_t                 sq_dc_amo_req,
     input logic                        dc_sq_amo_ready,
+    input wd_amo_rsp_t                 dc_sq_amo_rsp,
+    input wd_mshr_wake_t               mhu_sq_wake,
     input wd_nc_req_t                  sq_mhu_nc_req,
     input logic                        mhu_sq_nc_ready,
     input wd_start_req_t               sq_core_start_req,
@@ -340,6 +342,41 @@ module wd_sq_checker
     (sq_mhu_nc_req.valid && !mhu_sq_nc_ready) |=> sq_mhu_nc_req.valid && $stable(
       sq_mhu_nc_req
   ));
+
+  // MSHR the sequenced atomic waits on, from the data cache's miss answer.
+  // The MSHR refuses new misses once its fill has ended, so only a wake from
+  // the answer's cycle on belongs to the fill the atomic joined.
+  logic      amo_miss;
+  logic      amo_wait;
+  mshr_idx_t amo_wait_mshr;
+  logic      amo_wake;
+  logic      amo_failed;
+  logic      amo_wait_q;
+  mshr_idx_t amo_wait_mshr_q;
+  logic      amo_failed_q;
+
+  assign amo_miss      = dc_sq_amo_rsp.valid && !dc_sq_amo_rsp.done && dc_sq_amo_rsp.miss_accepted;
+  assign amo_wait      = amo_miss || amo_wait_q;
+  assign amo_wait_mshr = amo_miss ? dc_sq_amo_rsp.mshr : amo_wait_mshr_q;
+  assign amo_wake      = amo_wait && mhu_sq_wake.valid && (mhu_sq_wake.mshr == amo_wait_mshr);
+  assign amo_failed    = amo_failed_q || (amo_wake && mhu_sq_wake.error);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amo_wait_q      <= 1'b0;
+      amo_wait_mshr_q <= '0;
+      amo_failed_q    <= 1'b0;
+    end else begin
+      amo_wait_q      <= amo_wait && !amo_wake && !atom_done_accept && !sq_core_start_req.valid;
+      amo_wait_mshr_q <= amo_wait_mshr;
+      amo_failed_q    <= amo_failed && !atom_done_accept && !sq_core_start_req.valid;
+    end
+  end
+
+  // An atomic whose fill returns an L2 error completes with an access fault
+  a_amo_error_faults :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atom_done_accept && !atom_done_drop && amo_failed |-> atom_done.exc);
 
   // ==========================================================================
   // Head to commit buffer

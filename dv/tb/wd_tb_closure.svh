@@ -457,10 +457,16 @@ class wd_tb_closure extends wd_tb_streams;
   // Atomics that find every MSHR busy, and atomics failed by the L2
   // ==========================================================================
 
+  // In a failing round the younger accesses of the atomic's line go through
+  // x28, which waits for the atomic's rd. A load issued ahead of the atomic
+  // could otherwise take the line's one error response, and the atomic would
+  // then miss afresh and perform. The L2 side checks that the error went to
+  // the atomic's own GetM.
   task test_atomic_mshr();
     wd_tb_gen    gen = new("atomic_mshr");
     logic [63:0] region = wd_tb_ptw::RAM_VA + 64'h0006_0000;
     logic [63:0] atomics = wd_tb_gen::HEAP + 64'h2000;
+    logic [37:0] error_lines[$];
     int          faults = 0;
     watchdog = 800000;
     gen.setup();
@@ -468,15 +474,19 @@ class wd_tb_closure extends wd_tb_streams;
     void'(gen.load_address(20, region));
     for (int round = 0; round < 16; round++) begin
       logic [63:0] target = atomics + 64'(64 * round);
+      bit          fails = round % 4 == 3;
       void'(gen.load_address(21, target));
       pause(gen);
 
       // The atomic waits on a long producer while younger loads miss on
       // fresh lines and take every MSHR
       void'(hold_commit(gen, 60));
-      if (round % 4 == 3) begin
+      if (fails) begin
         l2.error_count[line_of(target)] = 1;
+        error_lines.push_back(line_of(target));
         void'(atomic_fault(gen, "amo", "amoor.d", 22, 21, 11, 3, 7));
+        void'(gen.alu("sub", 27, 22, 22));
+        void'(gen.alu("add", 28, 21, 27));
         faults++;
       end else if (round % 4 == 2) void'(gen.sc(22, 21, 11));
       else void'(gen.amo_add(22, 21, 11));
@@ -484,11 +494,23 @@ class wd_tb_closure extends wd_tb_streams;
         void'(gen.load_address(26, region + 64'(4096 * (k % 8)) + 64'(64 * (k / 8 + 3 * round))));
         void'(gen.load(12 + k % 4, 26, 8 * (round % 8)));
       end
-      void'(gen.load(16, 21, 0));
+      void'(gen.load(16, fails ? 28 : 21, 0));
     end
     run_gen(gen, 800000);
     expect_at_least("faults checked", core.exceptions_checked, faults);
     expect_at_least("uops committed", core.committed, gen.trace.insns.size() - faults);
+
+    // Exactly one error on each failing line, taken by a GetM
+    foreach (error_lines[i]) begin
+      if (!l2.error_ops.exists(error_lines[i]) || l2.error_ops[error_lines[i]].size() != 1)
+        log.error("test", $sformatf("line %h: %0d error responses, expected 1", error_lines[i],
+                                    l2.error_ops.exists(error_lines[i]) ?
+                                    l2.error_ops[error_lines[i]].size() : 0));
+      else if (l2.error_ops[error_lines[i]][0] != L2_GETM)
+        log.error("test", $sformatf("line %h: error taken by %s, expected the atomic's GetM",
+                                    error_lines[i], l2.error_ops[error_lines[i]][0].name()));
+    end
+    $display("measure: %0d atomics failed by the L2, %0d error responses", faults, l2.errors_sent);
     finish_counters();
   endtask
 

@@ -55,6 +55,9 @@ class wd_tb_l2;
   int              error_count[logic [37:0]];
   int              upgrade_error_count[logic [37:0]];
 
+  // Requests answered with an error, by line, in the order taken
+  wd_l2_req_op_e   error_ops[logic [37:0]][$];
+
   // Directory: what this L1 holds, as the L2 sees it
   wd_mesi_e        holds[logic [37:0]];
   bit              grant_open[logic [37:0]];
@@ -697,6 +700,7 @@ class wd_tb_l2;
           else upgrade_error_count[line]--;
           rsp.error = 1;
           errors_sent++;
+          error_ops[line].push_back(req.op);
           if (req.op == L2_GETS) holds.delete(line);
           else if (state == MESI_S) upgrade_failed[line] = 1;
         end else begin
