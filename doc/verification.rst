@@ -455,7 +455,12 @@ performed, as section 7 of the Interface Specification allows. The test now also
 failed line was answered with exactly one error, and to a GetM, which only
 the atomic sends for that line. The store-queue checker asserts
 (``a_amo_error_faults``) that an atomic whose MSHR wakes with an error while
-the atomic waits on it completes with an access fault.
+the atomic waits on it completes with an access fault. It fired in
+``atomic_l2_error``, ``atomic_join_wake``, ``atomic_mshr`` and
+``load_error_before_atomic`` on a copy of the RTL in which the atomic
+sequencer ignored the error of a wake. The reworked test passed on all eight
+builds, with 18 other atomic and L2-error tests, run alone with
+``dv/tb/run.sh``, and on build 110 with seeds 1 to 8.
 
 The core model checks that a replay never names a load already committed.
 The check was seen to fire in ``lq_order_four`` and ``lq_order_eight`` on a
