@@ -459,7 +459,7 @@ the atomic waits on it completes with an access fault. It fired in
 ``atomic_l2_error``, ``atomic_join_wake``, ``atomic_mshr`` and
 ``load_error_before_atomic`` on a copy of the RTL in which the atomic
 sequencer ignored the error of a wake. The reworked test passed on all eight
-builds, with 18 other atomic and L2-error tests, run alone with
+builds, with 20 other atomic and L2-error tests, run alone with
 ``dv/tb/run.sh``, and on build 110 with seeds 1 to 8.
 
 The core model checks that a replay never names a load already committed.
