@@ -153,7 +153,6 @@ Tests listed in `dv/tests/known_failures.txt` fail and are reported by
 `make test` without failing it. Each line below gives an issue and its
 reason.
 
-- `atomic_mshr` fails on build 110 (seen first in the clean-clone run after the snoop hold merges): an AMO that the test expects to wait on a fill answered with an L2 error completes with data and no access fault; whether the AMO waited on that fill (a block fault) or missed afresh after it (a stimulus that depends on timing) was not found.
 - `evict_reserved_line` fails its own reach threshold on builds 101 and 100 (20 of 48 rounds fill the reserved line's set during its hold, 24 needed), and seed 7 on build 000 (19), because the hits run later there; no eviction of the reserved line and no failed SC was seen.
 - Mutant M07 no longer fails its first four tests, because the L2 model's flood check draws a random number every cycle even at rate 0, which shifts the random sequence so that `fed_overflow_recover` never holds two same-side loads in the early-issue queue; `throughput` kills it, and the whole table has not run since.
 - A constrained LR/SC try can fail once after a hold of its line ended with a second agent's snoop still offered, because no hold of that line starts until that snoop is accepted (Interface Specification, section 7.1, condition 3); `lrsc_progress` saw none.
