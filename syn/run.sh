@@ -256,7 +256,8 @@ capped() {
 
 # Every flop and RAM row starts at X, reset is held for 8 cycles and released,
 # and every control output must be known from the last reset cycle through 16
-# idle cycles. syn/wd_gate_bench.py states the rule for a control output.
+# idle cycles. Valids and requests must be low throughout, and readies in
+# reset. syn/wd_gate_bench.py states the rule for each class of output.
 gate() {
   local top=${1:?usage: run.sh gate top} netlist rtl run
   local cells=$FLOW_HOME/platforms/asap7/verilog/stdcell

@@ -10,7 +10,10 @@
 # All remaining output bits (plain ports, qualifiers and fields of structs
 # with no one-bit field) are control outputs, which must be 0 or 1 in the
 # last reset cycle and in every idle cycle. A control output whose name ends
-# in ready, or in ready and a cycle suffix (_d), must also be 0 in reset.
+# in ready, or in ready and a cycle suffix (_d), is a ready and must also be
+# 0 in every reset cycle. A port that LEVELS lists holds state or answers a
+# request in its cycle and is only checked known. Every other control output
+# is a valid or request and must be 0 in every reset and idle cycle.
 import json
 import re
 import subprocess
@@ -28,6 +31,37 @@ PAYLOAD = {
     "wd_rvt": {
         "rvt_lq_ckpt_tails_next": "a recovery to a row that a branch has taken",
         "rvt_sq_ckpt_tails_next": "a recovery to a row that a branch has taken",
+    },
+}
+
+# Control outputs that are levels (state, or an answer qualified by the
+# asker's valid) rather than valids or requests, each with what it holds
+LEVELS = {
+    "wd_lq": {
+        "lq_top_alloc_d": "allocation of a decode group, no meaning in reset",
+        "lq_top_tail_d": "tail pointer",
+        "lq_eau_sc_busy": "stack-cache read ports the load queue takes next cycle",
+        "lq_mhu_settled": "per-entry settled state, high for a free entry",
+    },
+    "wd_sq": {
+        "sq_top_alloc_d": "allocation of a decode group, no meaning in reset",
+        "sq_top_tail_d": "tail pointer",
+        "sq_dtlb_drained": "no store in flight for an sfence",
+        "sq_eau_inflight": "store-queue occupancy",
+        "sq_eau_empty": "store queue and commit buffer empty",
+        "cb_eau_probe_hit_d4": "answer to eau_cb_probe_d4 in its cycle",
+    },
+    "wd_eau": {
+        "eau_top_fed_tail_d": "tail pointer",
+    },
+    "wd_dtlb": {
+        "dtlb_eau_gen": "current micro-TLB generation",
+    },
+    "wd_mhu": {
+        "mhu_cache_miss_rsp": "answer to a miss request in its cycle",
+    },
+    "wd_regs": {
+        "regs_all_ctrl": "control register fields",
     },
 }
 
@@ -193,13 +227,26 @@ for name, qualifiers in payload.items():
     print(f"gate: {name} is payload, qualified by {qualifiers}")
 
 checks = []
+by_port = {}
 for port in outputs:
     if port["name"] not in payload:
-        checks += control_slices(port["type"], port["name"], 0)
+        by_port[port["name"]] = control_slices(port["type"], port["name"], 0)
+        checks += by_port[port["name"]]
 control_bits = sum(bits for _, _, bits in checks)
-readies = [check for check in checks if re.search(r"(^|[_.])ready(_[a-z]\d*)?$", check[0])]
 if not checks:
     sys.exit(f"gate: {top} has no control output")
+
+# A level entry that no longer names an output with control bits stops the
+# check, so a renamed port cannot drop out of the table unnoticed
+levels = LEVELS.get(top, {})
+for name, meaning in levels.items():
+    if not by_port.get(name):
+        sys.exit(f"gate: level port {name} is not an output of {top} with control bits")
+    print(f"gate: {name} is a level ({meaning})")
+
+readies = [check for check in checks if re.search(r"(^|[_.])ready(_[a-z]\d*)?$", check[0])]
+valids = [check for check in checks if check not in readies
+          and check[0].split(".")[0].split("[")[0] not in levels]
 
 
 def declare(kind, port):
@@ -246,27 +293,33 @@ lines = [
     "",
     *task("check_known(input integer at_cycle)", "^{value} === 1'bx",
           "cycle %0d %s unknown", "at_cycle, ", checks),
-    *task("check_ready", "{value} !== {bits}'d0", "%s not low in reset", "",
-          readies),
+    *task("check_low(input integer at_cycle)", "{value} !== {bits}'d0",
+          "reset cycle %0d %s not low", "at_cycle, ", readies + valids),
+    *task("check_idle(input integer at_cycle)", "{value} !== {bits}'d0",
+          "idle cycle %0d %s not low", "at_cycle, ", valids),
     "  initial begin",
     "    errors = 0;",
     "    rst_ni = 1'b0;",
     *(f"    {port['name']} = 0;" for port in inputs),
     "",
-    f"    repeat ({RESET_CYCLES}) @(negedge clk_i);",
+    f"    for (cycle = 1; cycle <= {RESET_CYCLES}; cycle = cycle + 1) begin",
+    "      @(negedge clk_i);",
+    "      check_low(cycle);",
+    "    end",
     "    check_known(0);",
-    "    check_ready;",
     "",
     "    rst_ni = 1'b1;",
     f"    for (cycle = 1; cycle <= {IDLE_CYCLES}; cycle = cycle + 1) begin",
     "      @(negedge clk_i);",
     "      check_known(cycle);",
+    "      check_idle(cycle);",
     "    end",
     "",
     "    if (errors == 0)",
     f"      $display(\"gate: PASS {top}, {control_bits} control bits in {len(checks)} "
     f"fields known after {RESET_CYCLES} reset and {IDLE_CYCLES} idle cycles, "
-    f"{len(readies)} ready fields low in reset\");",
+    f"{len(valids)} valid fields low throughout, {len(readies)} ready fields "
+    f"low in reset, {len(checks) - len(valids) - len(readies)} level fields\");",
     "    else",
     f"      $display(\"gate: FAIL {top}, %0d errors\", errors);",
     "    $finish;",
@@ -275,5 +328,6 @@ lines = [
 ]
 Path(bench).write_text("\n".join(lines) + "\n")
 print(f"gate: {top} has {len(inputs)} inputs and {len(outputs)} outputs, "
-      f"{control_bits} control bits in {len(checks)} fields, "
+      f"{control_bits} control bits in {len(checks)} fields ({len(valids)} valid, "
+      f"{len(readies)} ready, {len(checks) - len(valids) - len(readies)} level), "
       f"{len(payload)} plain payload ports")
