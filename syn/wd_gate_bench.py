@@ -65,6 +65,14 @@ LEVELS = {
     },
 }
 
+# Input fields held at a value other than 0 in reset and idle cycles. The
+# core leaves reset in machine mode, and a unit that keeps the privilege
+# takes any other mode as a change of translation regime.
+IDLE_INPUTS = {
+    "wd_dtlb": {"core_dtlb_sys.priv": 3},
+    "wd_eau": {"core_eau_sys.priv": 3},
+}
+
 rtl_dir, top, netlist, bench = sys.argv[1:5]
 slang_options = sys.argv[5:]
 
@@ -249,6 +257,23 @@ valids = [check for check in checks if check not in readies
           and check[0].split(".")[0].split("[")[0] not in levels]
 
 
+# Input fields as (slice, value) for the bench
+held = []
+for path, value in IDLE_INPUTS.get(top, {}).items():
+    name, field_name = path.split(".")
+    port = next((port for port in inputs if port["name"] == name), None)
+    node = resolve(port["type"]) if port else None
+    if not node or node["kind"] != "PackedStructType":
+        sys.exit(f"gate: idle input {path} is not a struct field of an input of {top}")
+    field = next((field for field in node["members"] if field["name"] == field_name), None)
+    if not field:
+        sys.exit(f"gate: idle input {path} is not a struct field of an input of {top}")
+    bits = width(field["type"])
+    lsb = field["bitOffset"]
+    held.append((f"{name}[{lsb + bits - 1}:{lsb}]", f"{bits}'d{value}"))
+    print(f"gate: {path} is held at {value}")
+
+
 def declare(kind, port):
     return f"  {kind} [{rtl_widths[port['name']] - 1}:0] {port['name']};"
 
@@ -301,6 +326,7 @@ lines = [
     "    errors = 0;",
     "    rst_ni = 1'b0;",
     *(f"    {port['name']} = 0;" for port in inputs),
+    *(f"    {target} = {value};" for target, value in held),
     "",
     f"    for (cycle = 1; cycle <= {RESET_CYCLES}; cycle = cycle + 1) begin",
     "      @(negedge clk_i);",
