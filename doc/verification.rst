@@ -1685,8 +1685,9 @@ snapshot beside it, so that the ports match the netlist.
 ``syn/run.sh gate <top>`` simulates the netlist in Icarus Verilog with the
 PDK's Verilog cell models and the RAM macro models of ``syn/wd_macros_sim.v``.
 Every flop and every RAM row starts at X, with no reset value assumed. Reset
-is held for 8 cycles with every input at 0 and then released for 16 idle
-cycles. The bench is generated at run time by ``syn/wd_gate_bench.py`` from
+is held for 8 cycles and then released for 16 idle cycles, with every input
+at 0 except the privilege field of the system state inputs, which is held at
+machine mode (3). The bench is generated at run time by ``syn/wd_gate_bench.py`` from
 the top's port types, as slang elaborates them, and the port widths must
 match the netlist.
 
@@ -1709,22 +1710,83 @@ Unit     Port                 Qualified by
 wd_lq    ``lq_mhu_miss_idx``  ``valid`` of ``dc_mhu_miss[0:1]`` and
                               ``sc_mhu_miss[0:1]`` (Microarchitecture
                               document, section 3.9)
+wd_rvt   ``rvt_lq_ckpt_       a recovery to a checkpoint row that a branch
+         tails_next``,        has taken (Microarchitecture document,
+         ``rvt_sq_ckpt_       section 3.2)
+         tails_next``
 =======  ===================  ===============================================
 
 The bench is not built when a listed port is not a plain output of its unit,
 so a renamed port cannot drop out of the table unnoticed. Every remaining
 output bit is a control output: plain ports, qualifiers, and every field of a
-struct that has no one-bit field. Control outputs must be 0 or 1 in the last
-reset cycle and in every idle cycle. An output whose name ends in ``ready``,
-alone or before a cycle suffix (``lq_top_dec_ready_d``), must also be 0 while
-reset is asserted. The check fails on any unknown control bit, a ready output
-that is not low in reset, a width mismatch, a build error, a simulation that
-ends without a verdict or a missing netlist. Icarus is limited to 6 GB of
-virtual memory (``GATE_MEMORY_GB``).
+struct that has no one-bit field.
+
+Control outputs are readies, levels, or valids and requests, each with its own
+rule from section 2.1 of the Interface Specification. A ready is an output
+whose name ends in ``ready``, alone or before a cycle suffix
+(``lq_top_dec_ready_d``). A level holds state, or answers a request in the
+request's own cycle, and is listed in the level table of
+``syn/wd_gate_bench.py``. Every other control output is a valid or a request.
+These include the one-bit fields of a struct without ``valid`` (``recover``
+and ``flush`` of the kill broadcast, the event bits to the register block)
+and plain event outputs such as ``dtlb_core_sfence_done``,
+``regs_core_buserr_irq``, ``dtlb_all_wake`` and the free count
+``sq_eau_to_cb``. The values required in each cycle are listed below.
+
+=================  ==============  ================  ===================
+Control output     Reset cycles    Last reset cycle  Idle cycles 1 to 16
+                   1 to 7
+=================  ==============  ================  ===================
+valid or request   0               0                 0
+ready              0               0                 0 or 1
+level              any             0 or 1            0 or 1
+=================  ==============  ================  ===================
+
+The level table holds the ports below. A listed port that is not an output
+of its unit with control bits stops the bench from being built.
+
+=======  ========================  ==========================================
+Unit     Port                      Holds
+=======  ========================  ==========================================
+wd_lq    ``lq_top_alloc_d``        allocation of a decode group, which has
+                                   meaning only in a decode transfer
+wd_lq    ``lq_top_tail_d``         tail pointer
+wd_lq    ``lq_eau_sc_busy``        stack-cache read ports taken in the next
+                                   cycle
+wd_lq    ``lq_mhu_settled``        settled state of each entry, high for a
+                                   free entry
+wd_sq    ``sq_top_alloc_d``        allocation of a decode group
+wd_sq    ``sq_top_tail_d``         tail pointer
+wd_sq    ``sq_dtlb_drained``       no store in flight for an sfence
+wd_sq    ``sq_eau_inflight``       store-queue occupancy
+wd_sq    ``sq_eau_empty``          store queue and commit buffer empty
+wd_sq    ``cb_eau_probe_hit_d4``   answer to ``eau_cb_probe_d4``
+wd_eau   ``eau_top_fed_tail_d``    tail pointer
+wd_dtlb  ``dtlb_eau_gen``          current micro-TLB generation
+wd_mhu   ``mhu_cache_miss_rsp``    answer to a miss request
+wd_regs  ``regs_all_ctrl``         control register fields
+=======  ========================  ==========================================
+
+The core leaves reset in machine mode, so the privilege input is held there.
+The DTLB and the early address unit keep the privilege in a flop reset to
+machine mode and take any other value as a change of translation regime. With
+every input at 0 (user mode) the DTLB netlist raised ``dtlb_eau_flush.valid``
+in the first idle cycle. The RTL source does the same on that input, so the
+flush is a regime change and not a reset fault.
+
+The check fails on any unknown control bit, a valid, request or ready that is
+not low where the table above requires it, a width mismatch, a build error, a
+simulation that ends without a verdict or a missing netlist. Icarus is
+limited to 6 GB of virtual memory (``GATE_MEMORY_GB``).
 
 The check was run on a copy of the stack-cache netlist in which the reset pin
 of every flop was tied high. It failed, with valid and ready outputs unknown
-and a ready output high in reset.
+and a ready output high in reset. Two faults were planted in copies of the
+full-size register-block netlist, each in the flop of ``regs_core_rsp.valid``.
+With the flop's reset and set pins swapped, so that it resets to 1, the check
+failed on that valid in all 8 reset cycles. With its data input tied high, it
+failed in all 16 idle cycles. Both copies passed under the earlier rule, which
+required valids only to be known, and the unmodified netlist passes.
 
 7.2 Top-level test on a netlist
 -------------------------------
