@@ -328,6 +328,12 @@ gate_test() {
       opt_clean
       write_verilog -noattr $run/rtl/$source" >/dev/null 2>&1 ||
     fail "gate-test $top: FAILED to convert the netlist, see $run/convert.log"
+
+  # Yosys writes each port connection of a kept submodule on one line, and
+  # Verilator refuses a line of more than 40,000 preprocessor tokens (the
+  # 14,336-bit entry data of the load queue), so long lines are broken after
+  # every element of a concatenation
+  perl -pi -e 's/ , / ,\n/g if length > 10000' "$run/rtl/$source"
   echo "$root/syn/wd_macros_sim.v" >>"$run/rtl/wd_lsu.f"
 
   # Build options
