@@ -1781,7 +1781,12 @@ limited to 6 GB of virtual memory (``GATE_MEMORY_GB``).
 
 The check was run on a copy of the stack-cache netlist in which the reset pin
 of every flop was tied high. It failed, with valid and ready outputs unknown
-and a ready output high in reset. Two faults were planted in copies of the
+and a ready output high in reset. Under the earlier rule, which required
+valids only to be known, it also failed on a copy of the register-block
+netlist with the set pin of ``early_en_q`` tied high (``regs_all_ctrl.early_en``
+unknown) and on a copy of the reduced store-queue netlist with the reset pin
+of bit 0 of the tail pointer tied high (``sq_top_tail_d``, ``sq_eau_inflight``
+and ``sq_eau_empty`` unknown). Two faults were planted in copies of the
 full-size register-block netlist, each in the flop of ``regs_core_rsp.valid``.
 With the flop's reset and set pins swapped, so that it resets to 1, the check
 failed on that valid in all 8 reset cycles. With its data input tied high, it
@@ -1800,8 +1805,14 @@ are left out, and so is any bound checker that reads inside the unit's
 instance by name (``wd_lsu_checker`` for the two caches). Binds into the
 unit's submodules (``wd_cb`` in the store queue, ``wd_fed`` in the early
 address unit, ``wd_lq_order`` in the load queue) stay in the bind file but
-find no instance, because the netlist is flattened. Line coverage is not
-collected.
+find no instance, because the netlist keeps them under names of its own
+(``wd_cb$wd_sq.u_cb``). Line coverage is not collected.
+
+Yosys writes each port connection of such a submodule on one line. Lines
+longer than 10,000 characters are broken after every element of a
+concatenation, because Verilator refuses a line of more than 40,000
+preprocessor tokens. The load queue's connections of its 14,336-bit entry
+data were refused before this step was added.
 
 The netlist keeps no parameters, but the top passes its build options to most
 units. slang elaborates the unit alone (with ``GATE_SLANG``) and the unit's
@@ -1830,74 +1841,61 @@ Liberty-derived netlist passes them (section 7.3).
 7.3 Results
 -----------
 
-The reset checks are listed below, with wall time and peak memory on a
-machine shared with layouts and testbench builds. A synthesis netlist is the
-output of ``make synth`` at full size, or of the synthesis step of a layout
-run at the reduced size named in the row, and a routed netlist is the final
-netlist of a layout. The RTL column gives the commit of the RTL snapshot the
-netlist was built from. Rows marked earlier come from the previous
-``make synth`` run, of older RTL whose commit was not recorded, and were
-checked under the struct rule alone, before the payload table and the ready
-suffix rule.
+The reset checks under the rule of section 7.1 are listed below, with wall
+time and peak memory on a machine shared with a layout and testbench builds.
+A synthesis netlist is the output of ``make synth`` at full size, or of a
+synthesis at the reduced size named in the row (the synthesis step of a
+layout run, or ``WD_REDUCED=1 syn/run.sh unit`` for the tracker). A routed
+netlist is the final netlist of a layout. The control fields are given as
+valid, ready and level fields, and the RTL column gives the commit of the RTL
+snapshot the netlist was built from.
 
-=========  ===========================  =========  =======  =======  =========  =======  =========
-Unit       Netlist                      Cells      Control  Result   Wall time  Memory   RTL
-                                                   fields
-=========  ===========================  =========  =======  =======  =========  =======  =========
-wd_regs    routed                       11,419     4        pass     3 s        0.2 GB   5beda91
-wd_regs    synthesis                    10,308     4        pass     4 s        0.2 GB   5beda91
-wd_sc      synthesis                    68,267     12       pass     24 s       0.7 GB   5beda91
-wd_sc      synthesis, ``SETS`` 8        27,429     12       pass     6 s        0.3 GB   5beda91
-wd_sq      synthesis, ``ENTRIES`` 4,    28,813     30       pass     7 s        0.3 GB   5beda91
+=========  ======================  =======  ============  ======  =====  ======  =======
+Unit       Netlist                 Cells    Control       Result  Wall   Memory  RTL
+                                            fields                time
+=========  ======================  =======  ============  ======  =====  ======  =======
+wd_regs    synthesis               10,308   4 (2, 0, 2)   pass    8 s    0.2 GB  5beda91
+wd_regs    routed                  11,419   4 (2, 0, 2)   pass    7 s    0.2 GB  99407a4
+wd_sc      synthesis               68,267   12 (9, 3, 0)  pass    40 s   0.7 GB  5beda91
+wd_sc      synthesis, ``SETS`` 8   27,429   12 (9, 3, 0)  pass    10 s   0.3 GB  5beda91
+wd_sc      routed, ``SETS`` 8      30,823   12 (9, 3, 0)  pass    14 s   0.3 GB  5beda91
+wd_sq      synthesis               198,190  30 (15, 2,    pass    66 s   2.0 GB  5beda91
+                                            13)
+wd_sq      synthesis,              28,813   30 (15, 2,    pass    19 s   0.3 GB  b2b3d6a
+           ``ENTRIES`` 4,                   13)
            ``CB_DEPTH`` 1
-wd_sq      synthesis                    198,190    30       pass     56 s       2.1 GB   5beda91
-wd_mhu     synthesis                    185,802    22       pass     43 s       2.0 GB   5beda91
-wd_dc      synthesis                    43,189     14       pass     14 s       0.5 GB   5beda91
-wd_eau     synthesis                    85,229     29       pass     19 s       1.0 GB   5beda91
-wd_dtlb    synthesis                    55,639     9        pass     18 s       0.7 GB   5beda91
-wd_rvt     synthesis                    383,820    19       pass     127 s      4.1 GB   5beda91
-wd_rvt     synthesis                    390,876    19       pass     unknown    unknown  earlier
-wd_lq      synthesis                    297,136    35       pass     90 s       3.1 GB   5beda91
-=========  ===========================  =========  =======  =======  =========  =======  =========
+wd_mhu     synthesis               198,472  23 (13, 4,    pass    202 s  2.0 GB  1144937
+                                            6)
+wd_dc      synthesis               43,760   15 (11, 4,    pass    19 s   0.5 GB  b2b3d6a
+                                            0)
+wd_eau     synthesis               85,229   29 (28, 0,    pass    31 s   0.9 GB  5beda91
+                                            1)
+wd_dtlb    synthesis               55,639   9 (8, 0, 1)   pass    26 s   0.6 GB  5beda91
+wd_rvt     synthesis               383,820  19 (19, 0,    pass    234 s  3.9 GB  5beda91
+                                            0)
+wd_rvt     synthesis, reduced      29,734   15 (15, 0,    pass    14 s   0.3 GB  1144937
+                                            0)
+wd_lq      synthesis               297,136  35 (21, 3,    pass    158 s  2.9 GB  5beda91
+                                            11)
+=========  ======================  =======  ============  ======  =====  ======  =======
 
-The routed register-block netlist was built from an older snapshot, in which
-the register block's sources are those of 5beda91. The reduced data-cache
-netlist (4 ways) of the earlier run also passed. The joined block
-netlist was not checked, because Icarus passed 14 GB building it. No routed
-netlist of the reduced tracker was on the machine, so the tracker has been
-checked at full size only.
-
-The tracker's two outputs added since the earlier run,
-``rvt_lq_ckpt_tails_next`` and ``rvt_sq_ckpt_tails_next``, are X in the last
-reset cycle and in all 16 idle cycles, because the tails of a checkpoint row
-are held in flops without reset that are written only when a branch takes the
-row. The Microarchitecture document, section 3.2, calls them payload, which
-has meaning only for a recovery to a taken row, and the payload table lists
-them. Under the struct rule alone the tracker failed on them (21 control
-fields); with the table it passes with 19.
-
-With the payload table the load queue has 35 control fields, one fewer than
-under the struct rule alone (36 fields, with which an earlier full-size
-netlist of 295,899 cells passed), and
-its decode ready (``lq_top_dec_ready_d``) is now also checked low in reset,
-as is the store queue's (``sq_top_dec_ready_d``).
-
-The check was rerun on two planted faults, each in a copy of a netlist of the
-table above. In the register-block netlist the set pin of ``early_en_q``,
-which takes the reset of that flop, was tied high, and the check failed on
-``regs_all_ctrl.early_en``, unknown in the last reset cycle and in all 16
-idle cycles. In the reduced store-queue netlist the reset pin of bit 0 of the
-tail pointer was tied high, and the check failed on ``sq_top_tail_d``,
-``sq_eau_inflight`` and ``sq_eau_empty`` in every checked cycle. Both
-unmodified netlists passed.
+The routed register-block netlist was built from a snapshot in which the
+register block's sources are those of 5beda91. The reduced tracker keeps
+``TRACK_ALL_GPRS`` 0, ``NUM_CKPT`` 1, ``DECODE_SLOTS`` 2 and ``LEARN_PORTS``
+3, as its layout does, and was checked with the same overrides given to
+slang. Its synthesis took 194 s, and before placement it meets timing with
+302.5 ps of setup and 23.9 ps of hold slack at the slow corner. No netlist
+of the reduced tracker's layout was kept, so its routed netlist has not been
+checked. The joined block netlist was not checked, because Icarus passed
+14 GB building it.
 
 The top-level tests on a netlist are listed below. Each ran on the full
 build, one build at a time with two compile jobs. Wall time and peak memory
-are those of the whole command, build included, on a machine shared with
-layouts and other builds. The ``wd_mhu`` and ``wd_sc`` rows use netlists of
-the previous ``make synth`` run, not those of the table above. The other
-passing rows use netlists of a run before it, of RTL before the kill-path
-rework.
+are those of the whole command, build included. The last three rows ran on
+the netlists of the reset-check table, with the RTL of commit 1144937 for
+every other unit (``GATE_RTL``), which differs from 5beda91 only in units
+other than the one replaced and in a type added to ``wd_pkg``. The other
+rows use netlists of earlier ``make synth`` runs.
 
 =============  ===========================================  ===========  ==========  =======
 Netlist        Tests                                        Result       Wall time   Memory
@@ -1909,31 +1907,39 @@ Netlist        Tests                                        Result       Wall ti
 ``wd_eau``     ``early_stack_d6``,                          pass         14.9 min    2.6 GB
                ``fed_overflow_recover``
 ``wd_mhu``     ``snoop_stress``, ``evict_then_miss``        pass         26.4 min    4.7 GB
-``wd_sq``      ``forward_bytes``, ``misaligned_cross``      not built    none        4.9 GB
-``wd_lq``      none                                         not run      none        none
-``wd_rvt``     none                                         not run      none        none
+``wd_sq``      ``forward_bytes``                            fail         26.8 min    4.8 GB
+``wd_lq``      ``dcache_hit_latency``                       not built    3.1 min     3.6 GB
+``wd_rvt``     ``early_stack_d6``                           not built    30.5 min    8.9 GB
 =============  ===========================================  ===========  ==========  =======
 
-The store-queue build was stopped twice, in Verilator and in the C++
-compile, when the machine's free memory fell under 3 GB beside two layouts.
-Verilator holds about 4.9 GB through the compile of that netlist, so the
-build needs about 8 GB. The stack-cache netlist had earlier also passed
-``programs``.
+The stack-cache netlist had earlier also passed ``programs``.
 
-The steps of ``gate-test`` before the testbench build were run on the
-full-size store-queue netlist of the reset-check table, with the build
-replaced by a Verilator lint run of the same file lists. The parameters of
-the netlist matched the full build (``STACK_CACHE`` 1, ``ENTRIES`` 48,
-``CB_DEPTH`` 8), the netlist converted, the two binds into ``wd_sq`` were
-left out, and the testbench elaborated with no error in 8.5 minutes and
-4.8 GB. slang gives the tracker and the load queue the same port parameters
-alone as in the full build (``TRACK_ALL_GPRS`` 1, ``NUM_CKPT`` 24,
-``DECODE_SLOTS`` 4, ``LEARN_PORTS`` 9, and ``STACK_CACHE`` 1, ``ENTRIES``
-64), and no checker reads inside either unit by name, so the parameter
-comparison and the bind removal will not stop their runs. Their conversion
-and elaboration were not run, and no test has run on any of these three
-netlists.
+The store-queue netlist failed ``forward_bytes`` with 105 result errors, each
+a load that read 0 where an older store had written bytes. The RTL passes the
+same test. To find the first difference, the store queue's ports were
+recorded every cycle in the RTL run and its inputs were replayed into the
+netlist in Icarus with the PDK's cell models. The netlist first differed in
+cycle 315, on the forwarding response, and then on the commit-buffer writes.
+The cause is ``rotate_to_lane`` of the store-queue package, which aligns the
+data of a store issue to its byte lanes. It reads lane ``8*(3'(lane) -
+offset)``, an expression sized at 32 bits by the constant 8, so for a lane
+below the offset the index is negative and out of range. Yosys reads those
+bytes as X, while Verilator truncates the index to 6 bits and gets the
+intended rotation. In the netlist a store that crosses a doubleword therefore
+loses the bytes that wrap to the low lanes. In the failing case a 4-byte store
+of ``0xe9000000`` at offset 5 (entry 4, cycle 299) wrote 0 where the RTL
+writes ``0xe9`` to lane 0. ``rotate_from_lane`` has the same form, with the
+index too large for a lane at or past ``8 - offset``, but the atomic path that
+uses it needs none of those lanes for a naturally aligned access. With the
+lane index cast to 3 bits (``8*3'(3'(lane) - offset)``) Yosys evaluates both
+functions to the intended rotation. The RTL has not been changed.
 
+The load-queue build stopped in Verilator on the long connection lines. The
+line break of section 7.2 was then added, and the converted netlist passes
+Verilator's preprocessor with it. The tracker build was stopped by a
+termination signal in Verilator after 26 minutes at 8.9 GB, while the layout
+beside it entered detailed routing. Neither build has been run again, so no
+test has run on the load-queue or tracker netlist.
 
 8. Synthesis and layout
 =======================
