@@ -1687,9 +1687,9 @@ PDK's Verilog cell models and the RAM macro models of ``syn/wd_macros_sim.v``.
 Every flop and every RAM row starts at X, with no reset value assumed. Reset
 is held for 8 cycles and then released for 16 idle cycles, with every input
 at 0 except the privilege field of the system state inputs, which is held at
-machine mode (3). The bench is generated at run time by ``syn/wd_gate_bench.py`` from
-the top's port types, as slang elaborates them, and the port widths must
-match the netlist.
+machine mode (3). The bench is generated at run time by
+``syn/wd_gate_bench.py`` from the top's port types, as slang elaborates them,
+and the port widths must match the netlist.
 
 Outputs are classified by the port tables of the Interface Specification
 (sections 3 and 3.10) and of the Microarchitecture document (section 3).
@@ -1704,17 +1704,17 @@ port is a control output unless the payload table of
 ``syn/wd_gate_bench.py`` lists it. The table holds the ports below, each with
 the outputs that qualify it.
 
-=======  ===================  ===============================================
-Unit     Port                 Qualified by
-=======  ===================  ===============================================
-wd_lq    ``lq_mhu_miss_idx``  ``valid`` of ``dc_mhu_miss[0:1]`` and
-                              ``sc_mhu_miss[0:1]`` (Microarchitecture
-                              document, section 3.9)
-wd_rvt   ``rvt_lq_ckpt_       a recovery to a checkpoint row that a branch
-         tails_next``,        has taken (Microarchitecture document,
-         ``rvt_sq_ckpt_       section 3.2)
-         tails_next``
-=======  ===================  ===============================================
+=======  ============================  ======================================
+Unit     Port                          Qualified by
+=======  ============================  ======================================
+wd_lq    ``lq_mhu_miss_idx``           ``valid`` of ``dc_mhu_miss[0:1]`` and
+                                       ``sc_mhu_miss[0:1]``
+                                       (Microarchitecture document, section
+                                       3.9)
+wd_rvt   ``rvt_lq_ckpt_tails_next``,   a recovery to a checkpoint row that a
+         ``rvt_sq_ckpt_tails_next``    branch has taken (Microarchitecture
+                                       document, section 3.2)
+=======  ============================  ======================================
 
 The bench is not built when a listed port is not a plain output of its unit,
 so a renamed port cannot drop out of the table unnoticed. Every remaining

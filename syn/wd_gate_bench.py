@@ -13,7 +13,8 @@
 # in ready, or in ready and a cycle suffix (_d), is a ready and must also be
 # 0 in every reset cycle. A port that LEVELS lists holds state or answers a
 # request in its cycle and is only checked known. Every other control output
-# is a valid or request and must be 0 in every reset and idle cycle.
+# is a valid or request and must be 0 in every reset and idle cycle. Inputs
+# are 0 in reset and idle cycles, except the fields that IDLE_INPUTS holds.
 import json
 import re
 import subprocess
