@@ -1844,8 +1844,9 @@ Liberty-derived netlist passes them (section 7.3).
 The reset checks under the rule of section 7.1 are listed below, with wall
 time and peak memory on a machine shared with a layout and testbench builds.
 A synthesis netlist is the output of ``make synth`` at full size, or of a
-synthesis at the reduced size named in the row (the synthesis step of a
-layout run, or ``WD_REDUCED=1 syn/run.sh unit`` for the tracker). A routed
+synthesis at the layout size of ``syn/config.mk`` (the synthesis step of a
+layout run for the stack cache and store queue, ``WD_REDUCED=1 syn/run.sh
+unit`` for the other reduced rows). A routed
 netlist is the final netlist of a layout. The control fields are given as
 valid, ready and level fields, and the RTL column gives the commit of the RTL
 snapshot the netlist was built from.
@@ -1866,18 +1867,39 @@ wd_sq      synthesis,              28,813   30 (15, 2,    pass    19 s   0.3 GB 
            ``CB_DEPTH`` 1
 wd_mhu     synthesis               198,472  23 (13, 4,    pass    202 s  2.0 GB  1144937
                                             6)
+wd_mhu     synthesis, reduced      37,686   23 (13, 4,    fail    11 s   0.4 GB  1144937
+                                            6)
 wd_dc      synthesis               43,760   15 (11, 4,    pass    19 s   0.5 GB  b2b3d6a
+                                            0)
+wd_dc      synthesis, reduced      27,984   15 (11, 4,    pass    8 s    0.3 GB  1144937
                                             0)
 wd_eau     synthesis               85,229   29 (28, 0,    pass    31 s   0.9 GB  5beda91
                                             1)
+wd_eau     synthesis, reduced      30,516   29 (28, 0,    pass    11 s   0.4 GB  1144937
+                                            1)
 wd_dtlb    synthesis               55,639   9 (8, 0, 1)   pass    26 s   0.6 GB  5beda91
+wd_dtlb    synthesis, reduced      29,996   9 (8, 0, 1)   pass    8 s    0.4 GB  1144937
 wd_rvt     synthesis               383,820  19 (19, 0,    pass    234 s  3.9 GB  5beda91
                                             0)
 wd_rvt     synthesis, reduced      29,734   15 (15, 0,    pass    14 s   0.3 GB  1144937
                                             0)
 wd_lq      synthesis               297,136  35 (21, 3,    pass    158 s  2.9 GB  5beda91
                                             11)
+wd_lq      synthesis, reduced      52,600   35 (21, 3,    pass    15 s   0.6 GB  1144937
+                                            11)
 =========  ======================  =======  ============  ======  =====  ======  =======
+
+The reduced miss-handling netlist (``MSHR_DEPTH`` 1, ``WB_DEPTH`` 2) fails.
+From the first idle cycle it raises ``mhu_all_wake.valid`` in every cycle,
+with an MSHR index that counts up through the 4-bit range, and it raises the
+coherence requests, the fills, the L2 snoop response and the L2 acknowledge.
+Only one flop changes at that clock edge (the L2 response ready), so the
+valids come from the unit leaving reset and not from new state. The RTL at
+the same sizes passes the same bench in Verilator, with zero and with random
+initial values. The MSHR indices are 4 bits wide at every size, so at one
+MSHR most index values read past the end of the MSHR arrays, which IEEE 1800
+defines as X and Verilator reads as 0. That is the likely cause, but it has
+not been isolated. The full-size netlist passes.
 
 The routed register-block netlist was built from a snapshot in which the
 register block's sources are those of 5beda91. The reduced tracker keeps
@@ -1886,8 +1908,10 @@ register block's sources are those of 5beda91. The reduced tracker keeps
 slang. Its synthesis took 194 s, and before placement it meets timing with
 302.5 ps of setup and 23.9 ps of hold slack at the slow corner. No netlist
 of the reduced tracker's layout was kept, so its routed netlist has not been
-checked. The joined block netlist was not checked, because Icarus passed
-14 GB building it.
+checked. The reduced load queue keeps ``ENTRIES`` 8, the early address unit
+``UTLB_DEPTH`` 4, ``EIQ_DEPTH`` 8 and ``FED_DEPTH`` 8, the DTLB ``ENTRIES`` 24
+and the data cache ``WAYS`` 4. The joined block netlist was not checked,
+because Icarus passed 14 GB building it.
 
 The top-level tests on a netlist are listed below. Each ran on the full
 build, one build at a time with two compile jobs. Wall time and peak memory
@@ -1936,10 +1960,10 @@ functions to the intended rotation. The RTL has not been changed.
 
 The load-queue build stopped in Verilator on the long connection lines. The
 line break of section 7.2 was then added, and the converted netlist passes
-Verilator's preprocessor with it. The tracker build was stopped by a
-termination signal in Verilator after 26 minutes at 8.9 GB, while the layout
-beside it entered detailed routing. Neither build has been run again, so no
-test has run on the load-queue or tracker netlist.
+Verilator's preprocessor with it. The tracker build was stopped from outside
+the run by a termination signal, in Verilator after 26 minutes at 8.9 GB,
+while the machine was short of memory beside a layout. It has not been run
+again, so no test has run on the tracker netlist.
 
 8. Synthesis and layout
 =======================
