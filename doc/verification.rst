@@ -1896,10 +1896,15 @@ coherence requests, the fills, the L2 snoop response and the L2 acknowledge.
 Only one flop changes at that clock edge (the L2 response ready), so the
 valids come from the unit leaving reset and not from new state. The RTL at
 the same sizes passes the same bench in Verilator, with zero and with random
-initial values. The MSHR indices are 4 bits wide at every size, so at one
-MSHR most index values read past the end of the MSHR arrays, which IEEE 1800
-defines as X and Verilator reads as 0. That is the likely cause, but it has
-not been isolated. The full-size netlist passes.
+initial values. ``wd_mhu_mshr`` keeps its entry array, its pick vectors and
+its 4-bit indices at 16 MSHRs at every size, and writes only the first
+``ENTRIES`` entries after reset. The other entries are flops that are reset
+to 0 and then hold. Synthesis removed them (30 entry flops remain) and the
+logic that reads them takes them as other than 0, so the pick vectors see
+wakes and requests in the unbuilt MSHRs. The full-size netlist, which writes
+every entry, passes. Driving the entries past ``ENTRIES`` to a constant in
+the RTL would remove the dependence on the held reset value. The RTL has not
+been changed.
 
 The routed register-block netlist was built from a snapshot in which the
 register block's sources are those of 5beda91. The reduced tracker keeps
