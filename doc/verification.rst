@@ -1937,7 +1937,7 @@ Netlist        Tests                                        Result       Wall ti
                ``fed_overflow_recover``
 ``wd_mhu``     ``snoop_stress``, ``evict_then_miss``        pass         26.4 min    4.7 GB
 ``wd_sq``      ``forward_bytes``                            fail         26.8 min    4.8 GB
-``wd_lq``      ``dcache_hit_latency``                       not built    3.1 min     3.6 GB
+``wd_lq``      ``dcache_hit_latency``                       pass         27.2 min    7.5 GB
 ``wd_rvt``     ``early_stack_d6``                           not built    30.5 min    8.9 GB
 =============  ===========================================  ===========  ==========  =======
 
@@ -1963,9 +1963,14 @@ uses it needs none of those lanes for a naturally aligned access. With the
 lane index cast to 3 bits (``8*3'(3'(lane) - offset)``) Yosys evaluates both
 functions to the intended rotation. The RTL has not been changed.
 
-The load-queue build stopped in Verilator on the long connection lines. The
-line break of section 7.2 was then added, and the converted netlist passes
-Verilator's preprocessor with it. The tracker build was stopped from outside
+The first load-queue build stopped in Verilator after 3.1 minutes on the long
+connection lines. With the line break of section 7.2 it built, and
+``dcache_hit_latency`` passed with every hit returned in 4 cycles. The same
+build then also passed ``lq_order_four``, ``snoop_replay`` and
+``store_load_replay``, run directly from its testbench binary. Verilator held
+up to 7.5 GB while building the load-queue netlist, and 8.9 GB for the
+tracker before it was stopped, so those builds need about 10 GB free. The
+tracker build was stopped from outside
 the run by a termination signal, in Verilator after 26 minutes at 8.9 GB,
 while the machine was short of memory beside a layout. It has not been run
 again, so no test has run on the tracker netlist.
