@@ -1970,10 +1970,10 @@ build then also passed ``lq_order_four``, ``snoop_replay`` and
 ``store_load_replay``, run directly from its testbench binary. Verilator held
 up to 7.5 GB while building the load-queue netlist, and 8.9 GB for the
 tracker before it was stopped, so those builds need about 10 GB free. The
-tracker build was stopped from outside
-the run by a termination signal, in Verilator after 26 minutes at 8.9 GB,
-while the machine was short of memory beside a layout. It has not been run
-again, so no test has run on the tracker netlist.
+tracker build was stopped from outside the run by a termination signal, in
+Verilator after 26 minutes, while the machine was short of memory beside a
+layout. It has not been run again, so no test has run on the tracker
+netlist.
 
 8. Synthesis and layout
 =======================
