@@ -194,7 +194,8 @@ capped() {
 
 # Every flop and RAM row starts at X, reset is held for 8 cycles and released,
 # and every control output must be known from the last reset cycle through 16
-# idle cycles. syn/wd_gate_bench.py states the rule for a control output.
+# idle cycles. Valids and requests must be low throughout, and readies in
+# reset. syn/wd_gate_bench.py states the rule for each class of output.
 gate() {
   local top=${1:?usage: run.sh gate top} netlist rtl run
   local cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
@@ -265,6 +266,12 @@ gate_test() {
       opt_clean
       write_verilog -noattr $run/rtl/$source" >/dev/null 2>&1 ||
     fail "gate-test $top: FAILED to convert the netlist, see $run/convert.log"
+
+  # Yosys writes each port connection of a kept submodule on one line, and
+  # Verilator refuses a line of more than 40,000 preprocessor tokens (the
+  # 14,336-bit entry data of the load queue), so long lines are broken after
+  # every element of a concatenation
+  perl -pi -e 's/ , / ,\n/g if length > 10000' "$run/rtl/$source"
   echo "$root/syn/wd_macros_sim.v" >>"$run/rtl/wd_lsu.f"
 
   # Build options
