@@ -266,18 +266,24 @@ package wd_sq_pkg;
   endfunction
 
   // Byte j of the result holds the byte that lands on address bits 2:0 == j
+  // The source lane is held in three bits, so that it wraps. Computed inside
+  // the byte index, it would widen to 32 bits and fall out of range.
   function automatic xlen_t rotate_to_lane(xlen_t value, logic [2:0] offset);
-    xlen_t result;
+    xlen_t      result;
+    logic [2:0] source;
     for (int lane = 0; lane < 8; lane++) begin
-      result[8*lane+:8] = value[8*(3'(lane)-offset)+:8];
+      source            = 3'(lane) - offset;
+      result[8*lane+:8] = value[8*source+:8];
     end
     return result;
   endfunction
 
   function automatic xlen_t rotate_from_lane(xlen_t value, logic [2:0] offset);
-    xlen_t result;
+    xlen_t      result;
+    logic [2:0] source;
     for (int lane = 0; lane < 8; lane++) begin
-      result[8*lane+:8] = value[8*(3'(lane)+offset)+:8];
+      source            = 3'(lane) + offset;
+      result[8*lane+:8] = value[8*source+:8];
     end
     return result;
   endfunction
