@@ -755,8 +755,10 @@ module wd_mhu_mshr
       entry_q       <= '0;
       mshr_all_free <= 1'b0;
     end else begin
-      for (int idx = 0; idx < ENTRIES; idx++) begin
-        entry_q[idx] <= entry_d[idx];
+      // Entries past a reduced size are held at their reset value by a
+      // constant, so that synthesis ties them off instead of dropping them
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        entry_q[idx] <= (idx < ENTRIES) ? entry_d[idx] : '0;
       end
       mshr_all_free <= freed_any || refuse_retry;
     end

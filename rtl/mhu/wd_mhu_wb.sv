@@ -328,8 +328,10 @@ module wd_mhu_wb
     if (!rst_ni) begin
       entry_q <= '0;
     end else begin
-      for (int idx = 0; idx < ENTRIES; idx++) begin
-        entry_q[idx] <= entry_d[idx];
+      // Entries past a reduced size are held at their reset value by a
+      // constant, so that synthesis ties them off instead of dropping them
+      for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+        entry_q[idx] <= (idx < ENTRIES) ? entry_d[idx] : '0;
       end
     end
   end
