@@ -1943,9 +1943,11 @@ its 4-bit indices at 16 MSHRs at every size, and writes only the first
 to 0 and then hold. Synthesis removed them (30 entry flops remain) and the
 logic that reads them takes them as other than 0, so the pick vectors see
 wakes and requests in the unbuilt MSHRs. The full-size netlist, which writes
-every entry, passes. Driving the entries past ``ENTRIES`` to a constant in
-the RTL would remove the dependence on the held reset value. The RTL has not
-been changed.
+every entry, passes. The MSHR and writeback entries past ``ENTRIES`` are now
+written with their reset value in every cycle, so that synthesis ties them
+to 0. The reduced miss-handling unit was synthesized again on that RTL
+(``WD_REDUCED=1 syn/run.sh unit wd_mhu``, commit e8f4397) and its reset
+check passes, with 23 control fields (13 valid, 4 ready, 6 level).
 
 The routed register-block netlist was built from a snapshot in which the
 register block's sources are those of 5beda91. The reduced tracker keeps
@@ -2000,9 +2002,12 @@ loses the bytes that wrap to the low lanes. In the failing case a 4-byte store
 of ``0xe9000000`` at offset 5 (entry 4, cycle 299) wrote 0 where the RTL
 writes ``0xe9`` to lane 0. ``rotate_from_lane`` has the same form, with the
 index too large for a lane at or past ``8 - offset``, but the atomic path that
-uses it needs none of those lanes for a naturally aligned access. With the
-lane index cast to 3 bits (``8*3'(3'(lane) - offset)``) Yosys evaluates both
-functions to the intended rotation. The RTL has not been changed.
+uses it needs none of those lanes for a naturally aligned access. Both
+functions now hold the source lane in a 3-bit variable, so that it wraps. A
+netlist of the two functions alone (Yosys ``synth`` of a wrapper module,
+simulated in Icarus against the intended rotation at 200 values and every
+offset) gives 175 errors with the old functions and none with the new. The
+full store-queue netlist has not been synthesized and tested again since.
 
 The first load-queue build stopped in Verilator after 3.1 minutes on the long
 connection lines. With the line break of section 7.2 it built, and

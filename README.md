@@ -139,8 +139,8 @@ only the list of known failures and documents changed. The Verification document
 | block clock, before placement                       | 2.5 ns                       | WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,340,847 cells; eight unit netlists kept from the full run, whose RTL is unchanged since) | `make synth` (`SYNTH_KEEP=1`)             |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +167.5 ps (`wd_mhu`)                                      | `make synth`, then `syn/run.sh unit`      |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs` and `wd_sc` (8 sets) meet every target (`wd_sc` WC setup +66.7 ps, hold +10.0 ps, BC +844.0 ps and +10.0 ps, 0 DRC); 6 not finished or not run | `make pnr`                                |
-| gate-level reset check from X                       | every unit                   | 9 of 9 units at full size before the hold rework, reduced `wd_sc` and `wd_sq`, routed `wd_regs` | `make synth`, then `syn/run.sh gate`      |
-| one top-level test on a unit netlist                | every unit                   | 6 of 9 units pass, `wd_sq`, `wd_rvt` and `wd_lq` not run                                  | `make synth`, then `syn/run.sh gate-test` |
+| gate-level reset check from X                       | every unit                   | 9 of 9 units at full size, valids low in reset and idle (Interface Specification, section 2.1); reduced `wd_rvt`, `wd_sc`, `wd_sq`, `wd_lq`, `wd_eau`, `wd_dtlb`, `wd_dc`, `wd_mhu` and routed `wd_regs`, `wd_sc` pass | `make synth`, then `syn/run.sh gate`      |
+| one top-level test on a unit netlist                | every unit                   | 7 of 9 units pass; `wd_sq` failed `forward_bytes` on a byte rotation, fixed since and not rebuilt; `wd_rvt` not built | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.3 % and branches 98.0 %, stack-cache lines 99.0 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
 | mutants killed                                      | 30, at most 2 waived         | 29 of 30 live rows in the last clean-clone run, none waived; M07 survived its first four tests there, and run alone with `throughput` added it is killed on `a_dc_offer_stable` | `make mutants`                            |
@@ -164,9 +164,9 @@ reason.
 - The load queue's layout size (8 entries) is still above the 40,000 cells of one layout, at 50,195 cells.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
-- The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB), or on the reduced sizes of the tracker, load queue, miss-handling unit, early address unit and DTLB, and no routed netlist of the reduced tracker is kept.
-- The gate-level reset check requires valid outputs only to be known after reset, not low in reset as section 2.1 of the Interface Specification states (found by reasoning, not run).
-- The top-level test on a netlist has not run for `wd_sq`, `wd_rvt` and `wd_lq`, because the `wd_sq` build needs about 8 GB, and the `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` passes are on netlists of older RTL.
+- The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB) or on a routed netlist of the reduced tracker, which is not kept.
+- The store queue's byte rotation read lanes out of range in synthesis (Verilator hid it), so its netlist lost the wrapped bytes of stores crossing a doubleword; it is fixed and shown on a netlist of the rotation alone, but the store-queue netlist, the block timing and the gate-level runs predate the fix.
+- No top-level test has run on the tracker netlist, because its build needs about 10 GB beside a layout, and the `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` passes are on netlists of older RTL.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
 - `make regress` has run at the release scope only for `snoop_stress` and `random_stream` on builds 111 and 000 and for the tracker unit testbench, on the RTL before the snoop holds of section 7.1 were extended; the other four random tests and the other six builds were not run, and `random_squash` is not in its list.
 - `random_stream+52@000` and `random_squash+40@000` failed `a_atomic_done_in_hold` (an AMO upgraded from S not done within its 32-cycle hold) before the snoop hold register was reworked and pass after it, but the cause was not isolated.
