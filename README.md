@@ -136,7 +136,7 @@ only the list of known failures and documents changed. The Verification document
 | loads against a line taken after every grant        | every load, no stall         | 144 of 144, worst 111 cycles from decode to result, worst snoop wait 18 cycles            | `make test` (`load_progress`)             |
 | eviction wait behind snoop answers                  | at most 80 ready cycles      | at most 15 on each build                                                                  | `make test` (`evict_under_snoops`)        |
 | random seeds 1 to 200                               | every seed, every build      | `snoop_stress` and `random_stream` on 111 and 000: 798 of 800 pass (one core-model fault, fixed, and one atomic-hold failure that passes since the hold rework); tracker unit testbench 400 of 400; other builds not run | `make regress`                            |
-| block clock, before placement                       | 2.5 ns                       | WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,340,847 cells; eight unit netlists kept from the full run, whose RTL is unchanged since) | `make synth` (`SYNTH_KEEP=1`)             |
+| block clock, before placement                       | 2.5 ns                       | WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,340,847 cells, eight unit netlists kept from the full run; before the store-queue rotation fix) | `make synth` (`SYNTH_KEEP=1`)             |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +167.5 ps (`wd_mhu`)                                      | `make synth`, then `syn/run.sh unit`      |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs` and `wd_sc` (8 sets) meet every target (`wd_sc` WC setup +66.7 ps, hold +10.0 ps, BC +844.0 ps and +10.0 ps, 0 DRC); 6 not finished or not run | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size, valids low in reset and idle (Interface Specification, section 2.1); reduced `wd_rvt`, `wd_sc`, `wd_sq`, `wd_lq`, `wd_eau`, `wd_dtlb`, `wd_dc`, `wd_mhu` and routed `wd_regs`, `wd_sc` pass | `make synth`, then `syn/run.sh gate`      |
