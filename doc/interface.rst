@@ -1170,22 +1170,38 @@ accepted or has a cache lookup outstanding, and in a cycle in which the
 writeback buffer has no entry for the fill's victim. The stack-cache port
 needs two free entries unless a data-cache fill already holds one. A fill keeps
 its port for as long as its cache takes to install the line, which grows while
-coherence lookups and commit-buffer writes use the cache, so the bound counts
-free cycles and not clock cycles. A snoop invalidation that cancels a migration
-ends the wait of its line.
+coherence lookups and commit-buffer writes use the cache and while every way
+of its set is held (below), so the bound counts free cycles and not clock
+cycles. A snoop invalidation that cancels a migration ends the wait of its
+line.
 
 Grant acknowledgements are offered in the same round-robin order, starting
 from the MSHR after the last one acknowledged. An acknowledgement becomes due
 in the cycle after its line is installed. It is taken no later than the 16th
 cycle, counted from that one, in which ``l2_lsu_ack_ready`` is high.
 
-While a line is held (section 7.1), the data cache never chooses it as the
-victim of a fill, so no PutM or eviction notice of the line is sent between its
-grant acknowledgement and the completion of its atomic. A fill to the held
-line's set takes another way. The rule follows the hold itself, whatever
-started it, and only one line is held at a time, so a set always has another
-way to give. Atomics run only in the data cache (section 6.1), so the stack
-cache never holds the line.
+While a line is held (section 7.1), by the shared hold register or by a
+load install hold, the cache that holds it never chooses it as the victim of a
+fill. No PutM or eviction notice of the line is therefore sent while the hold
+lasts, so an atomic completes on the line installed for it and a load
+completes on the install that started its hold. A fill to the set of a held
+line takes another way. The rule follows the hold itself, whatever started
+it. Atomics run only in the data cache (section 6.1), so the stack cache holds
+lines for loads only.
+
+When every way of a fill's set is valid and held, the fill waits on its port
+and chooses its victim again once a way is no longer held. A fill that
+rewrites its own line held in S chooses no victim and never waits. The shared
+register holds one line, so a set of two or more ways is filled with holds
+only by load install holds. Each of these starts in the cycle after an
+install on the fill port of its cache and lasts at most LOAD_HOLD cycles, and
+the waiting fill keeps that port, so no new load install hold starts in that
+cache while it waits. The wait therefore ends no later than LOAD_HOLD (16)
+cycles after the last install on the same port, plus the cycles in which the
+cache's own pipe serves coherence lookups and commit-buffer writes ahead of the
+fill. The victim is chosen after this wait and reported before the install,
+so the eviction bound above, counted from the victim report or from the grant
+acknowledgement of the new line, is unchanged.
 
 An L2 error on a fill leaves the line uncached and fails every load waiting on
 it with an access fault, a claimed early load included. A committed store
@@ -1269,7 +1285,9 @@ above.
 A load that is the first waiter of its MSHR is woken at the install and
 normally completes within a few cycles, well inside LOAD_HOLD. It then
 completes on the first install of its line, even while a snoop of the line
-is offered right after every grant acknowledgement. A load that merged into
+is offered right after every grant acknowledgement and while further fills
+to the line's set follow, because no fill chooses the held line as its
+victim (section 7). A load that merged into
 the MSHR of another access is woken at the same install but has no hold of
 its own, so it can miss again and then becomes the first waiter of a new
 MSHR.
@@ -1296,7 +1314,8 @@ snoops the L2 offers, when all of the following hold:
    still offered (the rules above).
 
 A held line is never chosen as a victim (section 7), so no eviction takes the
-line between the LR and the SC while the hold lasts.
+line between the LR and the SC while the hold lasts, whatever load install
+holds the set carries.
 
 A constrained LR/SC loop of up to 16 integer instructions between the LR and
 the SC meets the first two conditions when the SC reaches the head of the
