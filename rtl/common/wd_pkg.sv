@@ -53,6 +53,8 @@ package wd_pkg;
   localparam int unsigned DC_SETS         = 64;
   localparam int unsigned DC_WAYS         = 8;
   localparam int unsigned DC_BANKS        = 4;
+  localparam int unsigned CACHE_SET_W     = $clog2(DC_SETS);
+  localparam int unsigned CACHE_WAY_W     = $clog2(DC_WAYS);
 
   localparam int unsigned NUM_LD_PIPES    = 2;
   localparam int unsigned NUM_SC_PORTS    = 2;
@@ -748,10 +750,20 @@ package wd_pkg;
     mshr_idx_t  mshr;
   } wd_fill_req_t;
 
+  // The way is that of the installed line, in the cache's own encoding
   typedef struct packed {
-    logic      valid;
-    mshr_idx_t mshr;
+    logic                   valid;
+    mshr_idx_t              mshr;
+    logic [CACHE_WAY_W-1:0] way;
   } wd_fill_done_t;
+
+  // Set and way of a line held for a load, one record for each MSHR. The set
+  // is the low line address bits; a cache with fewer sets uses fewer of them.
+  typedef struct packed {
+    logic                   valid;
+    logic [CACHE_SET_W-1:0] set;
+    logic [CACHE_WAY_W-1:0] way;
+  } wd_way_hold_t;
 
   typedef struct packed {
     logic       valid;

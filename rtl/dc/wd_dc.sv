@@ -43,7 +43,8 @@ module wd_dc
     output wd_resv_t      dc_mhu_resv,
 
     // Line kept from victim choice
-    input wd_line_inval_t mhu_dc_hold
+    input wd_line_inval_t                    mhu_dc_hold,
+    input wd_way_hold_t   [MSHR_ENTRIES-1:0] mhu_dc_load_hold
 );
 
   localparam int unsigned TAG_COPIES = NUM_LD_PIPES + 1;
@@ -464,6 +465,7 @@ module wd_dc
       .dc_mhu_fill_done  (dc_mhu_fill_done),
       .dc_mhu_victim     (dc_mhu_victim),
       .mhu_dc_hold       (mhu_dc_hold),
+      .mhu_dc_load_hold  (mhu_dc_load_hold),
       .cb_dc_wr_req      (cb_dc_wr_req),
       .dc_cb_wr_ready    (dc_cb_wr_ready),
       .dc_cb_wr_rsp      (dc_cb_wr_rsp),

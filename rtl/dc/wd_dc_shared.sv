@@ -25,8 +25,9 @@ module wd_dc_shared
     output wd_fill_done_t dc_mhu_fill_done,
     output wd_victim_t    dc_mhu_victim,
 
-    // Line kept from victim choice
-    input wd_line_inval_t mhu_dc_hold,
+    // Lines kept from victim choice
+    input wd_line_inval_t                    mhu_dc_hold,
+    input wd_way_hold_t   [MSHR_ENTRIES-1:0] mhu_dc_load_hold,
 
     // Store drain
     input  wd_cache_wr_req_t cb_dc_wr_req,
@@ -267,6 +268,35 @@ module wd_dc_shared
   end
 
   // ==========================================================================
+  // S1 ways held for loads
+  // ==========================================================================
+
+  // A load hold starts in the cycle after its install and no fill enters S1
+  // before then, so the ways of the fill's set held for loads are looked up
+  // from the MHU's registered records here and carried into S2. A hold that
+  // ends in between only keeps its way one pick longer.
+  way_mask_t s1_load_held;
+  way_mask_t s2_load_held_q;
+
+  always_comb begin
+    s1_load_held = '0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (mhu_dc_load_hold[idx].valid
+          && (mhu_dc_load_hold[idx].set[SET_W-1:0] == line_set(mhu_dc_fill.line))) begin
+        s1_load_held[mhu_dc_load_hold[idx].way[WAY_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_load_held_q <= '0;
+    end else if (fill_go) begin
+      s2_load_held_q <= s1_load_held;
+    end
+  end
+
+  // ==========================================================================
   // S2 tag compare
   // ==========================================================================
 
@@ -312,8 +342,10 @@ module wd_dc_shared
   way_t       s2_lru_way;
   way_mask_t  s2_unpinned;
   way_mask_t  s2_held;
+  way_mask_t  s2_held_any;
   way_mask_t  s2_open;
   way_t       s2_victim_way;
+  logic       s2_fill_wait;
 
   assign s2_lru_way  = plru_victim(plru_i[s2_set]);
   assign s2_unpinned = ~pin_i[s2_set];
@@ -327,11 +359,12 @@ module wd_dc_shared
     end
   end
 
-  assign s2_open = s2_unpinned & ~s2_held;
+  assign s2_held_any = s2_held | s2_load_held_q;
+  assign s2_open     = s2_unpinned & ~s2_held_any;
 
   // Free way first, then the LRU way unless an upgrade is pending on it or
-  // its line is held. The held way is skipped even when every other way is
-  // pinned, and at most one way is held, so another way is always left.
+  // its line is held. Held ways are skipped even when every other way is
+  // pinned.
   always_comb begin
     if (~&s2_valid_ways) begin
       s2_victim_way = first_way(~s2_valid_ways);
@@ -339,16 +372,24 @@ module wd_dc_shared
       s2_victim_way = s2_lru_way;
     end else if (|s2_open) begin
       s2_victim_way = first_way(s2_open);
-    end else if (!s2_held[s2_lru_way]) begin
+    end else if (!s2_held_any[s2_lru_way]) begin
       s2_victim_way = s2_lru_way;
     end else begin
-      s2_victim_way = first_way(~s2_held);
+      s2_victim_way = first_way(~s2_held_any);
     end
   end
 
+  // A set with every way held gives no victim. The fill leaves the pipe with
+  // nothing written and the MHU keeps offering it, so it picks again on its
+  // next turn. Load holds end within LOAD_HOLD cycles and no new one can
+  // start in this cache while its only fill waits, which bounds the wait.
+  assign s2_fill_wait = s2_q.valid && (s2_q.kind == SH_FILL) && !s2_hit && (&s2_valid_ways)
+                     && (&s2_held_any);
+
   always_comb begin
     s2_fill                                   = '0;
-    s2_fill.valid                             = s2_q.valid && (s2_q.kind == SH_FILL);
+    s2_fill.valid                             = s2_q.valid && (s2_q.kind == SH_FILL)
+                                             && !s2_fill_wait;
     s2_fill.present                           = s2_hit;
     s2_fill.way                               = s2_hit ? s2_hit_way : s2_victim_way;
     s2_fill.victim_state                      = s2_hit ? MESI_I : state_i[s2_set][s2_victim_way];
@@ -554,7 +595,7 @@ module wd_dc_shared
       rd0_fire_q <= (fill_state_q == FILL_RD0) && fill_step;
       if (fill_go) begin
         fill_busy_q <= 1'b1;
-      end else if (fill_install) begin
+      end else if (fill_install || s2_fill_wait) begin
         fill_busy_q <= 1'b0;
       end
 
@@ -639,6 +680,7 @@ module wd_dc_shared
   assign dc_mhu_fill_ready      = live_i && fill_install;
   assign dc_mhu_fill_done.valid = fill_install;
   assign dc_mhu_fill_done.mshr  = mhu_dc_fill.mshr;
+  assign dc_mhu_fill_done.way   = CACHE_WAY_W'(fill_q.way);
 
   // ==========================================================================
   // Tag port

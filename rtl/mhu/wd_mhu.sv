@@ -46,6 +46,7 @@ module wd_mhu
     input  wd_fill_done_t  dc_mhu_fill_done,
     input  wd_victim_t     dc_mhu_victim,
     output wd_line_inval_t mhu_dc_hold,
+    output wd_way_hold_t   [MSHR_ENTRIES-1:0] mhu_dc_load_hold,
 
     // Stack cache
     output wd_coh_req_t   mhu_sc_coh_req,
@@ -55,6 +56,7 @@ module wd_mhu
     input  logic          sc_mhu_fill_ready,
     input  wd_fill_done_t sc_mhu_fill_done,
     input  wd_victim_t    sc_mhu_victim,
+    output wd_way_hold_t  [MSHR_ENTRIES-1:0] mhu_sc_load_hold,
 
     // L2 channels
     output wd_l2_req_t  mhu_l2_req,
@@ -203,6 +205,8 @@ module wd_mhu
       .mshr_snoop_hold         (mshr_snoop_hold),
       .mshr_snoop_hold_line    (mshr_snoop_hold_line),
       .mshr_snoop_load_hold    (mshr_snoop_load_hold),
+      .mshr_dc_load_hold       (mhu_dc_load_hold),
+      .mshr_sc_load_hold       (mhu_sc_load_hold),
       .mshr_coh_lookup_dc      (mshr_coh_lookup_dc),
       .coh_mshr_lookup_dc_taken(coh_mshr_lookup_dc_taken),
       .mshr_coh_lookup_sc      (mshr_coh_lookup_sc),
@@ -238,8 +242,8 @@ module wd_mhu
       .mshr_wb_sc_victim_silent(mshr_wb_sc_victim_silent)
   );
 
-  // The line held for an atomic stays in the data cache while it is held,
-  // so a fill never takes it as a victim
+  // The line of the shared hold is always in the data cache. Lines held for
+  // loads go to the cache that installed them, by set and way.
   assign mhu_dc_hold.valid = mshr_snoop_hold;
   assign mhu_dc_hold.line  = mshr_snoop_hold_line;
 

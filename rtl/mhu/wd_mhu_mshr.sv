@@ -41,6 +41,8 @@ module wd_mhu_mshr
     output logic                                           mshr_snoop_hold,
     output line_addr_t                                     mshr_snoop_hold_line,
     output logic                                           mshr_snoop_load_hold,
+    output wd_way_hold_t   [             MSHR_ENTRIES-1:0] mshr_dc_load_hold,
+    output wd_way_hold_t   [             MSHR_ENTRIES-1:0] mshr_sc_load_hold,
 
     // Lookups of the other cache
     output mshr_lookup_t mshr_coh_lookup_dc,
@@ -1006,6 +1008,33 @@ module wd_mhu_mshr
           load_count_q[idx] <= load_count_q[idx] - 1'b1;
         end
       end
+    end
+  end
+
+  // Way of each install, kept for the victim picks of the caches. The set
+  // comes from the entry's line, which stays put while it holds.
+  logic [MSHR_ENTRIES-1:0][CACHE_WAY_W-1:0] load_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_way_q <= '0;
+    end else begin
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        if (load_start[idx]) begin
+          load_way_q[idx] <= entry_q[idx].to_stack ? sc_mhu_fill_done.way : dc_mhu_fill_done.way;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      mshr_dc_load_hold[idx].valid = load_hold_q[idx] && !entry_q[idx].to_stack;
+      mshr_dc_load_hold[idx].set   = entry_q[idx].line[CACHE_SET_W-1:0];
+      mshr_dc_load_hold[idx].way   = load_way_q[idx];
+      mshr_sc_load_hold[idx].valid = load_hold_q[idx] && entry_q[idx].to_stack;
+      mshr_sc_load_hold[idx].set   = entry_q[idx].line[CACHE_SET_W-1:0];
+      mshr_sc_load_hold[idx].way   = load_way_q[idx];
     end
   end
 

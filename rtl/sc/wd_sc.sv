@@ -36,7 +36,10 @@ module wd_sc
     input  wd_fill_req_t  mhu_sc_fill,
     output logic          sc_mhu_fill_ready,
     output wd_fill_done_t sc_mhu_fill_done,
-    output wd_victim_t    sc_mhu_victim
+    output wd_victim_t    sc_mhu_victim,
+
+    // Lines kept from victim choice
+    input wd_way_hold_t [MSHR_ENTRIES-1:0] mhu_sc_load_hold
 );
 
   // ==========================================================================
@@ -73,6 +76,7 @@ module wd_sc
   sc_install_t                                    fill_tags_install;
   sc_set_t                                        fill_tags_victim_set;
   sc_victim_t                                     tags_fill_victim;
+  sc_ways_t                                       fill_tags_held;
 
   line_addr_t    [NUM_SC_PORTS-1:0]               port_lookup_line;
   sc_lookup_t    [NUM_SC_PORTS-1:0]               port_lookup;
@@ -144,6 +148,7 @@ module wd_sc
       .all_tags_touch      (all_tags_touch),
       .fill_tags_touch     (fill_tags_touch),
       .fill_tags_victim_set(fill_tags_victim_set),
+      .fill_tags_held      (fill_tags_held),
       .tags_fill_victim    (tags_fill_victim),
       .tags_all_tag        (tags_all_tag),
       .tags_all_state      (tags_all_state)
@@ -247,7 +252,9 @@ module wd_sc
       .fill_all_line       (fill_all_line),
       .lookup_fill_result  (maint_lookup),
       .fill_tags_victim_set(fill_tags_victim_set),
+      .fill_tags_held      (fill_tags_held),
       .tags_fill_victim    (tags_fill_victim),
+      .mhu_fill_load_hold  (mhu_sc_load_hold),
       .fill_top_steal      (fill_top_steal),
       .top_fill_word       (maint_word),
       .fill_data_valid     (fill_data_valid),

@@ -31,7 +31,9 @@ module wd_sc_fill
     input  sc_lookup_t lookup_fill_result,
     /* verilator lint_on UNUSEDSIGNAL */
     output sc_types#(SETS)::sc_set_t    fill_tags_victim_set,
+    output sc_ways_t                    fill_tags_held,
     input  sc_types#(SETS)::sc_victim_t tags_fill_victim,
+    input  wd_way_hold_t                [MSHR_ENTRIES-1:0] mhu_fill_load_hold,
 
     // Victim read
     output sc_types#(SETS)::sc_steal_t                fill_top_steal,
@@ -130,9 +132,45 @@ module wd_sc_fill
   // Victim pick
   // ==========================================================================
 
+  // Ways of the fill's set held for loads, from the MHU's records of the
+  // previous cycle, so that the pick reads a register. A hold starts in the
+  // cycle after its install, so the way written in the cycle a fill is taken
+  // counts as held for that fill's first pick.
+  line_addr_t held_line;
+  sc_ways_t   held_d;
+  sc_ways_t   held_q;
+
+  assign held_line = accept ? mhu_fill_req.line : line_q;
+
+  always_comb begin
+    held_d = '0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (mhu_fill_load_hold[idx].valid
+          && (mhu_fill_load_hold[idx].set[sc_types_t::SET_W-1:0]
+              == sc_types_t::sc_line_set(held_line))) begin
+        held_d[mhu_fill_load_hold[idx].way[SC_WAY_W-1:0]] = 1'b1;
+      end
+    end
+    if (write && (sc_types_t::sc_line_set(held_line) == set)) begin
+      held_d[way_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (accept || valid_q) begin
+      held_q <= held_d;
+    end
+  end
+
+  assign fill_tags_held = held_q;
+
   // A line already present (held in S during an upgrade) is rewritten in
-  // place and gives no victim.
-  assign pick                 = valid_q && (phase_q == FILL_VICTIM) && !coh_fill_busy;
+  // place and gives no victim. A set whose ways are all held for loads gives
+  // none either, so the pick waits until a hold ends.
+  assign pick                 = valid_q && (phase_q == FILL_VICTIM) && !coh_fill_busy
+                             && (lookup_fill_result.hit || !tags_fill_victim.held);
   assign fill_tags_victim_set = set;
   assign in_place             = lookup_fill_result.hit;
   assign way                  = in_place ? lookup_fill_result.way : tags_fill_victim.way;
@@ -185,6 +223,7 @@ module wd_sc_fill
 
   assign fill_mhu_done.valid = write;
   assign fill_mhu_done.mshr = mshr_q;
+  assign fill_mhu_done.way = CACHE_WAY_W'(way_q);
 
   assign fill_mhu_victim.valid = write && victim_valid_q;
   assign fill_mhu_victim.line = victim_line_q;

@@ -80,11 +80,13 @@ package wd_sc_pkg;
       sc_way_t way;
     } sc_touch_t;
 
-    // Replacement choice for one set
+    // Replacement choice for one set. Held is set when every way is valid
+    // and held, and the fill must then wait.
     typedef struct packed {
       sc_way_t  way;
       sc_tag_t  tag;
       wd_mesi_e state;
+      logic     held;
     } sc_victim_t;
 
     // Bank read taken from a read port by the coherence, fill or write path
@@ -145,11 +147,15 @@ package wd_sc_pkg;
     return next;
   endfunction
 
-  function automatic sc_ways_t sc_lru_oldest(sc_lru_t lru);
+  // Least recently used way among the candidates, one-hot
+  function automatic sc_ways_t sc_lru_oldest(sc_lru_t lru, sc_ways_t candidates);
     sc_ways_t oldest;
     for (int unsigned a = 0; a < SC_WAYS; a++) begin
-      oldest[a] = 1'b1;
+      oldest[a] = candidates[a];
       for (int unsigned b = 0; b < SC_WAYS; b++) begin
+        if (!candidates[b]) begin
+          continue;
+        end
         if ((b < a) && !lru[sc_lru_pair(b, a)]) begin
           oldest[a] = 1'b0;
         end else if ((b > a) && lru[sc_lru_pair(a, b)]) begin

@@ -21,6 +21,7 @@ module wd_sc_tags
 
     // Replacement choice
     input  sc_types#(SETS)::sc_set_t    fill_tags_victim_set,
+    input  sc_ways_t                    fill_tags_held,
     output sc_types#(SETS)::sc_victim_t tags_fill_victim,
 
     // Arrays
@@ -161,6 +162,7 @@ module wd_sc_tags
   // ==========================================================================
 
   // The lowest invalid way is taken first, then the least recently used one
+  // of the ways not held for a load
   always_comb begin
     sc_ways_t invalid;
     sc_ways_t pick;
@@ -168,8 +170,10 @@ module wd_sc_tags
       invalid[way] = (state_q[fill_tags_victim_set][way] == MESI_I);
     end
     pick = invalid & ~(invalid - 1'b1);
+    tags_fill_victim.held = 1'b0;
     if (!(|invalid)) begin
-      pick = sc_lru_oldest(lru_q[fill_tags_victim_set]);
+      pick = sc_lru_oldest(lru_q[fill_tags_victim_set], ~fill_tags_held);
+      tags_fill_victim.held = &fill_tags_held;
     end
     tags_fill_victim.way   = sc_way_encode(pick);
     tags_fill_victim.tag   = tag_q[fill_tags_victim_set][tags_fill_victim.way];

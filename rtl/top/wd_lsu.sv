@@ -206,6 +206,7 @@ module wd_lsu
   wd_victim_t                        dc_mhu_victim;
   wd_resv_t                          dc_mhu_resv;
   wd_line_inval_t                    mhu_dc_hold;
+  wd_way_hold_t [MSHR_ENTRIES-1:0]   mhu_dc_load_hold;
   wd_coh_req_t                       mhu_sc_coh_req;
   logic                              sc_mhu_coh_ready;
   wd_coh_rsp_t                       sc_mhu_coh_rsp;
@@ -213,6 +214,7 @@ module wd_lsu
   logic                              sc_mhu_fill_ready;
   wd_fill_done_t                     sc_mhu_fill_done;
   wd_victim_t                        sc_mhu_victim;
+  wd_way_hold_t [MSHR_ENTRIES-1:0]   mhu_sc_load_hold;
 
   // Only the oldest uncommitted uop may ask to start, so the two never overlap
   assign lsu_core_start_req = lq_top_start_req.valid ? lq_top_start_req : sq_top_start_req;
@@ -419,7 +421,8 @@ module wd_lsu
       .mhu_sc_fill       (mhu_sc_fill),
       .sc_mhu_fill_ready (sc_mhu_fill_ready),
       .sc_mhu_fill_done  (sc_mhu_fill_done),
-      .sc_mhu_victim     (sc_mhu_victim)
+      .sc_mhu_victim     (sc_mhu_victim),
+      .mhu_sc_load_hold  (mhu_sc_load_hold)
     );
   end else begin : g_no_sc
     // Requests toward the absent stack cache are left unread
@@ -428,7 +431,8 @@ module wd_lsu
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign sc_unused = ^{eau_sc_rd_req, eau_sc_rd_kill, lq_sc_rd_req, cb_sc_wr_req,
-                         mhu_cache_miss_rsp[NUM_MISS_PORTS-1:3], mhu_sc_coh_req, mhu_sc_fill};
+                         mhu_cache_miss_rsp[NUM_MISS_PORTS-1:3], mhu_sc_coh_req, mhu_sc_fill,
+                         mhu_sc_load_hold};
     assign sc_lq_rd_rsp                        = '0;
     assign sc_cb_wr_ready                      = 1'b0;
     assign sc_cb_wr_rsp                        = '0;
@@ -464,7 +468,8 @@ module wd_lsu
     .dc_mhu_fill_done  (dc_mhu_fill_done),
     .dc_mhu_victim     (dc_mhu_victim),
     .dc_mhu_resv       (dc_mhu_resv),
-    .mhu_dc_hold       (mhu_dc_hold)
+    .mhu_dc_hold       (mhu_dc_hold),
+    .mhu_dc_load_hold  (mhu_dc_load_hold)
   );
 
   // ==========================================================================
@@ -533,6 +538,7 @@ module wd_lsu
     .dc_mhu_fill_done   (dc_mhu_fill_done),
     .dc_mhu_victim      (dc_mhu_victim),
     .mhu_dc_hold        (mhu_dc_hold),
+    .mhu_dc_load_hold   (mhu_dc_load_hold),
     .mhu_sc_coh_req     (mhu_sc_coh_req),
     .sc_mhu_coh_ready   (sc_mhu_coh_ready),
     .sc_mhu_coh_rsp     (sc_mhu_coh_rsp),
@@ -540,6 +546,7 @@ module wd_lsu
     .sc_mhu_fill_ready  (sc_mhu_fill_ready),
     .sc_mhu_fill_done   (sc_mhu_fill_done),
     .sc_mhu_victim      (sc_mhu_victim),
+    .mhu_sc_load_hold   (mhu_sc_load_hold),
     .mhu_l2_req         (lsu_l2_req),
     .l2_mhu_req_ready   (l2_lsu_req_ready),
     .l2_mhu_snp         (l2_lsu_snp),

@@ -94,6 +94,8 @@ module wd_mhu_formal
   // The victim choice is not modelled by the one-line caches
   /* verilator lint_off UNUSEDSIGNAL */
   wd_line_inval_t                      dc_hold;
+  wd_way_hold_t   [MSHR_ENTRIES-1:0]   dc_load_hold;
+  wd_way_hold_t   [MSHR_ENTRIES-1:0]   sc_load_hold;
   /* verilator lint_on UNUSEDSIGNAL */
   wd_coh_req_t                         sc_coh_req;
   wd_coh_rsp_t                         sc_coh_rsp;
@@ -140,6 +142,7 @@ module wd_mhu_formal
       .dc_mhu_fill_done  (dc_fill_done),
       .dc_mhu_victim     (dc_victim),
       .mhu_dc_hold       (dc_hold),
+      .mhu_dc_load_hold  (dc_load_hold),
       .mhu_sc_coh_req    (sc_coh_req),
       .sc_mhu_coh_ready  (any_sc_coh_ready),
       .sc_mhu_coh_rsp    (sc_coh_rsp),
@@ -147,6 +150,7 @@ module wd_mhu_formal
       .sc_mhu_fill_ready (sc_fill_ready),
       .sc_mhu_fill_done  (sc_fill_done),
       .sc_mhu_victim     (sc_victim),
+      .mhu_sc_load_hold  (sc_load_hold),
       .mhu_l2_req        (l2_req),
       .l2_mhu_req_ready  (any_req_ready),
       .l2_mhu_snp        (l2_snp),
