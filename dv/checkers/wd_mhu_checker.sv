@@ -37,6 +37,7 @@ module wd_mhu_checker
     input wd_fill_done_t  dc_mhu_fill_done,
     input wd_victim_t     dc_mhu_victim,
     input wd_line_inval_t mhu_dc_hold,
+    input wd_way_hold_t   [MSHR_ENTRIES-1:0] mhu_dc_load_hold,
     input wd_coh_req_t    mhu_sc_coh_req,
     input logic           sc_mhu_coh_ready,
     input wd_coh_rsp_t    sc_mhu_coh_rsp,
@@ -44,6 +45,7 @@ module wd_mhu_checker
     input logic           sc_mhu_fill_ready,
     input wd_fill_done_t  sc_mhu_fill_done,
     input wd_victim_t     sc_mhu_victim,
+    input wd_way_hold_t   [MSHR_ENTRIES-1:0] mhu_sc_load_hold,
 
     input wd_l2_req_t  mhu_l2_req,
     input logic        l2_mhu_req_ready,
@@ -962,6 +964,42 @@ module wd_mhu_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     STACK_CACHE && sc_mhu_victim.valid && mhu_dc_hold.valid
       |-> sc_mhu_victim.line != mhu_dc_hold.line);
+
+  // No line held for a load is the victim of the cache that installed it.
+  // A load hold starts only in the cycle after an install on its cache's
+  // fill port, and the fill reporting a victim is the only one in flight on
+  // that port, so a hold open at the report was open at the pick.
+  logic dc_victim_load_held;
+  logic sc_victim_load_held;
+
+  always_comb begin
+    dc_victim_load_held = 1'b0;
+    sc_victim_load_held = 1'b0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (load_held[idx] && !mshr_all_to_stack[idx] && dc_mhu_victim.valid
+          && (dc_mhu_victim.line == mshr_all_line[idx])) begin
+        dc_victim_load_held = 1'b1;
+      end
+      if (load_held[idx] && mshr_all_to_stack[idx] && sc_mhu_victim.valid
+          && (sc_mhu_victim.line == mshr_all_line[idx])) begin
+        sc_victim_load_held = 1'b1;
+      end
+    end
+  end
+
+  a_load_held_not_dc_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dc_victim_load_held);
+
+  a_load_held_not_sc_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(STACK_CACHE && sc_victim_load_held));
+
+  // A record is valid for one cache exactly while its entry holds a load
+  for (genvar idx = 0; idx < MSHR_ENTRIES; idx++) begin : g_load_record
+    a_load_record_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mhu_dc_load_hold[idx].valid || mhu_sc_load_hold[idx].valid) == load_held[idx]
+      && !(mhu_dc_load_hold[idx].valid && mhu_sc_load_hold[idx].valid));
+  end
 
   // Once EVICT_AHEAD answers have gone ahead of a waiting eviction, no snoop
   // is accepted until an eviction starts
