@@ -307,9 +307,13 @@ priority over its own traffic and answers in order. A fill
 (``mhu_dc_fill``, ``mhu_sc_fill``) installs a whole line with its state. The
 cache picks the victim and reports a valid victim on its victim output, which
 the MHU always accepts because it reserves writeback space before the fill.
-``fill_done`` reports the installed line's MSHR. ``mhu_dc_hold`` gives the line
-held for an atomic, from the cycle after its install until the hold ends, and
-the data cache never picks that line as a victim.
+``fill_done`` reports the installed line's MSHR and the way it took.
+``mhu_dc_hold`` gives the line of the shared hold register (section 3.10)
+while it holds, and the data cache never picks that line as a victim.
+``mhu_dc_load_hold`` and ``mhu_sc_load_hold`` carry one record a MSHR, with
+the set and way of its install while the MSHR keeps a load install hold in
+that cache, and the cache never picks a way so named in that set. The records
+are driven from flops only.
 
 The writeback buffer counts the snoop answers that start on the
 snoop-response channel while one of its entries waits to be sent, and clears
@@ -336,7 +340,9 @@ The load install hold is a flag and a 4-bit count in every MSHR. The flag is
 set in the cycle after a fill done on either cache port for an MSHR whose
 first waiter is a load, when the MSHR enters its hold phase with that waiter
 still in place. It is cleared in the cycle after the first waiter is gone,
-the MSHR leaves its hold phase or the count runs out. A third register keeps
+the MSHR leaves its hold phase or the count runs out. The way reported with
+the fill done is kept beside the flag for the victim records. A third
+register keeps
 the line of a snoop that was offered when a load hold ended, with the same
 rule as the second register, and each of the two blocks starts of both kinds
 on its line. Every MSHR's line is compared with the offered snoop and the
@@ -501,6 +507,14 @@ coherence request for a line whose fill is accepted and not done, sends fills
 only in a state other than I, and refills a present line only while it is in
 S, which rewrites the line in place with no victim.
 
+A fill's victim is the lowest invalid way of its set, or else the least
+recently used way of those not held for a load. The held ways come from
+``mhu_sc_load_hold`` through a register updated while a fill is taken or
+waiting, and the way written in the cycle a fill is taken counts as held for
+that fill's first pick, because the hold of its load starts a cycle later.
+When every way is valid and held, the pick waits, and the fill keeps the
+port until a hold ends (Interface Specification, section 7).
+
 The number of sets is the parameter ``SETS`` of ``wd_sc``, 32 at the block.
 The unit alone can be built with any power of two from 2 to 32 sets for
 layout at reduced size. Set, row and tag widths follow the set count, and the
@@ -526,11 +540,17 @@ reservation fails at once. An MSHR that brings a line back is woken only
 after any ``mhu_all_inval`` for its earlier loss has been reported.
 
 A fill's victim is an invalid way if the set has one. Otherwise it is the
-pseudo-LRU way, unless that way is pinned by a pending upgrade or holds the
-line on ``mhu_dc_hold``, in which case it is the lowest way that is neither.
-When every other way is pinned, the held way is still skipped. The held way
-is found in the fill's tag compare cycle by comparing the held line with the
-tag row already read for the fill.
+pseudo-LRU way, unless that way is pinned by a pending upgrade or held, in
+which case it is the lowest way that is neither. When every way that is not
+held is pinned, held ways are still skipped. The way of the shared hold is
+found in the fill's tag compare cycle by comparing the line on
+``mhu_dc_hold`` with the tag row already read for the fill. The ways held
+for loads are looked up in S1 from ``mhu_dc_load_hold`` by the fill's set and
+registered into S2, which is exact because a load hold starts in the cycle
+after its install and the next fill enters S1 two cycles after that install
+at the earliest. When every way of the set is valid and held, the fill leaves
+S2 with nothing written, its port stays busy and the MHU keeps offering it,
+so it takes its next turn on the shared pipe and chooses again.
 
 The number of ways is the parameter ``WAYS`` of ``wd_dc``, 8 at the block.
 The unit alone can also be built with 2 or 4 ways for layout at reduced size.
