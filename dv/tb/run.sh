@@ -60,7 +60,7 @@ amospin_tests="amo_spin_progress"
 lrsc_tests="lrsc_progress"
 evict_tests="evict_during_hold evict_under_snoops"
 loadhold_tests="load_progress"
-victim_tests="evict_reserved_line"
+victim_tests="evict_reserved_line evict_load_held_line"
 full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests $killmeet_tests $rules_tests
   $review_tests $snoopgap_tests"
 spec_tests="spec_lr_claim spec_lr_alias spec_link_elim spec_holdoff_bounds spec_nc_cross
