@@ -1030,10 +1030,10 @@ module wd_mhu_mshr
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       mshr_dc_load_hold[idx].valid = load_hold_q[idx] && !entry_q[idx].to_stack;
-      mshr_dc_load_hold[idx].set   = entry_q[idx].line[CACHE_SET_W-1:0];
+      mshr_dc_load_hold[idx].set   = CACHE_SET_W'(entry_q[idx].line);
       mshr_dc_load_hold[idx].way   = load_way_q[idx];
       mshr_sc_load_hold[idx].valid = load_hold_q[idx] && entry_q[idx].to_stack;
-      mshr_sc_load_hold[idx].set   = entry_q[idx].line[CACHE_SET_W-1:0];
+      mshr_sc_load_hold[idx].set   = CACHE_SET_W'(entry_q[idx].line);
       mshr_sc_load_hold[idx].way   = load_way_q[idx];
     end
   end
