@@ -38,6 +38,8 @@ class wd_tb_load_held_round;
   longint      lr_done = -1;
   longint      sc_done = -1;
   bit          sc_failed;
+  longint      requested[2] = '{-1, -1};
+  longint      result_decoded[2] = '{-1, -1};
   longint      grant_last[2] = '{-1, -1};
   longint      acked[2] = '{-1, -1};
   int          acks[2];
@@ -361,6 +363,15 @@ class wd_tb_victim extends wd_tb_loadhold;
     wd_tb_uop             uop;
     wd_tb_load_held_round r;
 
+    // First request of each missing line
+    if (vif.lsu_l2_req.valid && vif.l2_lsu_req_ready && vif.lsu_l2_req.op inside {L2_GETS, L2_GETM})
+      foreach (held_rounds[i]) begin
+        r = held_rounds[i];
+        for (int k = 0; k < 2; k++)
+          if (vif.lsu_l2_req.addr[43:6] == r.miss_line[k] && r.requested[k] < 0)
+            r.requested[k] = cycle;
+      end
+
     // Last grant beat of each missing line
     if (vif.l2_lsu_rsp.valid && vif.lsu_l2_rsp_ready && vif.l2_lsu_rsp.last &&
         vif.l2_lsu_rsp.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} && l2.responses.size() > 0)
@@ -407,6 +418,7 @@ class wd_tb_victim extends wd_tb_loadhold;
       for (int k = 0; k < 2; k++)
         if (uop.index == r.miss_entry[k] && r.result[k] < 0) begin
           r.result[k] = cycle;
+          r.result_decoded[k] = uop.d_cycle;
           r.acks_at_result[k] = r.acks[k];
         end
     end
@@ -440,11 +452,14 @@ class wd_tb_victim extends wd_tb_loadhold;
   // each is taken in the cycle after its install. In such a round the first
   // line must not be evicted and its load must complete on its first
   // install (Interface Specification, sections 7 and 7.1), and R must never
-  // leave during its hold. Every value is checked against the reference
-  // model.
+  // leave during its hold. A round whose first load completes from a copy
+  // decoded after its line was requested is left out, because that copy
+  // merged into the MSHR of a squashed one. Every value is checked against
+  // the reference model.
   task test_evict_load_held_line();
     wd_tb_gen gen = new("evict_load_held_line");
     int       complete = 0;
+    int       merged = 0;
     int       reached = 0;
     int       second_victims = 0;
     int       earliest_pick = -1;
@@ -582,6 +597,13 @@ class wd_tb_victim extends wd_tb_loadhold;
                r.evicted[first] < 0 ? -1 : r.evicted[first] - r.lr_done, r.other_victims.size());
       if (!in_hold) continue;
 
+      // A load decoded again after its line was requested, after a replay
+      // or a flush, merges into the MSHR of its squashed copy and has no
+      // hold of its own (Interface Specification, section 7.1)
+      if (r.result_decoded[first] > r.requested[first]) begin
+        merged++;
+        continue;
+      end
       if (r.evicted[first] >= 0)
         log.error("victim", $sformatf("round %0d: line %h, held for its load from the install acknowledged in %0d, evicted in %0d; the fill of %h, acknowledged in %0d, chose its victim before the load's result in %0d",
                                       r.number, r.miss_line[first], r.acked[first], r.evicted[first],
@@ -598,9 +620,9 @@ class wd_tb_victim extends wd_tb_loadhold;
       if (r.acked[second] - r.lr_done > latest_pick) latest_pick = int'(r.acked[second] - r.lr_done);
     end
 
-    measure("evict_load_held_line", $sformatf("%0d of %0d rounds filled a load-held line's set during its hold while the reserved line was held, %0d of them with two other lines evicted, second fills acknowledged %0d to %0d cycles after the LR, %0d rounds complete",
+    measure("evict_load_held_line", $sformatf("%0d of %0d rounds filled a load-held line's set during its hold while the reserved line was held, %0d of them with two other lines evicted, second fills acknowledged %0d to %0d cycles after the LR, %0d rounds complete, %0d left out because the first load was decoded again after its miss",
                                               reached, HELD_ROUNDS, second_victims, earliest_pick,
-                                              latest_pick, complete));
+                                              latest_pick, complete, merged));
     expect_at_least("rounds with the second fill during the first line's load hold and the reservation",
                     reached, HELD_ROUNDS / 2);
     expect_at_least("rounds complete", complete, HELD_ROUNDS);
