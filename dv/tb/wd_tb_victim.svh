@@ -438,7 +438,7 @@ class wd_tb_victim extends wd_tb_loadhold;
 
   // Each round sets up its data-cache set as evict_reserved_line does: seven
   // resident lines, the LR's line R in the last free way, and hits that
-  // leave the pseudo-LRU tree pointing at R. Two loads then miss on two more
+  // leave the pseudo-LRU tree pointing at R, here on lines 7 to 3 only. Two loads then miss on two more
   // lines of the set, their bases taken from the result that the last hits
   // wait on, the second 0 to 3 uops behind the first from round to round. The first fill
   // finds R held and takes the lowest other way. Its line is then held for
@@ -506,7 +506,8 @@ class wd_tb_victim extends wd_tb_loadhold;
       void'(gen.addi(24, 23, 1));
 
       // Line 7 after the LR's result, lines 6 and 5 after line 7, lines 4
-      // to 1 after line 5
+      // and 3 after line 5. Lines 1 and 2, in the two lowest ways, are not
+      // loaded again, so their eviction replays no load of the round.
       void'(gen.alu("sub", 14, 23, 23));
       void'(gen.alu("add", 15, 12, 14));
       void'(gen.load(18, 15, offset));
@@ -518,8 +519,6 @@ class wd_tb_victim extends wd_tb_loadhold;
       void'(gen.alu("sub", 14, 17, 17));
       void'(gen.alu("add", 26, 9, 14));
       void'(gen.alu("add", 27, 8, 14));
-      void'(gen.alu("add", 28, 7, 14));
-      void'(gen.alu("add", 29, 6, 14));
 
       // Lines 8 and 9 after line 5 as well. Their fills choose victims at
       // least 10 cycles after the last hits issue, and the earlier start
@@ -529,8 +528,6 @@ class wd_tb_victim extends wd_tb_loadhold;
       for (int step = 0; step < r.second_delay; step++) void'(gen.alu("xor", 31, 31, 14));
       void'(gen.load(16, 26, offset));
       void'(gen.load(17, 27, offset));
-      void'(gen.load(18, 28, offset));
-      void'(gen.load(16, 29, offset));
       r.miss_entry[0] = gen.load(19, 30, offset);
       r.miss_entry[1] = gen.load(25, 31, offset);
 
