@@ -285,6 +285,9 @@ Test                               Stimulus
 ``evict_reserved_line``            an LR reserves the pseudo-LRU way of its
                                    set while a load misses on a ninth line
                                    of the set at swept delays
+``evict_load_held_line``           as above, with two load misses, the
+                                   second filling the set while the first
+                                   one's line is held for its load
 =================================  ===========================================
 
 ``amo_spin_progress`` and ``lrsc_progress`` check the snoop holds of the
@@ -335,9 +338,13 @@ last free way. Loads that wait on the LR's result then hit the seven other
 lines in the reverse of their install order, in three groups that each wait
 on a result of the group before. With the ways filled in order this leaves
 the reserved line as the pseudo-LRU victim. A load misses on a ninth line of
-the set, its base taken after the first hit through 2 to 7 dependent integer
-uops, and the SC follows it. The L2 answers at a fixed 4 cycles, so that the
-fill and the SC's start fit in the hold.
+the set, its base taken after the first hit through 5 to 8 dependent integer
+uops, and the SC follows it. With 2 to 4 uops the ninth fill often came
+before the last hits and took one of their lines, so that too few rounds
+reached the case on builds 101 and 100 and on seed 7 of build 000, and with
+more than 8 the SC starts after the bound of condition 1 in most rounds.
+The L2 answers at a fixed 4 cycles, so that the fill and the SC's start fit
+in the hold.
 
 The test checks that no PutM or eviction notice of the reserved line starts
 within 59 cycles of the LR's completion and before the SC's completion. The
@@ -353,6 +360,34 @@ the case or fewer than 24 SCs start within the bound. With the held-way term
 taken out of the data cache's victim choice in a copy of the RTL, and the
 checker's ``a_held_not_dc_victim`` disabled there, the test failed at its
 first round on a PutM of the reserved line, and no SC succeeded.
+
+``evict_load_held_line`` checks the victim rule for load install holds. Each
+of its 48 rounds sets up a fresh data-cache set as ``evict_reserved_line``
+does, so that the reserved line is held and is the pseudo-LRU way, but its
+last group of hits takes lines 4 and 3 only. Lines 1 and 2, in the two lowest
+ways, are not loaded again, so their eviction replays no load of the round.
+Two loads then miss on two more lines of the set. Their bases come from the
+result that the last hits wait on, the second 0 to 3 integer uops behind the
+first. The first fill takes the lowest way that is not held, and its line is
+then held for its load. That install leaves the pseudo-LRU tree on the
+reserved line, so the second fill, right behind it, again finds the
+pseudo-LRU way held, and a victim choice that skipped only the shared hold
+would take the first line. The L2 answers at a fixed 4 cycles and always
+takes grant acknowledgements, so each acknowledgement is taken in the cycle
+after its install, and a fill acknowledged in cycle a chose its victim by
+cycle a - 4. A round reaches the case when that cycle of the second fill
+comes before the first load's result, within LOAD_HOLD cycles of the first
+install, and within 59 cycles of the LR's completion and before the SC's
+completion. In such a round the first line must not be evicted and its load
+must complete with one install of its line, and in every round the reserved
+line must stay for those 59 cycles. A round whose first load completes from a
+copy decoded after its line was requested is left out, because that copy
+merged into the MSHR of a squashed one and has no hold of its own (Interface
+Specification, section 7.1). Values are checked at commit against the
+reference model, and the test fails when fewer than 24 rounds reach the case.
+The miss-handling checker checks the rule itself in every test: no line held
+for a load is reported as a victim by the cache that installed it
+(``a_load_held_not_dc_victim``, ``a_load_held_not_sc_victim``).
 
 ``evict_under_snoops`` stores to twelve lines of one set and loads twelve
 lines of another in each of 24 rounds, so that every round owes eight
