@@ -361,6 +361,17 @@ taken out of the data cache's victim choice in a copy of the RTL, and the
 checker's ``a_held_not_dc_victim`` disabled there, the test failed at its
 first round on a PutM of the reserved line, and no SC succeeded.
 
+With the sweep of 5 to 8 uops the test passed on builds 111, 101 and 100 at
+its default seed and seeds 1 to 20, reaching the case in at least 35 rounds
+with at least 32 SCs started within the bound. On build 000 it passed at its
+default seed and seeds 1 and 3 to 20 and failed at seed 2 on a data check.
+In one round of that seed the ninth fill came before the last hits, a hit
+line was fetched again after the reservation hold had ended, its fill
+evicted the reserved line, and the SC, whose start was granted 100 cycles
+after the LR's completion and so outside condition 1, failed, while the
+trace expects every SC to succeed. Builds 110, 011, 010 and 001 were not
+run.
+
 ``evict_load_held_line`` checks the victim rule for load install holds. Each
 of its 48 rounds sets up a fresh data-cache set as ``evict_reserved_line``
 does, so that the reserved line is held and is the pseudo-LRU way, but its
@@ -388,6 +399,20 @@ reference model, and the test fails when fewer than 24 rounds reach the case.
 The miss-handling checker checks the rule itself in every test: no line held
 for a load is reported as a victim by the cache that installed it
 (``a_load_held_not_dc_victim``, ``a_load_held_not_sc_victim``).
+
+On the RTL before load install holds entered the victim choice, run with the
+checkers of that RTL, the test failed on build 111 at its default seed and
+seeds 1 and 2: in 46 to 48 of the 48 rounds the first line was evicted by the
+second fill and its load completed after a second install, and the SCs of
+the rounds that then outlasted the reservation failed. With the rule it
+passed on build 101 at its default seed and seeds 1 to 20, reaching the case
+in at least 47 rounds. Earlier forms of the test, which also hit lines 2 and
+1, passed on builds 111 (seeds 1 to 20) and 100 (default seed) but failed on
+build 000 at seeds 17 and 24 and on build 100 at seed 3. In those rounds the
+first fill evicted line 1 while its load was still uncommitted, the load was
+replayed, and the flush squashed the first load after it had allocated the
+MSHR, so its copy decoded again had no hold. The other builds were not run
+with the test.
 
 ``evict_under_snoops`` stores to twelve lines of one set and loads twelve
 lines of another in each of 24 rounds, so that every round owes eight
