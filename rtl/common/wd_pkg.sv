@@ -758,7 +758,7 @@ package wd_pkg;
   } wd_fill_done_t;
 
   // Set and way of a line held for a load, one record for each MSHR. The set
-  // is the low line address bits; a cache with fewer sets uses fewer of them.
+  // is the low line address bits, and a cache with fewer sets uses fewer.
   typedef struct packed {
     logic                   valid;
     logic [CACHE_SET_W-1:0] set;
