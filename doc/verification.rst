@@ -405,15 +405,14 @@ checkers of that RTL, the test failed on build 111 at its default seed and
 seeds 1 and 2: in 46 to 48 of the 48 rounds the first line was evicted by the
 second fill and its load completed after a second install, and the SCs of
 the rounds that then outlasted the reservation failed. With the rule it
-passed on builds 101 and 000 at its default seed and seeds 1 to 20 (and seed
-24 on build 000), reaching the case in at least 45 rounds. Earlier forms of
-the test, which also hit lines 2 and 1, passed on builds 111 (seeds 1 to 20)
-and 100 (default seed) but failed on build 000 at seeds 17 and 24 and on
-build 100 at seed 3. In those rounds the
+passed on builds 101, 100 and 000 at its default seed and seeds 1 to 20 (and
+seed 24 on build 000), reaching the case in at least 45 rounds. Earlier forms
+of the test, which also hit lines 2 and 1, passed on build 111 at seeds 1 to
+20 but failed on build 000 at seeds 17 and 24 and on build 100 at seed 3. In those rounds the
 first fill evicted line 1 while its load was still uncommitted, the load was
 replayed, and the flush squashed the first load after it had allocated the
-MSHR, so its copy decoded again had no hold. The other builds were not run
-with the test.
+MSHR, so its copy decoded again had no hold. The present form was not run
+with the rule on builds 111, 110, 011, 010 and 001.
 
 ``evict_under_snoops`` stores to twelve lines of one set and loads twelve
 lines of another in each of 24 rounds, so that every round owes eight
