@@ -1356,6 +1356,9 @@ of rows M12 and M17 were changed to the renamed bound. The line and the fault
 (``<`` to ``>=`` on the entry loop) are the same as drawn. For the same reason
 row M10 compares the lap bit ``ENTRY_W`` of the disambiguator pointers instead
 of ``FED_IDX_W``, with the line and the fault (``==`` to ``!=``) as drawn.
+The stack-cache victim pick of row M22 gained a second line when a set whose
+ways are all held for loads was made to wait, so the row's text is the first
+of the two lines, and the fault (the first ``&&`` to ``||``) is as drawn.
 
 ``make mutants`` runs every row, and it is the last stage of ``make ci``. A
 row finds its line by the old text, so it follows the line when other edits

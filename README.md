@@ -135,6 +135,7 @@ only the list of known failures and documents changed. The Verification document
 | LR/SC loops against a writing second agent          | every SC on its first try    | 48 of 48, worst lock-line snoop wait 35 cycles (bound 145)                                | `make test` (`lrsc_progress`)             |
 | loads against a line taken after every grant        | every load, no stall         | 144 of 144, worst 111 cycles from decode to result, worst snoop wait 18 cycles            | `make test` (`load_progress`)             |
 | eviction wait behind snoop answers                  | at most 80 ready cycles      | at most 15 on each build                                                                  | `make test` (`evict_under_snoops`)        |
+| load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
 | random seeds 1 to 200                               | every seed, every build      | `snoop_stress` and `random_stream` on 111 and 000: 798 of 800 pass (one core-model fault, fixed, and one atomic-hold failure that passes since the hold rework); tracker unit testbench 400 of 400; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,340,847 cells, eight unit netlists kept from the full run; before the store-queue rotation fix) | `make synth` (`SYNTH_KEEP=1`)             |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +167.5 ps (`wd_mhu`)                                      | `make synth`, then `syn/run.sh unit`      |
@@ -153,11 +154,11 @@ Tests listed in `dv/tests/known_failures.txt` fail and are reported by
 `make test` without failing it. Each line below gives an issue and its
 reason.
 
-- `evict_reserved_line` fails its own reach threshold on builds 101 and 100 (20 of 48 rounds fill the reserved line's set during its hold, 24 needed), and seed 7 on build 000 (19), because the hits run later there; no eviction of the reserved line and no failed SC was seen.
 - Mutant M07 no longer fails its first four tests, because the L2 model's flood check draws a random number every cycle even at rate 0, which shifts the random sequence so that `fed_overflow_recover` never holds two same-side loads in the early-issue queue; `throughput` kills it, and the whole table has not run since.
 - A constrained LR/SC try can fail once after a hold of its line ended with a second agent's snoop still offered, because no hold of that line starts until that snoop is accepted (Interface Specification, section 7.1, condition 3); `lrsc_progress` saw none.
 - The LR/SC progress bound needs the SC to find its line in the data cache, so an SC whose line the core's own stack accesses moved can fail when the migration outlasts its 32 cycles (found by reasoning, not run).
-- A line held for a load's first waiter can still be evicted by fills to its set during its 16-cycle hold, because the victim rule covers only the line of the shared atomic and LR hold (found by reasoning, not run).
+- `evict_reserved_line+2@000` fails a data check: its SC started 100 cycles after the LR, outside condition 1 of section 7.1 of the Interface Specification, and failed, which is legal, but the test expects every SC to succeed.
+- No test reaches a fill whose set has every way held, so that wait rests on reasoning, and the victim picks have not been synthesized since load holds were added to them.
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
 - Only the tracker (reduced), `wd_regs` and the stack cache (8 sets) have finished layouts, because a layout of about 25,000 cells takes 3 to 4.5 hours and up to 14 GB on the shared machine; the store queue's run was stopped by the out-of-memory handler in detailed routing (not an attempt), and five units have not been run.
 - The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
@@ -191,4 +192,4 @@ reason.
 - The tracker unit testbench prints no verdict line for a run stopped by an assertion, so such a seed cannot be listed in the suite.
 - The L2 model's second agent writes only doublewords the programs never store and reads only into dead registers, so that the traces stay valid.
 - `make elab` does not find an undriven variable, which the slang frontend drives with x, so `make lint` (Verilator `UNDRIVEN`) finds it instead.
-- Mutant rows M10, M12 and M17 name a unit parameter (`ENTRY_W`, `ENTRIES`) that replaced the identifier drawn, with the same line and fault.
+- Mutant rows M10, M12 and M17 name a unit parameter (`ENTRY_W`, `ENTRIES`) that replaced the identifier drawn, and M22 names the first part of its line after the line was split, each with the same fault.
