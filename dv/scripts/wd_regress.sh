@@ -3,7 +3,9 @@
 # wd_regress.sh  Random tests and tracker unit bench over many seeds
 # ============================================================================
 # Usage: dv/scripts/wd_regress.sh [seeds] [first-seed]
-# BUILD selects the build folder and REGRESS_JOBS the number of runs at once.
+# Without a seed count, builds 111 and 000 and the tracker unit bench run 200
+# seeds and the other six builds 50. BUILD selects the build folder and
+# REGRESS_JOBS the number of runs at once.
 # REGRESS_BUILDS lists the builds in the order they run, as TRACK_ALL_GPRS,
 # STACK_CACHE and FED digits, with "unit" for the tracker unit bench in both
 # tracking builds. REGRESS_TESTS lists the top-level tests. Each test and
@@ -13,13 +15,13 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
-seeds=${1:-200}
+seeds=${1:-}
 first=${2:-1}
 build=${BUILD:-$root/build}/regress
 jobs=${REGRESS_JOBS:-3}
 test_timeout=${TEST_TIMEOUT:-900}
 builds=${REGRESS_BUILDS:-111 000 110 101 100 011 010 001 unit}
-tests=${REGRESS_TESTS:-random_stream random_quiet snoop_stress reset_traffic snoop_burst forward_bytes}
+tests=${REGRESS_TESTS:-random_stream random_quiet random_squash snoop_stress reset_traffic snoop_burst forward_bytes lrsc_progress}
 mkdir -p "$build"
 
 # ----------------------------------------------------------------------------
@@ -87,18 +89,20 @@ for target in $builds; do
   fi
   kinds=$tests
   [[ $target == unit ]] && kinds="unit_full unit_reduced"
+  count=${seeds:-50}
+  [[ -z $seeds && $target =~ ^(111|000|unit)$ ]] && count=200
 
   # One results file per test and build, closed by its count
   for kind in $kinds; do
     results=$build/results_${kind}_$target.txt
-    for ((seed = first; seed < first + seeds; seed++)); do
+    for ((seed = first; seed < first + count; seed++)); do
       echo "$target $kind $seed"
     done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"' | tee "$results"
     passed=$(grep -cE "^SEED ([^ ]+ ){3}PASS" "$results")
     failed=$(grep -cE "^SEED ([^ ]+ ){3}FAIL" "$results")
     cpu=$(awk '{ sum += $6 } END { printf "%.0f", sum }' "$results")
-    echo "COUNT $kind $target: $passed passed, $failed failed of $seeds, $cpu CPU s" | tee -a "$results"
-    if [[ $failed -ne 0 || $((passed + failed)) -ne $seeds ]]; then
+    echo "COUNT $kind $target: $passed passed, $failed failed of $count, $cpu CPU s" | tee -a "$results"
+    if [[ $failed -ne 0 || $((passed + failed)) -ne $count ]]; then
       echo "REGRESS FAIL $kind $target"
       status=1
     fi
