@@ -36,7 +36,7 @@ Target            Content
 ``mutants``       every row of the mutant table (section 5)
 ``formal-pair``   the tracker proof with two uops a group (section 3.2)
 ``regress``       random tests on the eight builds and the tracker unit
-                  testbench over 200 seeds (section 2.3)
+                  testbench, over 200 or 50 seeds (section 2.3)
 ``model``         the Rumur protocol models (section 3.3)
 ``synth``         synthesis of every unit and timing of the block (section 8)
 ``pnr``           layout, unit by unit (section 8)
@@ -610,12 +610,16 @@ reported with the same rule.
 2.3 Seed regression
 -------------------
 
-``make regress`` runs every top-level test whose stimulus is drawn from the
+``make regress`` runs every top-level test whose program is drawn from the
 seed on all eight builds, and the tracker unit testbench in both tracking
-builds, on seeds 1 to 200 each. The top-level tests are ``random_stream``,
-``random_quiet``, ``snoop_stress``, ``reset_traffic``, ``snoop_burst`` and
-``forward_bytes``. The other top-level tests take only data values and core
-timing from the seed. The builds are compiled one at a time, in the order
+builds. Builds 111 and 000 and the unit testbench run seeds 1 to 200, and the
+other six builds seeds 1 to 50. The top-level tests are ``random_stream``,
+``random_quiet``, ``random_squash``, ``snoop_stress``, ``reset_traffic``,
+``snoop_burst``, ``forward_bytes`` and ``lrsc_progress``, which draws the
+number of uops between each LR and its SC from the seed. The other top-level
+tests take only data values and the timing of the core and L2 models from the
+seed. A seed count given to the script applies to every build. The builds
+are compiled one at a time, in the order
 111, 000, 110, 101, 100, 011, 010, 001 (``REGRESS_BUILDS``), and the runs of
 a build go three at a time (``REGRESS_JOBS``), with every bound checker on.
 A run passes when it exits cleanly within ``TEST_TIMEOUT`` (900 s by
