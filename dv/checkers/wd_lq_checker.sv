@@ -119,16 +119,23 @@ module wd_lq_checker
     end
   end
 
-  // A load owes its replay once its mark has lasted a whole cycle uncommitted
+  // A load owes its replay once its mark has lasted a whole cycle uncommitted.
+  // A load met by an invalidation or eviction notice of cycle c may still
+  // commit in c+2 with its data, so a mark that first shows in the cycle the
+  // notice meets the load starts its count a cycle later.
   logic [ENTRIES-1:0] owed_q;
   logic [ENTRIES-1:0] owed;
   logic [ENTRIES-1:0] owed_older_than_shown;
+  logic [ENTRIES-1:0] pending_q;
+  logic [ENTRIES-1:0] notice_meets;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q <= '0;
+      owed_q    <= '0;
+      pending_q <= '0;
     end else begin
-      owed_q <= replay_pending & ~commit_mask & ~kill_mask;
+      owed_q    <= replay_pending & ~commit_mask & ~kill_mask & ~(notice_meets & ~pending_q);
+      pending_q <= replay_pending & ~commit_mask & ~kill_mask;
     end
   end
 
@@ -529,7 +536,6 @@ module wd_lq_checker
     end
   end
 
-  logic [ENTRIES-1:0] notice_meets;
   logic [ENTRIES-1:0] inval_owed_q;
   logic [ENTRIES-1:0] inval_fresh_q;
   logic [ENTRIES-1:0] inval_shown_q;
