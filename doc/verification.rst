@@ -628,22 +628,88 @@ build or a missing run also fails the regression. The verdict of every seed
 and a count line with the CPU seconds of each test and build are kept in
 ``results_<test>_<build>.txt`` in the build folder.
 
-The CPU time of one seed, measured on seed 1 of the full and the smallest
-build, is listed below. From it the whole regression takes about 88,000 CPU
-seconds (about 10,500 a build, 1,000 for the unit testbench and about 500 for
-each testbench build), or about eight hours with three runs at a time on free
-cores.
+The CPU time of one seed is listed below, as the mean over the seeds of the
+release-scope run (for ``random_stream`` and ``snoop_stress`` over the
+earlier run on the same scope). From it the whole regression takes about
+49,000 CPU seconds (about 12,400 for each of builds 111 and 000,
+3,100 for each other build, 1,000 for the unit testbench and about
+500 for each testbench build), or about 4.5 hours with three runs at a
+time on free cores.
 
 ==================  ==========  ==========
 Test                Build 111   Build 000
 ==================  ==========  ==========
-``random_stream``   9.5 s       5.5 s
-``random_quiet``    4.9 s       2.8 s
-``snoop_stress``    26.6 s      30.7 s
-``reset_traffic``   5.2 s       4.7 s
-``snoop_burst``     7.4 s       7.2 s
-``forward_bytes``   4.0 s       3.1 s
+``random_stream``   7.6 s       5.7 s
+``random_quiet``    4.1 s       2.2 s
+``random_squash``   8.4 s       5.4 s
+``snoop_stress``    23.4 s      33.2 s
+``reset_traffic``   5.8 s       4.4 s
+``snoop_burst``     7.7 s       6.1 s
+``forward_bytes``   3.3 s       2.8 s
+``lrsc_progress``   1.4 s       not run
 ==================  ==========  ==========
+
+The release-scope run covered, on builds 111 and 000, the tests that had not
+yet run at that scope. It used the RTL and testbench of commit 1144937 and
+the script of commit 3346760, on a machine shared with layouts and other
+testbench builds. Its results are listed below, with CPU seconds summed over
+the seeds run.
+
+==========================  =====  ======  ======  ======  ======
+Run                         Build  Seeds   Passed  Failed  CPU s
+==========================  =====  ======  ======  ======  ======
+``random_quiet``            111    1-200   200     0       818
+``random_squash``           111    1-200   199     1       1,677
+``reset_traffic``           111    1-200   197     3       1,484
+``snoop_burst``             111    1-200   200     0       1,531
+``forward_bytes``           111    1-200   200     0       662
+``lrsc_progress``           111    1-200   200     0       288
+``random_quiet``            000    1-200   200     0       447
+``random_squash``           000    1-200   197     3       1,083
+``reset_traffic``           000    1-200   200     0       880
+``snoop_burst``             000    1-200   200     0       1,226
+``forward_bytes``           000    1-154   154     0       435
+==========================  =====  ======  ======  ======  ======
+
+Seed 141 of ``random_squash`` on build 111 stopped on ``no_commit_while_owed``
+of ``wd_lq_checker``, and again when it was rerun. A load in E3 in the cycle
+c of an invalidation notice of its line performed in E4, and the core
+committed it with its result in c+2. Section 3.5 of the Interface
+Specification allows that commit, because a snoop invalidation seen in c is
+ordered after the commits of cycles c, c+1 and c+2. The assertion counted the
+load as owing its replay from the cycle the notice met it, one cycle early.
+For a mark that first shows in the cycle a notice meets the load, the count
+now starts a cycle later. Seeds 83 and 192 on build 000 stopped on the same
+assertion in the same way, and the three seeds pass with the corrected
+checker. The other seeds have not been rerun with it.
+
+Seed 126 of ``random_squash`` on build 000 stops on ``a_atomic_done_in_hold``
+of ``wd_mhu_checker`` in cycle 2249, also on a rerun and with the corrected
+checker. An amoadd.d to the physical line 0x3f80020b40, whose start was
+requested from cycle 2181, sent its GetM from I in cycle 2194 and had not
+completed 31 cycles into the install hold of its line. Section 7.1 of the
+Interface Specification requires it to complete within ATOMIC_HOLD (32)
+cycles of its install. The seed passes on build 111, and the cause was not
+isolated. The earlier failures of this assertion (section below) were AMOs
+upgraded from S, so this seed shows that the reworked hold register did not
+remove every such case.
+
+Seeds 109, 110 and 111 of ``reset_traffic`` on build 111 reached the 900 s
+limit without output, with about 1.4 s of user time and 110 s of system time
+each, while the machine was short of memory. Each passed when it was run
+again with the same binary and pass rule, in 5.5 to 7.1 CPU seconds. They
+count as failed in the table, but no fault of the block or the testbench is
+known behind them.
+
+The first attempt of ``forward_bytes`` and ``lrsc_progress`` on build 111 was
+stopped from outside the regression, and its runs from seed 119 and seed 12 on
+ended without output or CPU time. Both tests ran again in full, and the table
+gives the second attempt. On build 000 the run was stopped for time after seed 154 of ``forward_bytes``, so ``lrsc_progress`` did not run there.
+
+``snoop_stress`` and ``random_stream`` have not run on this commit, nor the
+tracker unit testbench, and the other six builds have not run at 50 seeds.
+
+The runs below came earlier, on older RTL.
 
 Two runs gave the results below. CPU seconds are summed over the seeds run.
 The full build and the unit testbench ran on the RTL before the kill-path
@@ -748,9 +814,7 @@ After the fill ports of the miss-handling unit moved to a rotating pick,
 ``snoop_stress`` and ``random_stream`` ran seeds 1 to 125 on the full build,
 on the RTL with that change alone, and all 250 runs passed. Seeds 126 to 200
 and build 000 were not run. ``snoop_stress+12@000``, the seed that hung,
-passes in ``make test``. The release scope (seeds 1 to 200 on builds 111 and
-000 and on the tracker unit testbench, 1 to 50 on the other six builds) has
-not been run.
+passes in ``make test``. The release scope was not run then.
 
 A later run covered ``snoop_stress`` and ``random_stream`` on builds 111 and
 000 and the tracker unit testbench, on the RTL of this tree with the
