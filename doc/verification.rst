@@ -704,7 +704,8 @@ known behind them.
 The first attempt of ``forward_bytes`` and ``lrsc_progress`` on build 111 was
 stopped from outside the regression, and its runs from seed 119 and seed 12 on
 ended without output or CPU time. Both tests ran again in full, and the table
-gives the second attempt. On build 000 the run was stopped for time after seed 154 of ``forward_bytes``, so ``lrsc_progress`` did not run there.
+gives the second attempt. On build 000 the run was stopped for time after
+seed 154 of ``forward_bytes``, so ``lrsc_progress`` did not run there.
 
 ``snoop_stress`` and ``random_stream`` have not run on this commit, nor the
 tracker unit testbench, and the other six builds have not run at 50 seeds.
