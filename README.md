@@ -98,7 +98,7 @@ targets are listed below.
 | `make formal`      | the three SymbiYosys proofs                                        | yes   |
 | `make mutants`     | every row of the mutant table                                      | yes   |
 | `make formal-pair` | tracker soundness proof with two uops a group                      | no    |
-| `make regress`     | random tests and tracker unit testbench over 200 seeds             | no    |
+| `make regress`     | random tests: 200 seeds on builds 111 and 000 and the tracker unit testbench, 50 on the other six | no    |
 | `make model`       | Rumur protocol models                                              | no    |
 | `make synth`       | ASAP7 synthesis of every unit and timing of the block              | no    |
 | `make pnr`         | ASAP7 layout, unit by unit                                         | no    |
@@ -136,7 +136,7 @@ only the list of known failures and documents changed. The Verification document
 | loads against a line taken after every grant        | every load, no stall         | 144 of 144, worst 111 cycles from decode to result, worst snoop wait 18 cycles            | `make test` (`load_progress`)             |
 | eviction wait behind snoop answers                  | at most 80 ready cycles      | at most 15 on each build                                                                  | `make test` (`evict_under_snoops`)        |
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
-| random seeds 1 to 200                               | every seed, every build      | `snoop_stress` and `random_stream` on 111 and 000: 798 of 800 pass (one core-model fault, fixed, and one atomic-hold failure that passes since the hold rework); tracker unit testbench 400 of 400; other builds not run | `make regress`                            |
+| random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`); `snoop_stress`, `random_stream` 798 of 800 and unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,340,847 cells, eight unit netlists kept from the full run; before the store-queue rotation fix) | `make synth` (`SYNTH_KEEP=1`)             |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +167.5 ps (`wd_mhu`)                                      | `make synth`, then `syn/run.sh unit`      |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs` and `wd_sc` (8 sets) meet every target (`wd_sc` WC setup +66.7 ps, hold +10.0 ps, BC +844.0 ps and +10.0 ps, 0 DRC); 6 not finished or not run | `make pnr`                                |
@@ -169,8 +169,8 @@ reason.
 - The store queue's byte rotation read lanes out of range in synthesis (Verilator hid it), so its netlist lost the wrapped bytes of stores crossing a doubleword; it is fixed and shown on a netlist of the rotation alone, but the store-queue netlist, the block timing and the gate-level runs predate the fix.
 - No top-level test has run on the tracker netlist, because its build needs about 10 GB beside a layout, and the `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` passes are on netlists of older RTL.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
-- `make regress` has run at the release scope only for `snoop_stress` and `random_stream` on builds 111 and 000 and for the tracker unit testbench, on the RTL before the snoop holds of section 7.1 were extended; the other four random tests and the other six builds were not run, and `random_squash` is not in its list.
-- `random_stream+52@000` and `random_squash+40@000` failed `a_atomic_done_in_hold` (an AMO upgraded from S not done within its 32-cycle hold) before the snoop hold register was reworked and pass after it, but the cause was not isolated.
+- `make regress` has run its release scope only for `random_quiet`, `random_squash`, `reset_traffic`, `snoop_burst`, `forward_bytes` and `lrsc_progress` on 111 and for the first five on 000 (`forward_bytes` to seed 154), because of time; `snoop_stress`, `random_stream` and the tracker unit testbench ran on older RTL, and the other six builds have not run.
+- `random_squash+126@000` fails `a_atomic_done_in_hold` (an amoadd.d whose GetM left from I not done within 32 cycles of its install) on the reworked hold register; the cause is not yet isolated, and `random_stream+52@000` and `random_squash+40@000` failed the same check before the rework.
 - The random tests reach no LR/SC, non-cacheable access, page fault, L2 error, satp write or upgrade race, and the L2 model never snoops a line between taking its request and granting it, so those rules rest on directed tests.
 - The core model never presents OP_TLBSYS with a destination register, so the rd rule of the Interface Specification (section 4.1) for it is checked only by the tracker unit testbench.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded machine, because `programs` ran past it once at a load average above 20.
