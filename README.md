@@ -160,7 +160,7 @@ reason.
 - `evict_reserved_line+2@000` fails a data check: its SC started 100 cycles after the LR, outside condition 1 of section 7.1 of the Interface Specification, and failed, which is legal, but the test expects every SC to succeed.
 - No test reaches a fill whose set has every way held, so that wait rests on reasoning, and the victim picks have not been synthesized since load holds were added to them.
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
-- Only the tracker (reduced), `wd_regs` and the stack cache (8 sets) have finished layouts, because a layout of about 25,000 cells takes 3 to 4.5 hours and up to 14 GB on the shared machine; the store queue's run was stopped by the out-of-memory handler in detailed routing (not an attempt), and five units have not been run.
+- Only the tracker (reduced), `wd_regs` and the stack cache (8 sets) have finished layouts, because a layout of about 25,000 cells takes 3 to 4.5 hours and up to 14 GB on the shared machine; the store queue's layout was stopped in detailed routing three times (for memory once, for time twice), which counts as no attempt, and five units have not been run.
 - The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
 - The load queue's layout size (8 entries) is still above the 40,000 cells of one layout, at 50,195 cells.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
