@@ -9,6 +9,7 @@ class wd_tb_core;
   wd_tb_l2         l2;
   wd_tb_trace      trace;
   wd_model_tracker tracker;
+  wd_tb_judge      judge;
   bit              track_all;
   bit              fed;
   bit              stack_cache = 1;
@@ -1647,6 +1648,7 @@ class wd_tb_core;
   function void sample_store_done(longint cycle);
     wd_st_done_t done = vif.lsu_core_st_done;
     wd_tb_uop    uop;
+    bit          judged;
     if (!done.valid) return;
     uop = find_live(int'(done.rob_tag));
     if (uop == null || (!uop.has_address() && uop.dec.op != OP_FENCE)) begin
@@ -1665,6 +1667,7 @@ class wd_tb_core;
       log.error("store", $sformatf("completion before issue for %s", uop.describe()));
     if (uop.dec.op inside {OP_AMO, OP_LR, OP_SC} && !done.exc && !uop.granted)
       log.error("start", $sformatf("completion before the start grant: %s", uop.describe()));
+    judged = judge != null && !uop.wrong_path && judge.store_done(uop, done, cycle);
     if (done.exc) begin
       uop.exception = 1;
       uop.exc_cause = int'(done.cause);
@@ -1673,7 +1676,7 @@ class wd_tb_core;
       if (!done.has_data) log.error("store", $sformatf("no data for %s", uop.describe()));
       uop.value = done.data;
       if (uop.insn.rd != 0) learn_log.push_back('{cycle, int'(uop.dec.rob_tag), done.data});
-      if (!uop.wrong_path && done.data !== uop.insn.rd_value)
+      if (!uop.wrong_path && !judged && done.data !== uop.insn.rd_value)
         log.error("store", $sformatf("data %h, expected %h: %s", done.data, uop.insn.rd_value,
                                      uop.describe()));
     end

@@ -12,6 +12,7 @@ typedef struct {
   longint        ready_at;
   int            beats;
   bit            data_read;
+  bit            behind_snoop;
 } wd_tb_l2_rsp_t;
 
 typedef struct {
@@ -22,6 +23,8 @@ typedef struct {
   int             stalls;
   bit             write;
   int             inval_id;
+  bit             pre_grant;
+  wd_mesi_e       prior;
 } wd_tb_l2_snoop_t;
 
 class wd_tb_l2;
@@ -46,6 +49,9 @@ class wd_tb_l2;
   int              down_m_pct     = 50;
   int              getm_extra     = 0;
   int              race_hint_pct  = 0;
+  // Share of taken GetS and GetM requests whose line the second agent
+  // writes before the grant, with an invalidation ordered ahead of it
+  int              pregrant_pct   = 0;
   int              flood_pct      = 0;
   bit              answer_pairs;
   bit              strict_hint;
@@ -116,6 +122,8 @@ class wd_tb_l2;
   int              hinted;
   int              hinted_lost;
   int              races;
+  int              pregrant_snoops;
+  int              pregrant_upgrades;
   int              flood_snoops;
   longint          request_offered;
   longint          inval_answered[logic [37:0]];
@@ -190,7 +198,8 @@ class wd_tb_l2;
     // A grant waits while a snoop of its line is in flight
     if (beat == 0 && responses.size() > 0 && responses[0].ready_at <= cycle &&
         responses[0].op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} &&
-        snoop_busy(responses[0].line[43:6])) begin
+        (snoop_busy(responses[0].line[43:6]) ||
+         responses[0].behind_snoop && snoop_pending(responses[0].line[43:6]))) begin
       wd_tb_l2_rsp_t held = responses.pop_front();
       held.ready_at = cycle + 2;
       push_response(held);
@@ -218,7 +227,7 @@ class wd_tb_l2;
 
     if (snoop_wait.size() == 0 && $urandom_range(99) < flood_pct) flood_snoop();
     if (snoop_wait.size() == 0) new_snoop(cycle);
-    if (snoop_wait.size() > 0 && !snoop_presented &&
+    if (snoop_wait.size() > 0 && !snoop_presented && !snoop_wait[0].pre_grant &&
         (grant_open.exists(snoop_wait[0].line) || pending_grant(snoop_wait[0].line))) begin
     end else if (snoop_wait.size() > 0) begin
       snoop_presented = 1;
@@ -253,6 +262,22 @@ class wd_tb_l2;
     races++;
   endfunction
 
+  // The second agent's write of a line whose request the L2 has taken is
+  // ordered ahead of the grant: the invalidation goes first and the grant
+  // waits for its answer. The L1 holds the line at most in S then (rule 1 of
+  // the Coherence Protocol document holds a request behind its eviction), so
+  // an upgrade loses its S copy and any other request finds nothing.
+  function void pregrant_snoop(logic [37:0] line, wd_mesi_e prior);
+    inject_snoop(line, SNP_INV, 1);
+    snoop_wait[$].pre_grant = 1;
+    snoop_wait[$].prior = prior;
+    pregrant_snoops++;
+    if (prior == MESI_S) pregrant_upgrades++;
+    if (core != null && core.verbose)
+      log.info("l2", $sformatf("line %h taken by the second agent before its grant (L1 held %s)", line,
+                               prior.name()));
+  endfunction
+
   function bit snoop_pending(logic [37:0] line);
     foreach (snoop_open[i]) if (snoop_open[i].line == line) return 1;
     foreach (snoop_wait[i]) if (snoop_wait[i].line == line) return 1;
@@ -273,6 +298,8 @@ class wd_tb_l2;
     snoop.stalls = 0;
     snoop.accepted = -1;
     snoop.offered = -1;
+    snoop.pre_grant = 0;
+    snoop.prior = MESI_I;
     snoop.write = op == SNP_INV && shared_line.exists(line) &&
                   (write < 0 ? $urandom_range(99) < write_pct : write > 0);
     snoop_wait.push_back(snoop);
@@ -669,6 +696,7 @@ class wd_tb_l2;
     rsp.nc_data  = '0;
     rsp.data     = '0;
     rsp.data_read = 0;
+    rsp.behind_snoop = 0;
     case (req.op)
       L2_GETS, L2_GETM: begin
         if (evict_open.exists(line))
@@ -705,6 +733,11 @@ class wd_tb_l2;
           else holds[line] = MESI_M;
         end
         rsp.beats = 2;
+        rsp.behind_snoop = 0;
+        if (pregrant_pct > 0 && $urandom_range(99) < pregrant_pct && !snoop_pending(line)) begin
+          pregrant_snoop(line, state);
+          rsp.behind_snoop = 1;
+        end
         grants++;
       end
       L2_NC_RD: begin
@@ -766,6 +799,15 @@ class wd_tb_l2;
             log.error("l2", $sformatf("snoop of line %h answered after %0d cycles", line, latency));
           if (srsp.op == SRSP_ACK_DATA)
             check_line_data(line, data, snoop.op == SNP_INV ? "invalidation answer" : "downgrade answer");
+          if (snoop.pre_grant) begin
+            if (srsp.op == SRSP_ACK_DATA)
+              log.error("l2", $sformatf("invalidation of line %h before its grant answered with data, L1 held %s",
+                                        line, snoop.prior.name()));
+            if (snoop.prior == MESI_S && core != null) core.line_lost(line, snoop.accepted, snoop.offered);
+            inval_answered[line] = cycle;
+            if (snoop.write) agent_store(line, cycle, snoop.offered);
+            return;
+          end
           // A request that reached the L2 after the snoop is ordered after it
           if (grant_open.exists(line) || pending_grant(line)) begin
             if (srsp.op == SRSP_ACK_DATA) memory.write_line({20'h0, line, 6'h00}, data);
@@ -815,6 +857,8 @@ class wd_tb_l2;
         rsp.data     = '0;
         rsp.nc_data  = '0;
         rsp.ready_at = cycle + longint'($urandom_range(max_latency, min_latency)) + evict_ack_min;
+        rsp.data_read = 0;
+        rsp.behind_snoop = 0;
         push_response(rsp);
       end
       default: ;

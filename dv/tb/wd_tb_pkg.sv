@@ -13,6 +13,7 @@ package wd_tb_pkg;
 `include "wd_tb_log.svh"
 `include "wd_tb_trace.svh"
 `include "wd_tb_uop.svh"
+`include "wd_tb_judge.svh"
 `include "wd_tb_ptw.svh"
 `include "wd_tb_l2.svh"
 `include "wd_tb_core.svh"
@@ -39,5 +40,6 @@ package wd_tb_pkg;
 `include "wd_tb_evict.svh"
 `include "wd_tb_loadhold.svh"
 `include "wd_tb_victim.svh"
+`include "wd_tb_system.svh"
 
 endpackage

@@ -65,7 +65,7 @@ module wd_tb_top;
     .l2_lsu_ack_ready       (tb_if.l2_lsu_ack_ready)
   );
 
-  wd_tb_victim tests;
+  wd_tb_system tests;
 
   initial begin
     string       name;
