@@ -49,8 +49,10 @@ class wd_tb_l2;
   int              down_m_pct     = 50;
   int              getm_extra     = 0;
   int              race_hint_pct  = 0;
-  // Share of taken GetS and GetM requests whose line the second agent
-  // writes before the grant, with an invalidation ordered ahead of it
+  // Share of taken requests whose line the second agent writes before the
+  // grant, with an invalidation ordered ahead of it: upgrades (a GetM while
+  // the directory lists this L1 in S) and any other GetS or GetM
+  int              pregrant_upgrade_pct = 0;
   int              pregrant_pct   = 0;
   int              flood_pct      = 0;
   bit              answer_pairs;
@@ -215,6 +217,9 @@ class wd_tb_l2;
       // Grant data is read when the grant is first offered, after every
       // snoop answer and second-agent write ordered ahead of it
       if (head.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} && !head.data_read) begin
+        if (core != null && core.verbose)
+          log.info("l2", $sformatf("%s line %h id %0d offered%s", head.op.name(), head.line[43:6], head.id,
+                                   head.error ? " with error" : ""));
         responses[0].data = memory.read_line({20'h0, head.line[43:6], 6'h00});
         responses[0].data_read = 1;
         head = responses[0];
@@ -734,7 +739,9 @@ class wd_tb_l2;
         end
         rsp.beats = 2;
         rsp.behind_snoop = 0;
-        if (pregrant_pct > 0 && $urandom_range(99) < pregrant_pct && !snoop_pending(line)) begin
+        if ((state == MESI_S ? pregrant_upgrade_pct : pregrant_pct) > 0 &&
+            $urandom_range(99) < (state == MESI_S ? pregrant_upgrade_pct : pregrant_pct) &&
+            !snoop_pending(line)) begin
           pregrant_snoop(line, state);
           rsp.behind_snoop = 1;
         end

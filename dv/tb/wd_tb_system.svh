@@ -635,7 +635,10 @@ class wd_tb_system extends wd_tb_victim;
     start_block();
     busy_system(1);
     l2.race_hint_pct = 30;
+    l2.pregrant_upgrade_pct = 8;
     l2.pregrant_pct = 8;
+    void'($value$plusargs("PREGRANT_UPGRADE_PCT=%d", l2.pregrant_upgrade_pct));
+    void'($value$plusargs("PREGRANT_PCT=%d", l2.pregrant_pct));
     begin
       string state = process::self().get_randstate();
       core.commit_on_result = $urandom_range(1);
