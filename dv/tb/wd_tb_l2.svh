@@ -197,14 +197,20 @@ class wd_tb_l2;
     if (answer_pairs) pair_answers(cycle);
     vif.l2_lsu_ack_ready  = $urandom_range(99) < ack_ready_pct;
 
-    // A grant waits while a snoop of its line is in flight
-    if (beat == 0 && responses.size() > 0 && responses[0].ready_at <= cycle &&
-        responses[0].op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} &&
-        (snoop_busy(responses[0].line[43:6]) ||
-         responses[0].behind_snoop && snoop_pending(responses[0].line[43:6]))) begin
-      wd_tb_l2_rsp_t held = responses.pop_front();
-      held.ready_at = cycle + 2;
-      push_response(held);
+    // A grant waits while a snoop of its line is in flight. A grant held
+    // behind a snoop ordered ahead of it can leave another such grant at
+    // the head, which is then checked in turn.
+    for (int pass = 0; pass < responses.size(); pass++) begin
+      logic [37:0] line = responses[0].line[43:6];
+      if (beat != 0 || responses[0].ready_at > cycle ||
+          !(responses[0].op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M}))
+        break;
+      if (!(pass == 0 && snoop_busy(line) || responses[0].behind_snoop && snoop_pending(line))) break;
+      begin
+        wd_tb_l2_rsp_t held = responses.pop_front();
+        held.ready_at = cycle + 2;
+        push_response(held);
+      end
     end
     if (responses.size() > 0 && responses[0].ready_at <= cycle) begin
       wd_tb_l2_rsp_t head = responses[0];
