@@ -69,6 +69,11 @@ Test                               Stimulus
 ``random_quiet``                   random programs, idle ports
 ``random_squash``                  random programs, busy ports, with uops
                                    offered for issue in their squash cycle
+``random_system``                  random programs, busy ports, mixed with
+                                   AMOs, LR and SC, device accesses, faults,
+                                   L2 errors, satp writes and sfence.vma,
+                                   with upgrade races and snoops before a
+                                   grant (below)
 ``csrrw_sp_trap``                  csrrw sp, addi sp and an sp load in one
                                    group, writeback in the flush cycle
 ``recover_sp_unknown``             recovery to a checkpoint with sp PENDING on
@@ -571,6 +576,54 @@ On build 100 ``spec_holdoff_bounds`` ran, and passed, only before its rounds
 were shifted by one cycle. ``make test`` and ``make ci`` have not been run
 with them.
 
+``random_system`` runs the random programs of ``random_stream`` on busy
+ports and places up to three system uops after every call. The system uops
+are listed below.
+
+- AMOs of all nine functions at both widths on 16 lines whose other words
+  the second agent writes, some misaligned and some taking the previous
+  result as operand, and loads that read them back.
+- LR and SC on four lock lines: constrained pairs with up to six uops
+  between, lone LRs, SCs without a reservation, SCs to another word or
+  another line, pairs around an AMO, and misaligned and device LR and SC.
+- Device loads and stores, naturally aligned and misaligned, reads of two
+  lines whose reads the L2 fails, and writes whose acknowledgement carries
+  an error.
+- Loads, stores and AMOs in each page of the fault window of the page-walk
+  model (page faults, access faults and pages that only refuse stores).
+- Loads, AMOs and LRs of four lines whose every fill the L2 fails, and
+  stores to two more such lines, which are dropped and leave
+  ``BUSERR_STATUS`` pending at one of their addresses.
+- satp writes that change the ASID or the mode but no mapping, and
+  sfence.vma with and without rs1 and rs2.
+
+The L2 model holds 30 % of the upgrades offered behind an invalidation of
+their line (``race_hint_pct``). After taking a request it lets the second
+agent write the line first in 8 % of the upgrades and in 8 % of the other
+GetS and GetM requests (``pregrant_upgrade_pct`` and ``pregrant_pct``): it
+offers an invalidation of the line and holds the grant until the answer is
+in. Upgrades of each lock line from S fail up to twice. Both shares can be
+set with the plusargs ``PREGRANT_UPGRADE_PCT`` and ``PREGRANT_PCT``.
+
+The block may fail an SC, so the LR and SC of the lock lines are judged at
+their completion from what the ports show, and not from the trace. The LR
+and SC destinations are never read, so the trace stays valid whichever
+outcome is taken, and the lock words are read only by LRs, which must
+return what the judged SCs left. The judge sets the reservation when an LR
+completes and clears it on an SC, on an invalidation of its line accepted or
+an eviction notice of its line offered after that, and on an atomic whose
+fill fails (Interface Specification, section 6.1). An event between the
+start grant of the LR or the SC and its completion can fall on either side
+of its perform, so both outcomes are legal, unless the event comes before a
+grant of the line inside that window, which the atomic performs after. An
+SC that fails with no event seen waits 80 ready cycles of the
+snoop-response channel for an eviction notice of its line, because a notice
+can be offered that late after its eviction (Interface Specification,
+section 7). A misaligned or device LR, SC or AMO between the pair leaves both
+outcomes open, because the specification does not say whether it clears the
+reservation. An LR or SC may take an access fault only after an L2 error on
+its line inside its window, and must take it then.
+
 2.2 Cover points
 ----------------
 
@@ -790,6 +843,49 @@ register of section 7.1 of the Interface Specification (one register passed
 from the install hold to the LR lookup and the reservation), with the
 commit-in-result-cycle mode off as in the failing runs. The cause in the
 earlier RTL was not isolated, so the rework is not shown to have removed it.
+
+``random_system`` is not in the suite of ``run.sh`` nor in the default list
+of ``make regress``, because the runs below did not complete what those
+lists require (the default seed on all eight builds, and seeds 1 to 30 on
+builds 111 and 000). The runs used ``dv/tb/run.sh`` with the binaries built
+at ``OPT_FAST=-O0``, one build at a time, on a machine at a load average of
+about 20. A run that passed the 300 s limit of ``run.sh`` has no verdict and
+is counted as timed out, not as passed. Seeds of build 111 that timed out
+were run again alone with a limit of 1,200 s, and their verdicts are in the
+last column. No run failed a check.
+
+=================  =====  ============  ======  ======  =========  ===================
+Run                Build  Seeds         Passed  Failed  Timed out  Run again
+=================  =====  ============  ======  ======  =========  ===================
+``random_system``  111    default       1       0       0
+``random_system``  111    1-30          25      0       5          24 to 27 pass
+``random_system``  000    default, 1-23 24      0       0
+``random_system``  110    4             1       0       0
+=================  =====  ============  ======  ======  =========  ===================
+
+Seeds 24 to 30 of build 000, seed 30 of build 111 and the other six builds
+have not completed a run with the corrected L2 model.
+
+A first run, with an L2 model that checked only the head of its response
+queue against the snoops ordered ahead of a grant, failed seeds 4 and 16 on
+build 111 and seed 4 on build 110. When one held grant moved back, the next
+grant at the head was offered while the invalidation of its own line still
+waited, so the L2 snooped a line between its grant and the acknowledgement,
+which section 7 of the Interface Specification rules out. The model now
+checks every grant that comes to the head. Both seeds pass with it, and no
+failure of that run came from the block. In the same run, build 000 passed seeds 1 to 30, builds
+101 and 100 seeds 1 to 10, build 011 seeds 1 to 4 before the run was
+stopped, and builds 111, 000, 110, 101, 100, 011 and 010 their default
+seed. Build 001 was not built.
+
+In that first run the judge checked, over 29 full-build seeds that ran to
+their end, 591 LR results and 667 SC outcomes: 441 SCs had to succeed, 212
+had to fail and 14 could take either outcome, and 3 SCs and 83 LRs took an
+access fault after an L2 error on their line. The runs reached 1,400 L2
+error answers, 1,305 snoops before a grant (162 of them on upgrades), 756
+upgrade races at the channel and every AMO function at both widths (42 to 80
+of each). No run evicted a lock line, so the eviction rule of the judge was
+not reached.
 
 2.4 Measured targets
 --------------------
