@@ -854,14 +854,15 @@ is counted as timed out, not as passed. Seeds of build 111 that timed out
 were run again alone with a limit of 1,200 s, and their verdicts are in the
 last column. No run failed a check.
 
-=================  =====  ============  ======  ======  =========  ===================
-Run                Build  Seeds         Passed  Failed  Timed out  Run again
-=================  =====  ============  ======  ======  =========  ===================
-``random_system``  111    default       1       0       0
-``random_system``  111    1-30          25      0       5          24 to 27 pass
-``random_system``  000    default, 1-23 24      0       0
-``random_system``  110    4             1       0       0
-=================  =====  ============  ======  ======  =========  ===================
+=================  =====  =============  ======  ======  =========  =============
+Run                Build  Seeds          Passed  Failed  Timed out  Run again
+=================  =====  =============  ======  ======  =========  =============
+``random_system``  111    default        1       0       0
+``random_system``  111    1-30           25      0       5          24 to 27 pass
+``random_system``  000    default, 1-23  24      0       0
+``random_system``  110    4              1       0       0
+``random_system``  110    default, 1-2   0       0       3
+=================  =====  =============  ======  ======  =========  =============
 
 Seeds 24 to 30 of build 000, seed 30 of build 111 and the other six builds
 have not completed a run with the corrected L2 model.
