@@ -858,14 +858,15 @@ last column. No run failed a check.
 Run                Build  Seeds          Passed  Failed  Timed out  Run again
 =================  =====  =============  ======  ======  =========  =============
 ``random_system``  111    default        1       0       0
-``random_system``  111    1-30           25      0       5          24 to 27 pass
+``random_system``  111    1-30           25      0       5          all 5 pass
 ``random_system``  000    default, 1-23  24      0       0
 ``random_system``  110    4              1       0       0
 ``random_system``  110    default, 1-2   0       0       3
 =================  =====  =============  ======  ======  =========  =============
 
-Seeds 24 to 30 of build 000, seed 30 of build 111 and the other six builds
-have not completed a run with the corrected L2 model.
+So every seed from 1 to 30 of build 111 passed with the corrected L2
+model. Seeds 24 to 30 of build 000 and the other six builds have not
+completed a run with it.
 
 A first run, with an L2 model that checked only the head of its response
 queue against the snoops ordered ahead of a grant, failed seeds 4 and 16 on
