@@ -666,8 +666,8 @@ reported with the same rule.
 ``make regress`` runs every top-level test whose stimulus is drawn from the
 seed on all eight builds, and the tracker unit testbench in both tracking
 builds, on seeds 1 to 200 each. The top-level tests are ``random_stream``,
-``random_quiet``, ``snoop_stress``, ``reset_traffic``, ``snoop_burst`` and
-``forward_bytes``. The other top-level tests take only data values and core
+``random_quiet``, ``snoop_stress``, ``reset_traffic``, ``snoop_burst``,
+``forward_bytes`` and ``random_system``. The other top-level tests take only data values and core
 timing from the seed. The builds are compiled one at a time, in the order
 111, 000, 110, 101, 100, 011, 010, 001 (``REGRESS_BUILDS``), and the runs of
 a build go three at a time (``REGRESS_JOBS``), with every bound checker on.
@@ -844,10 +844,10 @@ from the install hold to the LR lookup and the reservation), with the
 commit-in-result-cycle mode off as in the failing runs. The cause in the
 earlier RTL was not isolated, so the rework is not shown to have removed it.
 
-``random_system`` is not in the suite of ``run.sh`` nor in the default list
-of ``make regress``, because the runs below did not complete what those
-lists require (the default seed on all eight builds, and seeds 1 to 30 on
-builds 111 and 000). The runs used ``dv/tb/run.sh`` with the binaries built
+``random_system`` is in the default list of ``make regress``, because it
+passed seeds 1 to 30 on builds 111 and 000, and not in the suite of
+``run.sh``, because its default seed has not passed on all eight builds with
+the corrected L2 model of the next paragraph. The runs used ``dv/tb/run.sh`` with the binaries built
 at ``OPT_FAST=-O0``, one build at a time, on a machine at a load average of
 about 20. A run that passed the 300 s limit of ``run.sh`` has no verdict and
 is counted as timed out, not as passed. Seeds of build 111 that timed out
@@ -859,14 +859,13 @@ Run                Build  Seeds          Passed  Failed  Timed out  Run again
 =================  =====  =============  ======  ======  =========  =============
 ``random_system``  111    default        1       0       0
 ``random_system``  111    1-30           25      0       5          all 5 pass
-``random_system``  000    default, 1-23  24      0       0
+``random_system``  000    default, 1-30  28      0       3          all 3 pass
 ``random_system``  110    4              1       0       0
 ``random_system``  110    default, 1-2   0       0       3
 =================  =====  =============  ======  ======  =========  =============
 
-So every seed from 1 to 30 of build 111 passed with the corrected L2
-model. Seeds 24 to 30 of build 000 and the other six builds have not
-completed a run with it.
+So every seed from 1 to 30 of builds 111 and 000 passed with the
+corrected L2 model. The other six builds have not completed a run with it.
 
 A first run, with an L2 model that checked only the head of its response
 queue against the snoops ordered ahead of a grant, failed seeds 4 and 16 on

@@ -19,7 +19,7 @@ build=${BUILD:-$root/build}/regress
 jobs=${REGRESS_JOBS:-3}
 test_timeout=${TEST_TIMEOUT:-900}
 builds=${REGRESS_BUILDS:-111 000 110 101 100 011 010 001 unit}
-tests=${REGRESS_TESTS:-random_stream random_quiet snoop_stress reset_traffic snoop_burst forward_bytes}
+tests=${REGRESS_TESTS:-random_stream random_quiet snoop_stress reset_traffic snoop_burst forward_bytes random_system}
 mkdir -p "$build"
 
 # ----------------------------------------------------------------------------
