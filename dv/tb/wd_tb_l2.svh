@@ -12,6 +12,7 @@ typedef struct {
   longint        ready_at;
   int            beats;
   bit            data_read;
+  bit            behind_snoop;
 } wd_tb_l2_rsp_t;
 
 typedef struct {
@@ -22,6 +23,8 @@ typedef struct {
   int             stalls;
   bit             write;
   int             inval_id;
+  bit             pre_grant;
+  wd_mesi_e       prior;
 } wd_tb_l2_snoop_t;
 
 class wd_tb_l2;
@@ -46,6 +49,11 @@ class wd_tb_l2;
   int              down_m_pct     = 50;
   int              getm_extra     = 0;
   int              race_hint_pct  = 0;
+  // Share of taken requests whose line the second agent writes before the
+  // grant, with an invalidation ordered ahead of it: upgrades (a GetM while
+  // the directory lists this L1 in S) and any other GetS or GetM
+  int              pregrant_upgrade_pct = 0;
+  int              pregrant_pct   = 0;
   int              flood_pct      = 0;
   bit              answer_pairs;
   bit              strict_hint;
@@ -119,6 +127,8 @@ class wd_tb_l2;
   int              hinted;
   int              hinted_lost;
   int              races;
+  int              pregrant_snoops;
+  int              pregrant_upgrades;
   int              flood_snoops;
   longint          request_offered;
   longint          inval_answered[logic [37:0]];
@@ -190,13 +200,20 @@ class wd_tb_l2;
     if (answer_pairs) pair_answers(cycle);
     vif.l2_lsu_ack_ready  = $urandom_range(99) < ack_ready_pct;
 
-    // A grant waits while a snoop of its line is in flight
-    if (beat == 0 && responses.size() > 0 && responses[0].ready_at <= cycle &&
-        responses[0].op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} &&
-        snoop_busy(responses[0].line[43:6])) begin
-      wd_tb_l2_rsp_t held = responses.pop_front();
-      held.ready_at = cycle + 2;
-      push_response(held);
+    // A grant waits while a snoop of its line is in flight. A grant held
+    // behind a snoop ordered ahead of it can leave another such grant at
+    // the head, which is then checked in turn.
+    for (int pass = 0; pass < responses.size(); pass++) begin
+      logic [37:0] line = responses[0].line[43:6];
+      if (beat != 0 || responses[0].ready_at > cycle ||
+          !(responses[0].op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M}))
+        break;
+      if (!(pass == 0 && snoop_busy(line) || responses[0].behind_snoop && snoop_pending(line))) break;
+      begin
+        wd_tb_l2_rsp_t held = responses.pop_front();
+        held.ready_at = cycle + 2;
+        push_response(held);
+      end
     end
     if (responses.size() > 0 && responses[0].ready_at <= cycle) begin
       wd_tb_l2_rsp_t head = responses[0];
@@ -209,6 +226,9 @@ class wd_tb_l2;
       // Grant data is read when the grant is first offered, after every
       // snoop answer and second-agent write ordered ahead of it
       if (head.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M} && !head.data_read) begin
+        if (core != null && core.verbose)
+          log.info("l2", $sformatf("%s line %h id %0d offered%s", head.op.name(), head.line[43:6], head.id,
+                                   head.error ? " with error" : ""));
         responses[0].data = memory.read_line({20'h0, head.line[43:6], 6'h00});
         responses[0].data_read = 1;
         head = responses[0];
@@ -221,7 +241,7 @@ class wd_tb_l2;
 
     if (snoop_wait.size() == 0 && $urandom_range(99) < flood_pct) flood_snoop();
     if (snoop_wait.size() == 0) new_snoop(cycle);
-    if (snoop_wait.size() > 0 && !snoop_presented &&
+    if (snoop_wait.size() > 0 && !snoop_presented && !snoop_wait[0].pre_grant &&
         (grant_open.exists(snoop_wait[0].line) || pending_grant(snoop_wait[0].line))) begin
     end else if (snoop_wait.size() > 0) begin
       snoop_presented = 1;
@@ -256,6 +276,22 @@ class wd_tb_l2;
     races++;
   endfunction
 
+  // The second agent's write of a line whose request the L2 has taken is
+  // ordered ahead of the grant: the invalidation goes first and the grant
+  // waits for its answer. The L1 holds the line at most in S then (rule 1 of
+  // the Coherence Protocol document holds a request behind its eviction), so
+  // an upgrade loses its S copy and any other request finds nothing.
+  function void pregrant_snoop(logic [37:0] line, wd_mesi_e prior);
+    inject_snoop(line, SNP_INV, 1);
+    snoop_wait[$].pre_grant = 1;
+    snoop_wait[$].prior = prior;
+    pregrant_snoops++;
+    if (prior == MESI_S) pregrant_upgrades++;
+    if (core != null && core.verbose)
+      log.info("l2", $sformatf("line %h taken by the second agent before its grant (L1 held %s)", line,
+                               prior.name()));
+  endfunction
+
   function bit snoop_pending(logic [37:0] line);
     foreach (snoop_open[i]) if (snoop_open[i].line == line) return 1;
     foreach (snoop_wait[i]) if (snoop_wait[i].line == line) return 1;
@@ -276,6 +312,8 @@ class wd_tb_l2;
     snoop.stalls = 0;
     snoop.accepted = -1;
     snoop.offered = -1;
+    snoop.pre_grant = 0;
+    snoop.prior = MESI_I;
     snoop.write = op == SNP_INV && shared_line.exists(line) &&
                   (write < 0 ? $urandom_range(99) < write_pct : write > 0);
     snoop_wait.push_back(snoop);
@@ -672,6 +710,7 @@ class wd_tb_l2;
     rsp.nc_data  = '0;
     rsp.data     = '0;
     rsp.data_read = 0;
+    rsp.behind_snoop = 0;
     case (req.op)
       L2_GETS, L2_GETM: begin
         if (evict_open.exists(line))
@@ -709,6 +748,13 @@ class wd_tb_l2;
           else holds[line] = MESI_M;
         end
         rsp.beats = 2;
+        rsp.behind_snoop = 0;
+        if ((state == MESI_S ? pregrant_upgrade_pct : pregrant_pct) > 0 &&
+            $urandom_range(99) < (state == MESI_S ? pregrant_upgrade_pct : pregrant_pct) &&
+            !snoop_pending(line)) begin
+          pregrant_snoop(line, state);
+          rsp.behind_snoop = 1;
+        end
         grants++;
       end
       L2_NC_RD: begin
@@ -770,6 +816,15 @@ class wd_tb_l2;
             log.error("l2", $sformatf("snoop of line %h answered after %0d cycles", line, latency));
           if (srsp.op == SRSP_ACK_DATA)
             check_line_data(line, data, snoop.op == SNP_INV ? "invalidation answer" : "downgrade answer");
+          if (snoop.pre_grant) begin
+            if (srsp.op == SRSP_ACK_DATA)
+              log.error("l2", $sformatf("invalidation of line %h before its grant answered with data, L1 held %s",
+                                        line, snoop.prior.name()));
+            if (snoop.prior == MESI_S && core != null) core.line_lost(line, snoop.accepted, snoop.offered);
+            inval_answered[line] = cycle;
+            if (snoop.write) agent_store(line, cycle, snoop.offered);
+            return;
+          end
           // A request that reached the L2 after the snoop is ordered after it
           if (grant_open.exists(line) || pending_grant(line)) begin
             if (srsp.op == SRSP_ACK_DATA) memory.write_line({20'h0, line, 6'h00}, data);
@@ -819,6 +874,8 @@ class wd_tb_l2;
         rsp.data     = '0;
         rsp.nc_data  = '0;
         rsp.ready_at = cycle + longint'($urandom_range(max_latency, min_latency)) + evict_ack_min;
+        rsp.data_read = 0;
+        rsp.behind_snoop = 0;
         push_response(rsp);
       end
       default: ;
