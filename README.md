@@ -136,6 +136,7 @@ only the list of known failures and documents changed. The Verification document
 | loads against a line taken after every grant        | every load, no stall         | 144 of 144, worst 111 cycles from decode to result, worst snoop wait 18 cycles            | `make test` (`load_progress`)             |
 | eviction wait behind snoop answers                  | at most 80 ready cycles      | at most 15 on each build                                                                  | `make test` (`evict_under_snoops`)        |
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
+| `random_system` seeds 1 to 30                       | every seed, every build      | 111 and 000: 30 of 30 and the default seed (some after a rerun at a 1,200 s limit under load); 110: seed 4; other builds not run | `dv/tb/run.sh`                            |
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`); `snoop_stress`, `random_stream` 798 of 800 and unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,340,847 cells, eight unit netlists kept from the full run; before the store-queue rotation fix) | `make synth` (`SYNTH_KEEP=1`)             |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +167.5 ps (`wd_mhu`)                                      | `make synth`, then `syn/run.sh unit`      |
@@ -171,7 +172,9 @@ reason.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
 - `make regress` has run its release scope only for `random_quiet`, `random_squash`, `reset_traffic`, `snoop_burst`, `forward_bytes` and `lrsc_progress` on 111 and for the first five on 000 (`forward_bytes` to seed 154), because of time; `snoop_stress`, `random_stream` and the tracker unit testbench ran on older RTL, and the other six builds have not run.
 - `random_squash+126@000` fails `a_atomic_done_in_hold` (an amoadd.d whose GetM left from I not done within 32 cycles of its install) on the reworked hold register; the cause is not yet isolated, and `random_stream+52@000` and `random_squash+40@000` failed the same check before the rework.
-- The random tests reach no LR/SC, non-cacheable access, page fault, L2 error, satp write or upgrade race, and the L2 model never snoops a line between taking its request and granting it, so those rules rest on directed tests.
+- `random_system` reaches LR/SC, AMOs, device accesses, faults, L2 errors, satp writes, upgrade races and snoops before a grant, and is in `make regress` but not in the suite, because its default seed has not passed on six builds with the present L2 model.
+- The Interface Specification (section 6.1) does not say whether a misaligned or device LR, SC or AMO clears the reservation, so `random_system` accepts either SC outcome after one.
+- No `random_system` run evicted a lock line, so its judge's eviction rule is not reached, and no planted fault has shown that the judge can fail.
 - The core model never presents OP_TLBSYS with a destination register, so the rd rule of the Interface Specification (section 4.1) for it is checked only by the tracker unit testbench.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded machine, because `programs` ran past it once at a load average above 20.
 - `make ci` took 3,645 s of wall time on 8 cores beside a layout, with one elaboration and three testbench builds at once, against the half hour it aims at, because the suite grew to 105 tests on each of the eight builds.
@@ -179,7 +182,7 @@ reason.
 - Tracker soundness (depth 7, and 8 with two uops a group) and the disambiguator proof (depth 8) are bounded, because k-induction fails without invariants that are not written or did not finish.
 - The Interface Specification names the `aq` and `rl` bits but gives them no rule of their own, because the ordered start (section 6.1) already orders every AMO after all older stores, and no test checks `aq`.
 - Seeded reruns of `random_stream` and `random_quiet` draw the commit-in-result-cycle mode from their seed, so those in `dv/tests/seeds.txt` no longer repeat the commit timing of their original failure.
-- `review_squash_snoop` invalidates the line while the squashed load's GetS waits at the port, because the L2 model never snoops between accepting a GetS and granting it.
+- `review_squash_snoop` invalidates the line while the squashed load's GetS waits at the port, because it predates the L2 model's snoops between a request and its grant (`pregrant_pct`).
 - Where two second-agent values are legal, the reference model judges each doubleword of a load alone, so a load across two doublewords could mix them unnoticed.
 - A claimed load waiting in the early-issue queue counts as performed from its claim, so an invalidation before its read can replay it needlessly (no loop seen).
 - A load squashed in a cycle still makes that cycle's cache, DTLB and forwarding requests, which costs extra walks and line moves but no wrong result.
