@@ -250,6 +250,7 @@ module wd_sq
   sq_idx_t                       pipe_retry_idx;
   wd_sq_pipe_res_t               res_e3;
   logic            [ENTRIES-1:0] retry_vec;
+  logic                          pipe_enable;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -262,7 +263,7 @@ module wd_sq
   ) u_pipe (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .sq_pipe_enable        (ready_en_q),
+      .sq_pipe_enable        (pipe_enable),
       .core_sq_st_issue      (core_sq_st_issue),
       .sq_core_st_issue_ready(sq_core_st_issue_ready),
       .ent_pipe_ctrl         (entry_q),
@@ -369,6 +370,12 @@ module wd_sq
       .atom_ent_data_wake       (atom_data_wake),
       .ent_atom_data_wake_accept(atom_data_wake_accept)
   );
+
+  // A completion held by the sequencer stops issue and retries into the
+  // store pipe. The pipe's own completions then drain within its depth and
+  // leave the port to the atomic, which would otherwise wait behind a stream
+  // of younger stores past its snoop hold.
+  assign pipe_enable = ready_en_q & ~atom_done.valid;
 
   // The request is only raised for the oldest uncommitted uop, which no
   // recovery can squash, so the flush input alone drops it. This keeps the

@@ -105,7 +105,7 @@ module wd_sq_pipe
 
   assign retry_pick = lowest_set64(64'(ent_pipe_retry));
   assign retry_idx = retry_pick[SQ_IDX_W-1:0];
-  assign pipe_ent_retry_take = retry_pick[6] & ~slot_busy & ~issue_fire_e1;
+  assign pipe_ent_retry_take = sq_pipe_enable & retry_pick[6] & ~slot_busy & ~issue_fire_e1;
   assign pipe_ent_retry_idx = retry_idx;
 
   assign retry_entry = ent_pipe_ctrl[retry_idx[ENTRY_W-1:0]];
