@@ -378,6 +378,27 @@ module wd_sq_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     atom_done_accept && !atom_done_drop && amo_failed |-> atom_done.exc);
 
+  // The sequencer's completion waits only for the stores already in the store
+  // pipe, because its valid stops issues and retries. A split store issued in
+  // the cycle before keeps the port busy for the fifth cycle at the latest.
+  localparam int unsigned AtomDoneWaitMax = 5;
+
+  int unsigned atom_done_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atom_done_wait_q <= 0;
+    end else if (atom_done.valid && !atom_done_accept) begin
+      atom_done_wait_q <= atom_done_wait_q + 1;
+    end else begin
+      atom_done_wait_q <= 0;
+    end
+  end
+
+  a_atom_done_leaves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atom_done.valid && (atom_done_wait_q == AtomDoneWaitMax) |-> atom_done_accept);
+
   // ==========================================================================
   // Head to commit buffer
   // ==========================================================================
