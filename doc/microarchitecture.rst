@@ -652,6 +652,9 @@ Store-pipe retry          wd_sq        lowest index  a retried store asks again 
                                                      miss and walk; the new issues ahead of it come from
                                                      the window, which stops refilling while the store
                                                      is unfinished
+Store completion port     wd_sq        store pipe    a completion held by the sequencer stops issues and
+                                       first         retries into the store pipe, so it leaves within
+                                                     five cycles, once the stores in the pipe have left
 Commit-buffer drain       wd_cb        rotating      at most 7 other entries drain a part first; within
                                                      an entry the lowest pending doubleword goes first,
                                                      and an entry holds 8
