@@ -224,6 +224,9 @@ lsu_core_st_issue_ready   out  logic          store port accepts
 The store port carries every store-queue uop that has an address (stores,
 AMOs, LR, SC), each once, with rs2 data (zero for LR). Fences are never issued.
 A uop is issued no earlier than its dispatch at D+6.
+The store port's ready is low while the completion of an AMO, LR, SC or
+non-cacheable store waits for the ``lsu_core_st_done`` port, and the stores
+already issued leave that port to it within five cycles.
 A load port's ready is low in a cycle in which the load queue reissues a
 waiting load on that pipe. The core may drop an issue valid, without a
 transfer, for a uop squashed in that cycle. A uop that is offered and
