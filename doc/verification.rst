@@ -761,16 +761,29 @@ now starts a cycle later. Seeds 83 and 192 on build 000 stopped on the same
 assertion in the same way, and the three seeds pass with the corrected
 checker. The other seeds have not been rerun with it.
 
-Seed 126 of ``random_squash`` on build 000 stops on ``a_atomic_done_in_hold``
-of ``wd_mhu_checker`` in cycle 2249, also on a rerun and with the corrected
-checker. An amoadd.d to the physical line 0x3f80020b40, whose start was
-requested from cycle 2181, sent its GetM from I in cycle 2194 and had not
-completed 31 cycles into the install hold of its line. Section 7.1 of the
-Interface Specification requires it to complete within ATOMIC_HOLD (32)
-cycles of its install. The seed passes on build 111, and the cause was not
-isolated. The earlier failures of this assertion (section below) were AMOs
-upgraded from S, so this seed shows that the reworked hold register did not
-remove every such case.
+Seed 126 of ``random_squash`` on build 000 stopped on
+``a_atomic_done_in_hold`` of ``wd_mhu_checker`` in cycle 2249. An amoadd.d
+to the physical line 0x3f80020b40 sent its GetM from I in cycle 2194, its
+line was installed in M in cycle 2217, and the atomic performed its write in
+cycle 2234. Its completion then waited for the store-queue completion port,
+which the store pipe took in every cycle for the completions of younger
+stores until the install hold of the line had run out. Section 7.1 of the
+Interface Specification requires the atomic to complete within ATOMIC_HOLD
+(32) cycles of its install, so the store queue was at fault. While the
+sequencer holds a completion, the store queue now stops issues and retries
+into the store pipe, and the completion leaves within five cycles (Interface
+Specification, section 3.3). ``a_atom_done_leaves`` of ``wd_sq_checker``
+checks that bound, and the seed is listed in ``dv/tests/seeds.txt``.
+
+With this change, the seed passes on builds 000 and 111. On build 000,
+``random_squash`` seeds 40, 83, 120 to 135, 141 and 192, ``random_stream``
+seed 52, ``snoop_stress`` seed 12, the atomic tests (``amo_*``, ``atomic_*``,
+``lrsc_*``), ``load_error_before_atomic``, ``snoop_stress``, ``throughput``
+and the default seeds of ``random_squash`` and ``random_stream`` pass. On
+build 111, the same atomic tests, ``load_error_before_atomic``,
+``snoop_stress``, ``throughput``, ``sustained_throughput`` and the default
+seed of ``random_squash`` pass. The other tests and builds have not been run
+with it.
 
 Seeds 109, 110 and 111 of ``reset_traffic`` on build 111 reached the 900 s
 limit without output, with about 1.4 s of user time and 110 s of system time
