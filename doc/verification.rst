@@ -780,10 +780,12 @@ With this change, the seed passes on builds 000 and 111. On build 000,
 seed 52, ``snoop_stress`` seed 12, the atomic tests (``amo_*``, ``atomic_*``,
 ``lrsc_*``), ``load_error_before_atomic``, ``snoop_stress``, ``throughput``
 and the default seeds of ``random_squash`` and ``random_stream`` pass. On
-build 111, the same atomic tests, ``load_error_before_atomic``,
-``snoop_stress``, ``throughput``, ``sustained_throughput`` and the default
-seed of ``random_squash`` pass. The other tests and builds have not been run
-with it.
+build 111, ``random_squash`` seeds 120 to 135 and its default seed, the same
+atomic tests, ``load_error_before_atomic``, ``snoop_stress``, ``throughput``
+and ``sustained_throughput`` pass. ``nc_errors``, ``nc_early``,
+``spec_nc_cross``, ``spec_nc_misaligned``, ``sc_paths``,
+``kill_sc_other_line`` and ``store_load_replay`` pass on both builds. The
+other tests and builds have not been run with it.
 
 Seeds 109, 110 and 111 of ``reset_traffic`` on build 111 reached the 900 s
 limit without output, with about 1.4 s of user time and 110 s of system time
