@@ -137,7 +137,7 @@ only the list of known failures and documents changed. The Verification document
 | eviction wait behind snoop answers                  | at most 80 ready cycles      | at most 15 on each build                                                                  | `make test` (`evict_under_snoops`)        |
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
 | `random_system` seeds 1 to 30                       | every seed, every build      | 111 and 000: 30 of 30 and the default seed (some after a rerun at a 1,200 s limit under load); 110: seed 4; other builds not run | `dv/tb/run.sh`                            |
-| random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`); `snoop_stress`, `random_stream` 798 of 800 and unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
+| random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress`, `random_stream` 798 of 800 and unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,340,847 cells, eight unit netlists kept from the full run; before the store-queue rotation fix) | `make synth` (`SYNTH_KEEP=1`)             |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +167.5 ps (`wd_mhu`)                                      | `make synth`, then `syn/run.sh unit`      |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs` and `wd_sc` (8 sets) meet every target (`wd_sc` WC setup +66.7 ps, hold +10.0 ps, BC +844.0 ps and +10.0 ps, 0 DRC); 6 not finished or not run | `make pnr`                                |
@@ -171,7 +171,7 @@ reason.
 - No top-level test has run on the tracker netlist, because its build needs about 10 GB beside a layout, and the `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` passes are on netlists of older RTL.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
 - `make regress` has run its release scope only for `random_quiet`, `random_squash`, `reset_traffic`, `snoop_burst`, `forward_bytes` and `lrsc_progress` on 111 and for the first five on 000 (`forward_bytes` to seed 154), because of time; `snoop_stress`, `random_stream` and the tracker unit testbench ran on older RTL, and the other six builds have not run.
-- `random_squash+126@000` fails `a_atomic_done_in_hold` (an amoadd.d whose GetM left from I not done within 32 cycles of its install) on the reworked hold register; the cause is not yet isolated, and `random_stream+52@000` and `random_squash+40@000` failed the same check before the rework.
+- `random_stream+52@000` and `random_squash+40@000` failed `a_atomic_done_in_hold` before the snoop hold register was reworked and pass since; whether their cause was the completion-port wait fixed for `random_squash+126@000` (an atomic's completion held behind younger store completions) was not checked.
 - `random_system` reaches LR/SC, AMOs, device accesses, faults, L2 errors, satp writes, upgrade races and snoops before a grant, and is in `make regress` but not in the suite, because its default seed has not passed on six builds with the present L2 model.
 - The Interface Specification (section 6.1) does not say whether a misaligned or device LR, SC or AMO clears the reservation, so `random_system` accepts either SC outcome after one.
 - No `random_system` run evicted a lock line, so its judge's eviction rule is not reached, and no planted fault has shown that the judge can fail.
