@@ -2335,6 +2335,15 @@ WC hold slack            +16.1 ps
 BC hold slack            +16.6 ps
 =======================  ===========================================
 
+The store queue was synthesized again after its byte rotations were fixed
+(section 7), and the miss-handling unit after its entries past a reduced
+size were tied off, and both were joined with ``SYNTH_KEEP=1`` at commit
+69d8358 (2,500 s). The block then has 1,341,268 cells with the same slacks
+at both corners (WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps and
++16.6 ps). The held-victim rule for load holds (data cache, stack cache and
+miss-handling unit) and the store pipe's hold while an atomic completion
+waits came later and have not been synthesized.
+
 The worst setup path now runs from the snoop slot through the MSHR
 next-state logic into the line register of the snoop owed by an ended load
 hold (``load_owed_line_q``, 52 levels, +114.9 ps), and the next from the

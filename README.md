@@ -138,7 +138,7 @@ only the list of known failures and documents changed. The Verification document
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
 | `random_system` seeds 1 to 30                       | every seed, every build      | 111 and 000: 30 of 30 and the default seed (some after a rerun at a 1,200 s limit under load); 110: seed 4; other builds not run | `dv/tb/run.sh`                            |
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress`, `random_stream` 798 of 800 and unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
-| block clock, before placement                       | 2.5 ns                       | WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,340,847 cells, eight unit netlists kept from the full run; before the store-queue rotation fix) | `make synth` (`SYNTH_KEEP=1`)             |
+| block clock, before placement                       | 2.5 ns                       | WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,341,268 cells, seven unit netlists kept from the full run; before the held-victim and atomic-completion changes) | `make synth` (`SYNTH_KEEP=1`)             |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +167.5 ps (`wd_mhu`)                                      | `make synth`, then `syn/run.sh unit`      |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs` and `wd_sc` (8 sets) meet every target (`wd_sc` WC setup +66.7 ps, hold +10.0 ps, BC +844.0 ps and +10.0 ps, 0 DRC); 6 not finished or not run | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size, valids low in reset and idle (Interface Specification, section 2.1); reduced `wd_rvt`, `wd_sc`, `wd_sq`, `wd_lq`, `wd_eau`, `wd_dtlb`, `wd_dc`, `wd_mhu` and routed `wd_regs`, `wd_sc` pass | `make synth`, then `syn/run.sh gate`      |
@@ -167,7 +167,7 @@ reason.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
 - The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB) or on a routed netlist of the reduced tracker, which is not kept.
-- The store queue's byte rotation read lanes out of range in synthesis (Verilator hid it), so its netlist lost the wrapped bytes of stores crossing a doubleword; it is fixed and shown on a netlist of the rotation alone, but the store-queue netlist, the block timing and the gate-level runs predate the fix.
+- The store queue's byte rotation read lanes out of range in synthesis (Verilator hid it), so its netlist lost the wrapped bytes of stores crossing a doubleword; it is fixed and shown on a netlist of the rotation alone, and the block timing includes the fix, but the store queue's gate-level runs predate it.
 - No top-level test has run on the tracker netlist, because its build needs about 10 GB beside a layout, and the `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` passes are on netlists of older RTL.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
 - `make regress` has run its release scope only for `random_quiet`, `random_squash`, `reset_traffic`, `snoop_burst`, `forward_bytes` and `lrsc_progress` on 111 and for the first five on 000 (`forward_bytes` to seed 154), because of time; `snoop_stress`, `random_stream` and the tracker unit testbench ran on older RTL, and the other six builds have not run.
