@@ -1957,6 +1957,26 @@ assertions of the early address unit's and the load queue's checkers
 and ``early_over_misaligned_store`` on the watchdog. ``throughput`` was added
 to the row's tests, which kill the row when it is run alone (section 5.2).
 
+
+The next clean-clone run of ``.ci/run`` (commit d87c384) ran with two
+elaborations and three testbench builds at once (``ELAB_JOBS=2``,
+``BUILD_PARALLEL=3``) beside testbench builds and a synthesis, and took
+3,705 s of wall time (lint 117 s, elab 1,398 s, test 1,784 s, coverage 54 s,
+formal 39 s and mutants 308 s) and about 10,230 CPU seconds (lint 151,
+elab 2,386, test 6,782, coverage 54, formal 105 and mutants 751). Lint,
+elab, test (915 passed, none failed), formal and mutants (30 of 30 live rows
+killed, M07 by ``throughput`` on ``a_dc_offer_stable`` and M22 by
+``kill_sc_fill_snoops`` on ``a_install_over_clean``) passed. Coverage failed,
+because the exclusion of the data cache's fill-state default arm no longer
+matched its line after the held-victim change. The exclusion was moved to
+the line, and ``make coverage`` in the same clone then passed: every unit at
+100 % except the data cache (lines 99.4 %, branches 98.0 %) and the stack
+cache (lines 99.1 %), and 96 of 96 cover points. The run was not repeated.
+After it, the store pipe was held while an atomic completion waits and
+``random_system`` was added outside the suite. The whole suite then passed
+on builds 111 and 000 (``dv/tb/run.sh``), and the 38 store, atomic and
+non-cacheable tests on 110 and 010.
+
 7. Gate-level checks
 ====================
 
@@ -2252,7 +2272,10 @@ functions now hold the source lane in a 3-bit variable, so that it wraps. A
 netlist of the two functions alone (Yosys ``synth`` of a wrapper module,
 simulated in Icarus against the intended rotation at 200 values and every
 offset) gives 175 errors with the old functions and none with the new. The
-full store-queue netlist has not been synthesized and tested again since.
+store queue was then synthesized again on the fixed RTL (commit 69d8358,
+198,611 cells). That netlist passes ``forward_bytes`` in the full build
+(``syn/run.sh gate-test wd_sq forward_bytes``) and the reset check (30
+control fields: 15 valid, 2 ready, 13 level).
 
 The first load-queue build stopped in Verilator after 3.1 minutes on the long
 connection lines. With the line break of section 7.2 it built, and

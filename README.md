@@ -145,7 +145,7 @@ suite then passed on builds 111 and 000 and the store and atomic tests on
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +167.5 ps (`wd_mhu`)                                      | `make synth`, then `syn/run.sh unit`      |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs` and `wd_sc` (8 sets) meet every target (`wd_sc` WC setup +66.7 ps, hold +10.0 ps, BC +844.0 ps and +10.0 ps, 0 DRC); 6 not finished or not run | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size, valids low in reset and idle (Interface Specification, section 2.1); reduced `wd_rvt`, `wd_sc`, `wd_sq`, `wd_lq`, `wd_eau`, `wd_dtlb`, `wd_dc`, `wd_mhu` and routed `wd_regs`, `wd_sc` pass | `make synth`, then `syn/run.sh gate`      |
-| one top-level test on a unit netlist                | every unit                   | 7 of 9 units pass; `wd_sq` failed `forward_bytes` on a byte rotation, fixed since and not rebuilt; `wd_rvt` not built | `make synth`, then `syn/run.sh gate-test` |
+| one top-level test on a unit netlist                | every unit                   | 8 of 9 units pass, `wd_sq` on its netlist with the rotation fix (it had failed `forward_bytes` before); `wd_rvt` not built | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.0 %, stack-cache lines 99.1 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
 | mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived                                                           | `make mutants`                            |
@@ -170,7 +170,7 @@ reason.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
 - The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB) or on a routed netlist of the reduced tracker, which is not kept.
-- The store queue's byte rotation read lanes out of range in synthesis (Verilator hid it), so its netlist lost the wrapped bytes of stores crossing a doubleword; it is fixed and shown on a netlist of the rotation alone, and the block timing includes the fix, but the store queue's gate-level runs predate it.
+- The store queue's byte rotation read lanes out of range in synthesis (Verilator hid it), so its netlist lost the wrapped bytes of stores crossing a doubleword; it is fixed, and the store-queue netlist with the fix passes `forward_bytes` and the reset check; the later store-pipe hold has not been synthesized.
 - No top-level test has run on the tracker netlist, because its build needs about 10 GB beside a layout, and the `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` passes are on netlists of older RTL.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
 - `make regress` has run its release scope only for `random_quiet`, `random_squash`, `reset_traffic`, `snoop_burst`, `forward_bytes` and `lrsc_progress` on 111 and for the first five on 000 (`forward_bytes` to seed 154), because of time; `snoop_stress`, `random_stream` and the tracker unit testbench ran on older RTL, and the other six builds have not run.
