@@ -2304,100 +2304,67 @@ each measured from the clock arrival at a flop of the unit.
 ``syn/run.sh unit <top>`` synthesizes and times one unit alone with the same
 port budgets, and ``syn/run.sh sta`` times the last block netlist again.
 
-The block figures below come from one ``make synth`` run of the RTL with the
-per-row result kill and the registered invalidation compare, before the LR
-reservation hold, the held-victim rule, the eviction bound and the load
-install hold, which changed the miss-handling unit, the data cache and the
-top. It took 11,236 s of wall time with four unit runs at once on a machine
-shared with two layouts and several testbench builds, most of it in the ABC
-runs of the tracker and the load queue.
+The block figures below come from one ``make synth`` run at commit 62f9629,
+which holds every RTL change up to the held-victim rule for load holds and
+the store pipe's hold while an atomic completion waits. It took 1,843 s of
+wall time (88 CPU minutes) with four unit runs at once, beside two layouts,
+and the tracker and the load queue took the longest (1,399 s and 1,671 s).
 
 =======================  ===========================================
 Figure                   Block, full build, before placement
 =======================  ===========================================
-cells                    1,327,606
-WC setup slack           +173.2 ps
+cells                    1,343,540
+WC setup slack           +132.5 ps
 BC setup slack           +648.8 ps
 WC hold slack            +16.1 ps
 BC hold slack            +16.6 ps
 =======================  ===========================================
 
-The worst setup paths run from the tracker's learn flops through the T2 add
-to ``lsu_core_elim_t2`` (33 levels, +173.2 ps) and from the snoop slot of the
-miss-handling unit through the load queue's registered invalidation into the
-near search (54 levels, +185.6 ps). The report lists the worst paths from
-``core_lsu_recover`` and ``core_lsu_flush`` to any output. The worst is from
-the checkpoint number of the recovery to a valid bit of ``lsu_core_result``,
-11 levels with +544.3 ps, against 25 levels and -56.1 ps before the kill
-bits were registered a cycle ahead. The flush reaches ``lsu_core_claim_d4``
-in 9 levels (+635.9 ps). The path from the snoop slot into the far search,
--15.0 ps at 59 levels before, is no longer among the worst 20.
+The worst setup path runs from the snoop slot of the miss-handling unit
+through the MSHR next-state logic into the line register of the snoop owed
+by an ended load hold (``load_owed_line_q``, 53 levels, +132.5 ps). The next
+runs from the same snoop slot through the load queue's registered
+invalidation into the near search (54 levels, +138.4 ps), and the next from
+the tracker's learn flops through the T2 add to ``lsu_core_elim_t2`` (33
+levels, +173.2 ps). The report lists the worst paths from ``core_lsu_recover``
+and ``core_lsu_flush`` to any output. The worst is from the checkpoint number
+of the recovery to a valid bit of ``lsu_core_result``, 11 levels with
++544.3 ps, and the flush reaches ``lsu_core_claim_d4`` in 9 levels
+(+626.6 ps). Before the result kill bits were registered a cycle ahead, the
+recovery path had 25 levels and -56.1 ps, and the path from the snoop slot
+into the far search had 59 levels and -15.0 ps.
 
-The same run was joined again with ``SYNTH_KEEP=1`` after the miss-handling
-unit and the data cache were synthesized on the RTL with the LR reservation
-hold, the held-victim rule, the eviction bound and the load install hold.
-WC setup then failed by 42.0 ps at 21 endpoints, all bits of the shared
-snoop hold register's line, on a path (56 levels) from the snoop slot
-through the MSHR next-state logic into the start conditions of a new hold.
-The start conditions now read registered state only: an install in M or E
-always enters the hold phase, so the install start needs no next phase, and
-a start is refused while a load hold refuses an offered snoop of its line
-(Interface Specification, section 7.1). The miss-handling unit was
-synthesized again on that RTL and joined with ``SYNTH_KEEP=1`` with the
-other eight unit netlists, whose RTL is unchanged since the full run apart
-from a type added to the package. That run took 5,991 s beside a layout and
-six testbench builds.
+Earlier runs of the same target gave +173.2 ps (before the LR reservation
+hold and the load install hold), -42.0 ps (after them, on a start condition
+of the shared snoop hold that read the MSHR next state, since changed to
+read registered state only, Interface Specification, section 7.1) and
++114.9 ps (with that change, on older netlists of the stack cache and the
+data cache).
 
-=======================  ===========================================
-Figure                   Block, full build, before placement
-=======================  ===========================================
-cells                    1,340,847
-WC setup slack           +114.9 ps
-BC setup slack           +648.8 ps
-WC hold slack            +16.1 ps
-BC hold slack            +16.6 ps
-=======================  ===========================================
-
-The store queue was synthesized again after its byte rotations were fixed
-(section 7), and the miss-handling unit after its entries past a reduced
-size were tied off, and both were joined with ``SYNTH_KEEP=1`` at commit
-69d8358 (2,500 s). The block then has 1,341,268 cells with the same slacks
-at both corners (WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps and
-+16.6 ps). The held-victim rule for load holds (data cache, stack cache and
-miss-handling unit) and the store pipe's hold while an atomic completion
-waits came later and have not been synthesized.
-
-The worst setup path now runs from the snoop slot through the MSHR
-next-state logic into the line register of the snoop owed by an ended load
-hold (``load_owed_line_q``, 52 levels, +114.9 ps), and the next from the
-snoop slot through the load queue's registered invalidation into the near
-search (54 levels, +138.6 ps). The recovery and flush paths to outputs are
-unchanged (+544.3 ps and +635.9 ps).
-
-The units alone are listed below with their own port budgets, from
-``syn/run.sh unit`` or from OpenSTA with ``syn/sta.tcl`` on a unit netlist.
-The store-queue row is timed on the netlist of the full run above and the
-miss-handling row on that of the later join, on the present RTL. The other rows come from earlier runs, and the tracker and load-queue
-rows from RTL before the per-row result kill and the registered invalidation
-compare.
+The units alone are listed below, timed by OpenSTA with ``syn/sta.tcl`` on
+each unit netlist of the run above, with the unit's own port budgets (the
+same timing as ``syn/run.sh unit``). Hold is met at both corners in every
+unit.
 
 ==================  =========  ==========  ==============  ==================================================
 Unit                Cells      Area (um2)  WC setup alone  Worst path alone
 ==================  =========  ==========  ==============  ==================================================
-``wd_rvt``          387,886    46,815      +198.1 ps       learn flop through the T2 add to
-                                                           ``rvt_core_elim_t2``, 32 levels
-``wd_lq``           298,230    34,543      +210.2 ps       ``sq_lq_fwd_rsp_e4`` to the ordering unit's E4
-                                                           registers (``e4_tag_q``), 38 levels
-``wd_sq``           198,190    24,155      +288.6 ps       ``eau_cb_probe_d4`` to ``cb_eau_probe_hit_d4``,
-                                                           16 levels
-``wd_mhu``          198,472    23,980      +167.5 ps       snoop slot to the owed load-hold line
-                                                           (``load_owed_line_q``), 52 levels
+``wd_rvt``          383,820    46,655      +173.2 ps       learn flop through the T2 add to
+                                                           ``rvt_core_elim_t2``, 33 levels
+``wd_lq``           297,136    34,543      +102.4 ps       ``sc_lq_rd_rsp`` to the ordering unit's far
+                                                           search register (``far_tag_q``), 36 levels
+``wd_sq``           199,419    24,307      +324.6 ps       ``eau_cb_probe_d4`` to ``cb_eau_probe_hit_d4``,
+                                                           15 levels
+``wd_mhu``          198,412    24,171      +175.4 ps       snoop slot to the owed load-hold line
+                                                           (``load_owed_line_q``), 53 levels
 ``wd_eau``          85,229     10,923      +300.0 ps       ``core_eau_dec_uop_d`` to ``eau_top_fed_tail_d``,
                                                            18 levels
-``wd_sc``           68,267     12,073      +706.5 ps       not recorded
-``wd_dtlb``         55,639     7,685       +770.6 ps       not recorded
-``wd_dc``           43,189     20,548      +772.0 ps       not recorded
-``wd_regs``         10,308     1,376       +1,295.3 ps     not recorded
+``wd_sc``           69,274     12,148      +714.1 ps       ``eau_sc_rd_req`` to a data bank's read enable,
+                                                           24 levels
+``wd_dtlb``         55,639     7,685       +770.6 ps       ``lq_dtlb_req`` to ``miss_vpn_q``, 22 levels
+``wd_dc``           44,277     20,651      +473.4 ps       ``mhu_dc_hold`` to the line state
+                                                           (``state_q``), 27 levels
+``wd_regs``         10,308     1,376       +1,295.3 ps     ``core_regs_req`` to ``rsp_data_q``, 10 levels
 ==================  =========  ==========  ==============  ==================================================
 
 The reduced sizes of section 8.2 were also timed alone before placement with
@@ -2475,23 +2442,27 @@ Unit         Build parameters                  Cells      Result
                                                           end of clock-tree synthesis with no negative slack
                                                           (setup +185.3 ps after placement) and was stopped
                                                           there. The third was stopped in detailed routing.
-``wd_sq``    ``ENTRIES 4 CB_DEPTH 1``          27,657     not finished. After clock-tree synthesis WC setup
-                                                          was +307.6 ps and hold +23.5 ps. A later run was
-                                                          stopped by the out-of-memory handler at 70 % of
-                                                          the second detailed-routing pass (4,983
-                                                          violations left, 9.1 GB peak, 2 h 22 min of
-                                                          routing). The next was stopped at 10 % of the
-                                                          first detailed-routing pass after 30 minutes of
-                                                          it, and the last during synthesis, each to free
-                                                          the machine. The latest run, with clock buffers
-                                                          up to x8, passed clock-tree synthesis and was
-                                                          stopped by the out-of-memory handler at 10 % of
-                                                          the first detailed-routing pass (6.7 GB peak,
-                                                          50 minutes of routing).
+``wd_sq``   ``ENTRIES 4 CB_DEPTH 1``          27,657     meets every layout target: 30,514 cells placed,
+                                                          3,679.7 um2, 31.5 % utilization, 0 open nets,
+                                                          0 DRC violations, WC setup +308.6 ps, WC hold
+                                                          +34.2 ps, BC setup +678.7 ps, BC hold +29.5 ps.
+                                                          3,405 s on 2 threads at commit 62f9629. Four
+                                                          earlier runs were stopped for memory or time.
 ``wd_mhu``   ``MSHR_DEPTH 1 WB_DEPTH 2``       33,009     not run
-``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8        30,516     not run
-             FED_DEPTH 8``
-``wd_dtlb``  ``ENTRIES 24``                    29,996     not run
+``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8        30,516     meets every layout target: 32,230 cells placed,
+             FED_DEPTH 8``                               4,123.2 um2, 31.5 % utilization, 0 open nets,
+                                                          0 DRC violations, WC setup +54.6 ps, WC hold
+                                                          +23.1 ps, BC setup +652.9 ps, BC hold +21.4 ps.
+                                                          3,608 s on 3 threads at commit 62f9629, detailed
+                                                          routing 42 minutes, 12.3 GB peak, 0 violations
+                                                          after its fifth pass.
+``wd_dtlb``  ``ENTRIES 24``                    29,996     meets every layout target: 26,617 cells placed,
+                                                          3,831.8 um2, 30.5 % utilization, 0 open nets,
+                                                          0 DRC violations, WC setup +262.7 ps, WC hold
+                                                          +11.9 ps, BC setup +1,003.5 ps, BC hold +21.6 ps.
+                                                          3,424 s on 3 threads at commit 62f9629, detailed
+                                                          routing 42 minutes, 11.4 GB peak, 0 violations
+                                                          after its seventh pass.
 ``wd_sc``    ``SETS 8``                        27,429     meets every layout target with clock buffers up
                                                           to x8: 30,823 cells placed, 7,179.5 um2, 31.5 %
                                                           utilization, 0 open nets, 0 DRC violations, WC

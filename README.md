@@ -118,11 +118,7 @@ simulator.
 The figures below were measured in this tree by the make target named, on
 the full build unless a row says otherwise, and `make test` prints each of
 its figures as a `MEASURE` line. The figures of the CI targets come from the
-last clean-clone run of `.ci/run` (commit d87c384). After it, a coverage
-exclusion was moved to its shifted line, `random_system` was added outside
-the suite, and the store pipe was held while an atomic completion waits; the
-suite then passed on builds 111 and 000 and the store and atomic tests on
-110 and 010, but `.ci/run` has not run again. The Verification document describes every run.
+last clean-clone run of `.ci/run` (commit 62f9629). The Verification document describes every run.
 
 | Figure                                              | Target                       | Measured                                                                                  | Make target                               |
 |-----------------------------------------------------|------------------------------|-------------------------------------------------------------------------------------------|-------------------------------------------|
@@ -141,16 +137,16 @@ suite then passed on builds 111 and 000 and the store and atomic tests on
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
 | `random_system` seeds 1 to 30                       | every seed, every build      | 111 and 000: 30 of 30 and the default seed (some after a rerun at a 1,200 s limit under load); 110: seed 4; other builds not run | `dv/tb/run.sh`                            |
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress`, `random_stream` 798 of 800 and unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
-| block clock, before placement                       | 2.5 ns                       | WC setup +114.9 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,341,268 cells, seven unit netlists kept from the full run; before the held-victim and atomic-completion changes) | `make synth` (`SYNTH_KEEP=1`)             |
-| every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +167.5 ps (`wd_mhu`)                                      | `make synth`, then `syn/run.sh unit`      |
-| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs` and `wd_sc` (8 sets) meet every target (`wd_sc` WC setup +66.7 ps, hold +10.0 ps, BC +844.0 ps and +10.0 ps, 0 DRC); 6 not finished or not run | `make pnr`                                |
+| block clock, before placement                       | 2.5 ns                       | WC setup +132.5 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,343,540 cells, commit 62f9629) | `make synth`                              |
+| every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +102.4 ps (`wd_lq`), commit 62f9629                       | `make synth`, then `syn/sta.tcl` per unit |
+| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_lq`, `wd_mhu`, `wd_dc` not run | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size, valids low in reset and idle (Interface Specification, section 2.1); reduced `wd_rvt`, `wd_sc`, `wd_sq`, `wd_lq`, `wd_eau`, `wd_dtlb`, `wd_dc`, `wd_mhu` and routed `wd_regs`, `wd_sc` pass | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 8 of 9 units pass, `wd_sq` on its netlist with the rotation fix (it had failed `forward_bytes` before); `wd_rvt` not built | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.0 %, stack-cache lines 99.1 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
 | mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived                                                           | `make mutants`                            |
 | protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 1,681,235 states                                                     | `make model`                              |
-| CI run time                                         | about 30 minutes             | 3,705 s wall, about 10,200 CPU s, two elaborations and three testbench builds at once beside other work; coverage failed there on a stale exclusion, fixed since | `make ci`                                 |
+| CI run time                                         | about 30 minutes             | 1,716 s wall, about 4,900 CPU s, one elaboration and two testbench builds at once beside a layout; every stage passed | `make ci`                                 |
 
 ## 5. Known issues
 
@@ -162,15 +158,15 @@ reason.
 - A constrained LR/SC try can fail once after a hold of its line ended with a second agent's snoop still offered, because no hold of that line starts until that snoop is accepted (Interface Specification, section 7.1, condition 3); `lrsc_progress` saw none.
 - The LR/SC progress bound needs the SC to find its line in the data cache, so an SC whose line the core's own stack accesses moved can fail when the migration outlasts its 32 cycles (found by reasoning, not run).
 - `evict_reserved_line+2@000` fails a data check: its SC started 100 cycles after the LR, outside condition 1 of section 7.1 of the Interface Specification, and failed, which is legal, but the test expects every SC to succeed.
-- No test reaches a fill whose set has every way held, so that wait rests on reasoning, and the victim picks have not been synthesized since load holds were added to them.
+- No test reaches a fill whose set has every way held, so that wait rests on reasoning; in the data cache a fill sees at most five held ways of eight (one shared hold and four load holds, found by reading the RTL), so the wait is not reachable there.
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
-- Only the tracker (reduced), `wd_regs` and the stack cache (8 sets) have finished layouts, because a layout of about 25,000 cells takes 3 to 4.5 hours and up to 14 GB on the shared machine; the store queue's layout was stopped in detailed routing three times (for memory once, for time twice), which counts as no attempt, and five units have not been run.
+- The load queue, the miss-handling unit and the data cache have no layout yet, because detailed routing needs 11 to 14 GB a run, so at most two layouts fit the machine at once, and these have not been started.
 - The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
 - The load queue's layout size (8 entries) is still above the 40,000 cells of one layout, at 50,195 cells.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
 - The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB) or on a routed netlist of the reduced tracker, which is not kept.
-- The store queue's byte rotation read lanes out of range in synthesis (Verilator hid it), so its netlist lost the wrapped bytes of stores crossing a doubleword; it is fixed, and the store-queue netlist with the fix passes `forward_bytes` and the reset check; the later store-pipe hold has not been synthesized.
+- The store queue's byte rotation read lanes out of range in synthesis (Verilator hid it), so its netlist lost the wrapped bytes of stores crossing a doubleword; it is fixed, and the store-queue netlist with the fix passes `forward_bytes` and the reset check and is in the block run at commit 62f9629.
 - No top-level test has run on the tracker netlist, because its build needs about 10 GB beside a layout, and the `wd_regs`, `wd_dc`, `wd_dtlb` and `wd_eau` passes are on netlists of older RTL.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
 - `make regress` has run its release scope only for `random_quiet`, `random_squash`, `reset_traffic`, `snoop_burst`, `forward_bytes` and `lrsc_progress` on 111 and for the first five on 000 (`forward_bytes` to seed 154), because of time; `snoop_stress`, `random_stream` and the tracker unit testbench ran on older RTL, and the other six builds have not run.
@@ -180,7 +176,6 @@ reason.
 - No `random_system` run evicted a lock line, so its judge's eviction rule is not reached, and no planted fault has shown that the judge can fail.
 - The core model never presents OP_TLBSYS with a destination register, so the rd rule of the Interface Specification (section 4.1) for it is checked only by the tracker unit testbench.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded machine, because `programs` ran past it once at a load average above 20.
-- `make ci` took 3,705 s of wall time on 8 cores shared with other work, against the half hour it aims at, and about 10,200 CPU s, close to the 11,000 CPU s a 2-core machine allows, because the suite grew to 109 tests on each of the eight builds.
 - `make model` ran its largest configuration in 281 s of its 300 s limit on a loaded machine, so it may time out under load.
 - Tracker soundness (depth 7, and 8 with two uops a group) and the disambiguator proof (depth 8) are bounded, because k-induction fails without invariants that are not written or did not finish.
 - The Interface Specification names the `aq` and `rl` bits but gives them no rule of their own, because the ordered start (section 6.1) already orders every AMO after all older stores, and no test checks `aq`.
