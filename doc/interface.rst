@@ -983,6 +983,8 @@ D+4 of a squashed load                       gets no result
 LSU result in a recovery or flush cycle      cancelled when its load is squashed
 two early loads and a back-end load on one   the back-end load takes the port (announced a cycle
 stack-cache port                             ahead); early loads take the other port or wait in the EIQ
+claimed data-cache load in the EIQ and an    the issued or reissued load takes the pipe, and the
+issue or reissue on one load pipe            claimed load waits in the EIQ for a pipe whose E2 is empty
 store drain and early read of one line       order free: a claimed load never overlaps a store still
                                              in the store queue or the commit buffer
 commit and flush in one cycle                commit first
