@@ -104,11 +104,13 @@ The findings and their fixes are listed below.
      - timing not closable
      - port pick in D+3 from virtual facts, disambiguation and claim in D+4,
        unclaimed reads killed in D+5
-     - ``make synth``, in whose block timing the early address unit paths
-       meet 2.5 ns (the block still fails on the recovery input and the snoop
-       path), and top-level test ``early_stack_d6`` for the D+6 data. The
-       early address unit alone meets 2.5 ns in ``syn/run.sh unit wd_eau``,
-       which is not a make target.
+     - ``make synth``, whose block timing before placement meets 2.5 ns at
+       both corners (WC setup +114.9 ps, joined with ``SYNTH_KEEP=1``), and
+       top-level test ``early_stack_d6`` for the D+6 data. The early address
+       unit alone meets 2.5 ns in ``syn/run.sh unit wd_eau``, which is not a
+       make target. The timing is covered only in part, because the early
+       address unit has no layout and the block netlist predates the
+       held-victim rule and the store-pipe hold of an atomic completion.
    * - R9
      - One-cycle recovery did a 24:1 checkpoint mux and a 64-bit add behind the
        flush input, about 2.55 ns.
@@ -116,11 +118,12 @@ The findings and their fixes are listed below.
      - the value-plus-delta add finishes in the cycle after recovery
      - tracker unit tests ``r9_recover_add_*`` and top-level tests
        ``recover_sp_unknown``, ``base_restore`` and ``recovery_sequences``.
-       The timing is covered only in part. In ``make synth`` of the block the
-       recovery input still fails 2.5 ns through the checkpoint row into the
-       other units' kill logic, so the path is not closed at block level. The
-       tracker alone meets 2.5 ns in ``syn/run.sh unit wd_rvt``, which is not
-       a make target.
+       In ``make synth`` of the block the worst path from
+       ``core_lsu_recover`` to an output meets 2.5 ns before placement with
+       +544.3 ps at the WC corner, and the tracker alone meets it in
+       ``syn/run.sh unit wd_rvt``, which is not a make target. The timing is
+       covered only in part, because the only tracker layout of ``make pnr``
+       is a reduced build with two decode slots.
    * - R10
      - 2 back-end loads, 1 store and 2 early loads a cycle is 5 memory uops
        against a 4-wide decode, so a sustained average cannot be met.
@@ -210,6 +213,13 @@ the state these changes add (the registered miss, the ninth slot and the E4
 registers) is control state that reset clears. Rows C2, C3 and C5 give a
 failing case that followed from the documents as they were written. In each
 the RTL already behaved as the fix states, so the fix is to the documents.
+
+The snoop holds of atomics, LR reservations and loads, the rule that no held
+line is a victim, the eviction bound behind snoop answers, the round-robin
+fill and acknowledgement order and the store-pipe hold while an atomic
+completion waits (Interface Specification, sections 3.3, 7 and 7.1) were
+added after this review. They have not been reviewed in this way, and no row
+below covers them.
 
 The changes, the cases worked and the outcome are listed below.
 
@@ -311,8 +321,10 @@ The changes, the cases worked and the outcome are listed below.
        ``recovery_positions``, ``review_squash_l2_error``,
        ``review_squash_snoop`` and ``review_squash_wait_data``. The snoop
        test invalidates the line while the squashed load's GetS waits at the
-       port, because the L2 model never snoops between accepting a GetS and
-       granting it, so that window is not covered.
+       port. The L2 model can also snoop a line between accepting its GetS
+       and granting it (``pregrant_pct``), but only ``random_system`` does
+       so, outside the suite and not aimed at squashed loads, so no test of
+       the suite covers that window.
    * - C5
      - Proposed: the start request is gated by the full flush alone, and the
        ordering unit takes store resolutions and claims without the kill of
