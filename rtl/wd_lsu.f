@@ -47,6 +47,7 @@ sc/wd_sc_wr.sv
 sq/wd_cb.sv
 sq/wd_sq.sv
 sq/wd_sq_atomic.sv
+sq/wd_sq_complete.sv
 sq/wd_sq_fwd.sv
 sq/wd_sq_pipe.sv
 top/wd_lsu.sv

@@ -24,9 +24,17 @@ module wd_binds;
     .result_raw  (u_result.result_raw),
     .result_kill (u_result.result_kill)
   );
+  // the completion stage, its kill and the fence flag are found in the
+  // completion block
   bind wd_sq wd_sq_checker #(
     .ENTRIES (ENTRIES)
-  ) u_checker (.*);
+  ) u_checker (
+    .*,
+    .cmpl_stage2_q  (u_complete.cmpl_stage2_q),
+    .cmpl_keep      (u_complete.cmpl_keep),
+    .atom_done_drop (u_complete.atom_done_drop),
+    .fence_done_q   (u_complete.fence_done_q)
+  );
   bind wd_cb wd_cb_checker #(
     .CB_DEPTH (CB_DEPTH)
   ) u_checker (.*);

@@ -1,7 +1,9 @@
 // ============================================================================
 // wd_sq_checker.sv  Store-queue pointer, handshake and order assertions
 // ============================================================================
-// bind wd_sq wd_sq_checker #(.ENTRIES(ENTRIES)) u_checker (.*);
+// bind wd_sq wd_sq_checker #(.ENTRIES(ENTRIES)) u_checker (.*, .cmpl_stage2_q(u_complete.cmpl_stage2_q),
+//   .cmpl_keep(u_complete.cmpl_keep), .atom_done_drop(u_complete.atom_done_drop),
+//   .fence_done_q(u_complete.fence_done_q));
 
 module wd_sq_checker
   import wd_pkg::*;

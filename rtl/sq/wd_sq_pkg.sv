@@ -104,6 +104,16 @@ package wd_sq_pkg;
     logic [3:0] bytes;
   } wd_sq_pipe_res_t;
 
+  // E3 outcome against its entry, as the completion port sees it
+  typedef struct packed {
+    logic        ok;
+    logic        kill;
+    logic        done;
+    logic        first_data;
+    wd_sq_kind_e kind;
+    rob_tag_t    rob_tag;
+  } wd_sq_outcome_t;
+
   // Store-pipe completion held back behind its resolve pulse
   typedef struct packed {
     logic     valid;
