@@ -30,6 +30,14 @@ Miss handling      wd_mhu      16 MSHRs, migration, snoops, L2 port
 Registers          wd_regs     control bits, counters, bus-error log
 =================  ==========  =================================================
 
+Inside the store queue, ``wd_sq`` holds the entries, allocation, pointers and
+the move to the commit buffer. The store pipe (``wd_sq_pipe``), the forwarding
+search of each load pipe (``wd_sq_fwd``), the oldest-uop sequencer
+(``wd_sq_atomic``) and the completion block (``wd_sq_complete``) are its
+submodules. The completion block holds the completion stages, the completion
+kill bits found a cycle ahead and the fence completion, and it drives
+``sq_core_st_done``, ``sq_rvt_learn``, ``sq_all_resolve`` and ``sq_lq_data``.
+
 The store queue has two build parameters, ``ENTRIES`` (default 48) for its
 entries and ``CB_DEPTH`` (default 8) for the commit-buffer entries. They allow
 the unit to be synthesized and laid out alone at reduced size, for example
