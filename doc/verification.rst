@@ -1007,6 +1007,12 @@ from the install hold to the LR lookup and the reservation), with the
 commit-in-result-cycle mode off as in the failing runs. The cause in the
 earlier RTL was not isolated, so the rework is not shown to have removed it.
 
+``snoop_stress`` and ``random_stream`` ran seeds 1 to 200 again on build 000
+at commit ea047a9, which holds the reworked snoop hold register and the
+held store pipe, with ``REGRESS_BUILDS=000`` and two runs at once beside a
+layout. Every one of the 400 runs passed (``snoop_stress`` 3,154 CPU s,
+``random_stream`` 713 CPU s).
+
 ``random_system`` is in the default list of ``make regress``, because it
 passed seeds 1 to 30 on builds 111 and 000, and not in the suite of
 ``run.sh``, because its default seed has not passed on all eight builds with
