@@ -124,7 +124,7 @@ export PLACE_DENSITY     ?= 0.45
 # could not be legalized between its macros (DPL-0036)
 export CTS_BUF_LIST      ?= BUFx4_ASAP7_75t_R BUFx8_ASAP7_75t_R
 
-# Hold is repaired on global-route parasitics and never after detailed
-# routing, so it is repaired to 10 ps to cover the change to the extracted
-# parasitics of the final layout.
-export HOLD_SLACK_MARGIN ?= 10
+# Hold is repaired at the WC corner on global-route parasitics and never
+# after detailed routing, so it is repaired to 30 ps to cover the change to
+# the extracted parasitics and to the BC clock tree of the final layout.
+export HOLD_SLACK_MARGIN ?= 30
