@@ -4,8 +4,19 @@
 
 class wd_model_atomic;
 
+  localparam int LOAD_MISALIGNED    = 4;
   localparam int LOAD_ACCESS_FAULT  = 5;
+  localparam int STORE_MISALIGNED   = 6;
   localparam int STORE_ACCESS_FAULT = 7;
+  localparam int LOAD_PAGE_FAULT    = 13;
+  localparam int STORE_PAGE_FAULT   = 15;
+
+  // Exceptions an atomic raises before it reaches the data cache
+  typedef enum int {
+    FAULT_MISALIGNED,
+    FAULT_ACCESS,
+    FAULT_PAGE
+  } wd_model_fault_e;
 
   // One reservation, by physical line. Callers pass the physical location of
   // the access, so two virtual lines of one physical line share it.
@@ -56,6 +67,23 @@ class wd_model_atomic;
     bit success = reserved && reserved_line == {address[63:6], 6'h00};
     reserved = 0;
     return success;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Faults
+  // --------------------------------------------------------------------------
+
+  // A misaligned atomic, one to non-cacheable memory or outside the physical
+  // address space, or one whose translation faults performs nothing and
+  // leaves the reservation as it was. LR takes the load cause of its kind,
+  // AMO and SC the store cause.
+  function int address_fault(string klass, wd_model_fault_e kind);
+    bit is_load = klass == "lr";
+    case (kind)
+      FAULT_MISALIGNED: return is_load ? LOAD_MISALIGNED : STORE_MISALIGNED;
+      FAULT_ACCESS:     return is_load ? LOAD_ACCESS_FAULT : STORE_ACCESS_FAULT;
+      default:          return is_load ? LOAD_PAGE_FAULT : STORE_PAGE_FAULT;
+    endcase
   endfunction
 
   // --------------------------------------------------------------------------
