@@ -452,6 +452,7 @@ class wd_tb_core;
       uop.flush_at_commit = trace.flush_at_commit.exists(next_index);
     end
     uop.dec = to_dec(uop.insn);
+    if (!wrong && trace.ordering.exists(uop.index)) {uop.dec.aq, uop.dec.rl} = trace.ordering[uop.index];
     return uop;
   endfunction
 
@@ -613,10 +614,11 @@ class wd_tb_core;
     end
   endfunction
 
+  // A satp write with a destination (csrrw rd, satp) writes rd
   static function bit writes_integer(wd_dec_uop_t dec);
     if (dec.rd == 0) return 0;
     case (dec.op)
-      OP_NONE, OP_STORE, OP_FENCE, OP_TLBSYS: return 0;
+      OP_NONE, OP_STORE, OP_FENCE: return 0;
       OP_LOAD: return !dec.fp;
       default: return 1;
     endcase
@@ -808,6 +810,7 @@ class wd_tb_core;
       logic [63:0] data;
       bit          with_result = commit_on_result && !uop.done && result_on_port(uop, data);
       if (!uop.done && !with_result || uop.replay || uop.dec.branch && !uop.resolved) break;
+      if (uop.dec.op == OP_TLBSYS && uop.needs_wb && !uop.wb_sent) break;
       if (with_result) uop.value = data;
       if ((uop.dec.op == OP_TLBSYS || uop.flush_at_commit) && recover_branch != null) break;
       if (uop.exception && recover_branch != null) break;
@@ -1179,7 +1182,8 @@ class wd_tb_core;
                     alu_value(uop.dec, uop.base_value(), uop.data_value()) : uop.insn.rd_value;
         uop.wb_sent = 1;
         wb_port.push_back(uop);
-        complete(uop, cycle);
+        // An sfence.vma or satp write completes with its sfence done
+        if (uop.dec.op != OP_TLBSYS) complete(uop, cycle);
       end
       if (uop.dec.branch && !uop.mispredict && !uop.resolved) resolve(uop);
       if (!uop.needs_wb || uop.eliminated) complete(uop, cycle);

@@ -35,6 +35,8 @@ class wd_tb_trace;
   int          mispredict[int];
   wd_tb_insn_t wrong_path[int][$];
   int          inner_mispredict[int];
+  // aq (bit 1) and rl (bit 0) of AMO, LR and SC records
+  bit [1:0]    ordering[int];
   int          d6_from = -1;
   int          must_claim_from = -1;
   int          latency_from = -1;
