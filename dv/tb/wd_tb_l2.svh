@@ -54,6 +54,8 @@ class wd_tb_l2;
   // the directory lists this L1 in S) and any other GetS or GetM
   int              pregrant_upgrade_pct = 0;
   int              pregrant_pct   = 0;
+  // Lines whose next taken GetS or GetM gets such a write whatever the shares
+  bit              pregrant_line[logic [37:0]];
   int              flood_pct      = 0;
   bit              answer_pairs;
   bit              strict_hint;
@@ -749,12 +751,14 @@ class wd_tb_l2;
         end
         rsp.beats = 2;
         rsp.behind_snoop = 0;
-        if ((state == MESI_S ? pregrant_upgrade_pct : pregrant_pct) > 0 &&
-            $urandom_range(99) < (state == MESI_S ? pregrant_upgrade_pct : pregrant_pct) &&
+        if ((pregrant_line.exists(line) ||
+             (state == MESI_S ? pregrant_upgrade_pct : pregrant_pct) > 0 &&
+             $urandom_range(99) < (state == MESI_S ? pregrant_upgrade_pct : pregrant_pct)) &&
             !snoop_pending(line)) begin
           pregrant_snoop(line, state);
           rsp.behind_snoop = 1;
         end
+        pregrant_line.delete(line);
         grants++;
       end
       L2_NC_RD: begin
