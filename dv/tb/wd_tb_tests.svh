@@ -63,7 +63,8 @@ class wd_tb_tests extends wd_tb_env;
       "snoop_stress":       test_snoop_stress();
       "review_squash_l2_error",
       "review_squash_snoop",
-      "review_squash_wait_data": run_review2(name);
+      "review_squash_wait_data",
+      "review_squash_pregrant": run_review2(name);
       default: log.error("test", $sformatf("no test named %s", name));
     endcase
   endtask
