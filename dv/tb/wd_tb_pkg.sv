@@ -41,5 +41,6 @@ package wd_tb_pkg;
 `include "wd_tb_loadhold.svh"
 `include "wd_tb_victim.svh"
 `include "wd_tb_system.svh"
+`include "wd_tb_ordering.svh"
 
 endpackage

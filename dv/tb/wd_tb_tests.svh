@@ -3,6 +3,7 @@
 // ============================================================================
 
 typedef class wd_tb_review2;
+typedef class wd_tb_ordering;
 
 class wd_tb_tests extends wd_tb_env;
 
@@ -65,6 +66,9 @@ class wd_tb_tests extends wd_tb_env;
       "review_squash_snoop",
       "review_squash_wait_data",
       "review_squash_pregrant": run_review2(name);
+      "spec_fault_reservation",
+      "spec_amo_acquire",
+      "spec_tlbsys_rd":         run_ordering(name);
       default: log.error("test", $sformatf("no test named %s", name));
     endcase
   endtask
@@ -73,6 +77,11 @@ class wd_tb_tests extends wd_tb_env;
   task run_review2(string name);
     wd_tb_review2 review = new(this);
     review.run(name);
+  endtask
+
+  task run_ordering(string name);
+    wd_tb_ordering ordering = new(this);
+    ordering.run(name);
   endtask
 
   function void busy_system(bit busy);
