@@ -485,10 +485,14 @@ class wd_tb_snoopgap extends wd_tb_review;
   // data GetM is open. Whenever the L2 receives the lock line with the lock
   // free, the data GetM must already be granted, and a read of the data line
   // then returns the stored value (Interface Specification, section 6.1).
-  function void release_round(wd_tb_gen gen, int number);
+  // In the last rounds the data word is the next doubleword of the lock
+  // line, whose upgrade is answered late, and the answer that shows the lock
+  // free must carry the stored data word with it.
+  function void release_round(wd_tb_gen gen, int number, bit same_line);
     wd_tb_release_round r = new();
-    logic [63:0]        lock_va = RELEASE_AREA + 64'(128 * number);
-    logic [63:0]        data_va = RELEASE_AREA + 64'h800 + 64'(128 * number);
+    logic [63:0]        lock_va = same_line ? RELEASE_AREA + 64'h1000 + 64'(128 * (number % 16)) :
+                                  RELEASE_AREA + 64'(128 * number);
+    logic [63:0]        data_va = same_line ? lock_va + 64'h8 : RELEASE_AREA + 64'h800 + 64'(128 * number);
     logic [63:0]        paddr;
     r.number = number;
     r.grant_delay = 30 + 7 * (number % 8);
@@ -512,10 +516,10 @@ class wd_tb_snoopgap extends wd_tb_review;
     // Lock line held; on odd rounds the data line is held and snooped away
     // just before the store drains
     void'(gen.load(16, 20, 0));
-    if (number % 2 == 1) void'(gen.load(17, 21, 8));
+    if (number % 2 == 1 && !same_line) void'(gen.load(17, 21, 8));
     pause(gen);
     r.store = gen.store(22, 21, 0);
-    if (number % 2 == 1) snoop_after(gen, r.store, data_va, 1 + number % 3);
+    if (number % 2 == 1 && !same_line) snoop_after(gen, r.store, data_va, 1 + number % 3);
     r.amo = gen.amo("amoswap", 23, 20, 0, 2);
     r.amo_pc = gen.trace.insns[r.amo].pc;
     pause(gen);
@@ -618,6 +622,9 @@ class wd_tb_snoopgap extends wd_tb_review;
         if (r.data_visible < 0)
           log.error("release", $sformatf("round %0d: the L2 received the lock free in %0d before the older store was visible (data GetM accepted %0d, not granted)",
                                          r.number, cycle, r.getm_accepted));
+        if (r.data_line == r.lock_line && srsp.data[64*r.data_word[4:3]+:64] !== r.data_value)
+          log.error("release", $sformatf("round %0d: the L2 received the lock free in %0d with the data word %h of the same line, the older store wrote %h",
+                                         r.number, cycle, srsp.data[64*r.data_word[4:3]+:64], r.data_value));
       end
     end else if (srsp.line == r.lock_line && srsp.op == SRSP_ACK) r.held_seen++;
 
@@ -636,7 +643,9 @@ class wd_tb_snoopgap extends wd_tb_review;
   task test_amo_release_order();
     wd_tb_gen gen = new("amo_release_order");
     int       reached = 0;
+    int       reached_same = 0;
     int       rounds = 16;
+    int       same_rounds = 8;
     int       worst_wait = 0;
     watchdog = 600000;
     gen.setup();
@@ -644,7 +653,8 @@ class wd_tb_snoopgap extends wd_tb_review;
     void'(gen.load_address(20, RELEASE_AREA));
     void'(gen.load(16, 20, 64'h40));
     pause(gen);
-    for (int number = 0; number < rounds; number++) release_round(gen, number);
+    for (int number = 0; number < rounds; number++) release_round(gen, number, 0);
+    for (int number = rounds; number < rounds + same_rounds; number++) release_round(gen, number, 1);
 
     start_block();
     busy_system(0);
@@ -671,7 +681,8 @@ class wd_tb_snoopgap extends wd_tb_review;
       if (r.free_seen < 0) log.error("release", $sformatf("%s: the L2 never received the lock free", what));
       else if (!r.data_checked)
         log.error("release", $sformatf("%s: the data line was not read after the lock was seen free", what));
-      if (r.reached) reached++;
+      if (r.reached && r.lock_line == r.data_line) reached_same++;
+      else if (r.reached) reached++;
       if (r.data_granted > r.getm_accepted && int'(r.data_granted - r.getm_accepted) > worst_wait)
         worst_wait = int'(r.data_granted - r.getm_accepted);
       $display("measure: %s: data GetM %0d granted %0d, AMO decoded %0d done %0d, lock seen free %0d, %0d spins, %0d answers with the lock held%s",
@@ -680,8 +691,12 @@ class wd_tb_snoopgap extends wd_tb_review;
     end
     measure("amo_release_rounds", $sformatf("%0d of %0d with the AMO oldest behind the buffered store",
                                             reached, rounds));
+    measure("amo_release_same_line_rounds", $sformatf("%0d of %0d with the AMO oldest behind the buffered store",
+                                                      reached_same, same_rounds));
     expect_at_least("rounds with the AMO oldest while the older store waited for its line", reached,
                     rounds * 3 / 4);
+    expect_at_least("same-line rounds with the AMO oldest while the older store waited for the upgrade",
+                    reached_same, same_rounds * 3 / 4);
     finish_counters();
   endtask
 
