@@ -58,11 +58,10 @@ class wd_tb_sys_judge extends wd_tb_judge;
   int              res_index = -1;
   longint          res_set_at;
 
-  // Atomics of the trace between an LR and an SC: those with an L2 error
-  // clear the reservation, and other faults leave it open, because the
-  // specification gives no rule for them
+  // Atomics of the trace between an LR and an SC whose fill returned an L2
+  // error clear the reservation. Every other fault leaves it as it was
+  // (Interface Specification, section 6.1).
   bit              clear_index[int];
-  bit              open_index[int];
 
   // Statistics
   int              lr_checked;
@@ -174,7 +173,6 @@ class wd_tb_sys_judge extends wd_tb_judge;
     // Atomics that the trace fixes: only their effect on the reservation
     if (!owned.exists(uop.index)) begin
       if (done.exc && cacheable && error_line.exists(line)) clear_index[uop.index] = 1;
-      else if (done.exc) open_index[uop.index] = 1;
       return 0;
     end
     if (uop.dec.op == OP_LR) judge_lr(uop, done, cycle, full[43:0]);
@@ -241,7 +239,6 @@ class wd_tb_sys_judge extends wd_tb_judge;
     if (res_state != RES_NONE)
       for (int index = res_index + 1; index < uop.index; index++) begin
         if (clear_index.exists(index)) res_state = RES_NONE;
-        else if (open_index.exists(index) && res_state == RES_SET) res_state = RES_MAYBE;
       end
 
     // Events up to the SC's own fill, or up to its grant, come before it
