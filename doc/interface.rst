@@ -165,7 +165,7 @@ size          2      access size of a memory uop (``wd_size_e``)
 mem_unsigned  1      zero-extend the loaded value
 fp            1      FP load or store: rd or the store data is an FP register
 amo_op        4      AMO function (``wd_amo_e``)
-aq rl         1      ordering bits of an AMO, LR or SC
+aq rl         1      ordering bits of an AMO, LR or SC (section 6.1)
 ============  =====  ==============================================================
 
 ``lsu_core_dec_ready_d`` is low when the group's loads do not fit in the load
@@ -880,7 +880,8 @@ older AMO or SC waits until the atomic has completed and then reads what it
 left (an SC that fails writes nothing). An LR writes no byte. Misaligned
 loads and stores are done in hardware. A load that crosses a line is split and
 merged, and a part in another page is translated separately. Misaligned AMO,
-LR and SC raise an address-misaligned exception.
+LR and SC raise an address-misaligned exception, cause 4 for an LR and 6 for
+an AMO or SC.
 
 5.4 Sustained rate
 ------------------
@@ -944,6 +945,27 @@ the line between the two caches does not clear it, so an LR/SC loop whose
 line is touched by the core's own stack accesses still succeeds. While the
 reservation is set, snoops of its line are held for a bounded time (section
 7), so that a constrained LR/SC loop makes progress against a second agent.
+
+An AMO, LR or SC that raises an exception on its address or its translation
+is not performed. This covers the address-misaligned exception (section 5.3),
+the access fault of non-cacheable memory (section 3.4) and of an address
+outside the physical address space (section 3.7), and the page faults and
+access faults of translation (section 8). Such a uop writes neither memory
+nor rd and leaves the reservation as it was, set or clear. A faulting SC
+therefore does not clear it, and a faulting LR does not replace it. The uop
+does not count as an AMO, LR or SC between the two uops of a constrained pair
+(section 7.1). Of the exceptions of an atomic, only an L2 error on its fill
+clears the reservation, because that atomic has reached the data cache
+(section 7).
+
+Every AMO, LR and SC is ordered as if both ``aq`` and ``rl`` were set, so the
+two bits have no further effect at the ports. The ordered start places the
+uop after every older load and store. A younger load may still perform
+before it, but the load commits after it, and a snoop invalidation or an
+eviction of the load's line before that commit replays the load (section
+3.5). A younger load therefore commits the value its line held when the AMO,
+LR or SC performed, or a later one, as if the load had performed after it.
+Younger stores are written to a cache only after they commit.
 
 A misaligned store that crosses a line is written as two parts, each to its
 own line, after the store commits. The two writes are not one atomic access,
@@ -1021,6 +1043,12 @@ atomic and a younger load that overlaps it   the load waits until the atomic has
                                              what it left (section 5.3)
 LR in flight and a younger load of its word  order free: the load may read before the LR performs
                                              (section 5.2)
+AMO, LR or SC and a younger load of another  the load may perform first and is replayed by an
+address                                      invalidation or eviction of its line until it
+                                             commits, so it commits no older value than its line
+                                             held when the atomic performed (section 6.1)
+reservation and an AMO, LR or SC that        the reservation is left as it was (section 6.1)
+faults on its address or translation
 snoop and outstanding miss of one line       the snoop is answered as for a line not held; the L2
                                              never snoops between a grant and its acknowledgement
 snoop and migration of one line              invalidate: answered from the migration buffer, the
@@ -1307,8 +1335,9 @@ line installed in S is never held, also for an LR, because the atomic waits
 for the grant of its upgrade and performs only in M or E (section 6.1).
 
 An LR and an SC to the same line, with no other AMO, LR or SC between them,
-form a constrained pair. The SC of such a pair succeeds on that try, whatever
-snoops the L2 offers, when all of the following hold:
+form a constrained pair. One that faults on its address or its translation
+does not count (section 6.1). The SC of such a pair succeeds on that try,
+whatever snoops the L2 offers, when all of the following hold:
 
 1. the SC's start is granted no later than LRSC_HOLD - 1 (63) cycles after
    the cycle in which the LR performs,
