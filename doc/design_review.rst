@@ -163,9 +163,10 @@ The findings and their fixes are listed below.
      - AMO, LR and SC start only when every older store has left the store
        queue and the commit buffer
      - top-level tests ``amo_release_order`` for the first form (an
-       ``amoswap.w.rl`` freeing a lock while an older store to another line
-       waits for a late GetM, checked at the L2 port by a spinning second
-       agent) and ``amo_after_store`` for the second.
+       ``amoswap.w.rl`` freeing a lock while an older store to another line,
+       or to the next doubleword of the lock line, waits for a late GetM,
+       checked at the L2 port by a spinning second agent) and
+       ``amo_after_store`` for the second.
    * - S3
      - An interrupt flushes an AMO or a device load after it has changed
        memory, so it runs twice.
@@ -319,12 +320,13 @@ The changes, the cases worked and the outcome are listed below.
      - none needed. Extra walks and line moves cost performance only.
      - ``kill_lq_dropped_miss`` (recoveries 0 to 4 cycles after issue),
        ``recovery_positions``, ``review_squash_l2_error``,
-       ``review_squash_snoop`` and ``review_squash_wait_data``. The snoop
-       test invalidates the line while the squashed load's GetS waits at the
-       port. The L2 model can also snoop a line between accepting its GetS
-       and granting it (``pregrant_pct``), but only ``random_system`` does
-       so, outside the suite and not aimed at squashed loads, so no test of
-       the suite covers that window.
+       ``review_squash_snoop``, ``review_squash_wait_data`` and
+       ``review_squash_pregrant``. The snoop test invalidates the line while
+       the squashed load's GetS waits at the port. ``review_squash_pregrant``
+       has the L2 invalidate the line after taking the GetS and before
+       granting it, with an L2 error or data in the grant, and places the
+       squash from the invalidation's offer to 3 cycles after the grant's
+       first beat.
    * - C5
      - Proposed: the start request is gated by the full flush alone, and the
        ordering unit takes store resolutions and claims without the kill of

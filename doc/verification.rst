@@ -237,6 +237,12 @@ Test                               Stimulus
                                    cycles after its issue and its second
                                    part missing, with a younger load of the
                                    first line
+``review_squash_pregrant``         a wrong-path load's miss whose line the L2
+                                   invalidates between taking the GetS and
+                                   granting it, the grant carrying an L2
+                                   error or data, with the recovery from the
+                                   invalidation's offer to 3 cycles after
+                                   the grant
 ``kill_sc_other_line``             SC of the line after the reserved one
                                    (section 5.2)
 ``kill_walk_across_sfence``        walks accepted before an sfence.vma flush
@@ -273,6 +279,17 @@ Test                               Stimulus
                                    disambiguator
 ``spec_bare_high``                 accesses with address bits 63:44 set in
                                    Bare mode and with privilege M
+``spec_fault_reservation``         an LR, then an LR, SC or AMO that is
+                                   misaligned, to device memory or to a
+                                   faulting page, then the SC of the
+                                   reserved word
+``spec_amo_acquire``               an AMO or LR, aq set or clear, waiting for
+                                   its start while a younger load reads a
+                                   line that the second agent writes before
+                                   the lock word the atomic then fetches
+``spec_tlbsys_rd``                 satp writes with a destination register,
+                                   with addi of that register before and
+                                   after the core's writeback
 ``amo_spin_progress``              AMOs and LR/SC pairs on lines the second
                                    agent downgrades in every cycle
 ``lrsc_progress``                  constrained LR/SC increment loops while the
@@ -500,6 +517,42 @@ the second part's E4. The three passed in each of the eight builds, run
 alone with ``dv/tb/run.sh`` in 1.4 s to 6.1 s each, and again in the
 clean-clone run of ``make ci`` of section 6.
 
+``review_squash_pregrant`` builds the window of row C4 that
+``review_squash_snoop`` leaves out. In each of its 36 rounds a wrong-path
+load misses on a fresh line, and the L2 model invalidates that line after
+taking the GetS, as a second agent writing it before the grant
+(``pregrant_line``). The grant is held until 24 cycles after the GetS and
+carries an L2 error in half of the rounds and data in the others. The
+recovery falls in the first cycle the invalidation is offered, between its
+answer and the grant, or from 3 cycles before to 3 cycles after the grant's
+first beat, each position in two rounds of each kind, and the test fails
+when a position is not reached. After its squash cycle no result or replay
+may name the squashed load unless a live load that took its tag could own
+it, and the L2 model fails any snoop answered after more than 8 cycles. The
+correct path then loads the line through a live register and through a
+dead one that reads the doubleword the second agent wrote before the grant,
+and the core model checks both values. Sixteen misses after the rounds must
+be open at the L2 at once, so no MSHR may stay taken. At the end every round
+line is invalidated, and an answer with data is legal only for a line the L2
+model lists in E or M. The test passed on each of the eight builds, run
+alone with ``dv/tb/run.sh`` in 2 s to 6 s. On a copy of the testbench
+whose result check disregarded the live load that had taken the squashed
+load's tag, it failed on the results of that load. In builds 111, 101 and
+000, whose rounds were printed, no squashed load had a result before its
+squash, so the result check was met only by the loads that took the tags.
+
+``amo_release_order`` covers the first form of row S2. Its 16 rounds hold a
+store to another line in the commit buffer behind a late GetM while the
+``amoswap.w.rl`` that frees the lock is the oldest uop, and 8 more rounds do
+the same with the store to the next doubleword of the lock line, whose
+upgrade is answered late. The second agent reads the lock line by downgrades
+every 5 cycles. When the L2 receives the lock free, the older store's GetM
+must have been granted, the same answer must carry the stored doubleword
+when it is on the lock line, and a read of the data line must return it.
+All 24 rounds reached the AMO as the oldest uop behind the buffered store on
+each of the eight builds, where the test passed. It failed on a copy of the
+testbench that expected the inverted data word in the same-line answer.
+
 In ``atomic_l2_error`` younger accesses to the failed line take their base
 from the atomic's result, so that no load can reach the L2 ahead of the
 atomic and take its error response. Each failed atomic must take the
@@ -654,6 +707,57 @@ On build 100 ``spec_holdoff_bounds`` ran, and passed, only before its rounds
 were shifted by one cycle. ``make test`` and ``make ci`` have not been run
 with them.
 
+``spec_fault_reservation`` reserves a fresh line with an LR in each of its
+18 rounds, then runs an LR, SC or AMO that faults without performing, then
+the SC of the reserved word. The faulting uop is a misaligned LR or SC of
+another line, a misaligned AMO of another doubleword of the reserved line,
+an LR, SC or AMO of device memory, an LR or AMO of a page whose walk faults,
+or a misaligned SC of the reserved word itself, each as a doubleword and as
+a word. The reference model leaves the reservation as it was after such a
+uop (Interface Specification, section 6.1), so the core model requires the
+SC to succeed, the load after it to read what it wrote and the loads around
+a misaligned AMO's target to read the old data. The loads after the SC take
+their base from its result, so that no load of the line misses ahead of the
+LR. The test fails a round that leaves conditions 1 and 2 of section 7.1:
+the SC's start grant must come at most 63 cycles after the LR's grant or the
+last grant of its line before the LR completed, no request for the line may
+follow the LR's completion before the SC completes, and the SC must
+complete within 32 cycles of its start grant. No snoop is offered, and no
+non-cacheable request may reach the L2. Every SC was granted 20 to 39
+cycles after the LR's line arrived, and the test passed on each of the
+eight builds. It failed on a copy of the reference model in which a
+faulting atomic cleared the reservation.
+
+``spec_amo_acquire`` checks the acquire order of section 6.1 through a lock
+word. In each of its 16 rounds an AMO or an LR of a fresh lock line waits
+for its start behind a slow uop, with ``aq`` set in half of the rounds and
+clear in the others, while a younger load reads a data word that this L1
+holds. Once that load has performed, the second agent writes the data word
+through an invalidation and, after its answer, the lock word, through an
+invalidation in the rounds where this L1 holds the lock line. The atomic
+then fetches the lock line, must return the lock word its grant carries,
+and the younger load must commit the new data word when the atomic returned
+the new lock word. In all 16 rounds on each build the younger load returned
+the old data before the atomic's start grant and was replayed, and the test
+passed on each of the eight builds. It failed on a copy of the testbench
+that left out the second agent's write of the data word, where the younger
+load committed the old data after the atomic had returned the new lock
+word. On a copy of the core model that ignored the replay port, the
+load-queue checker's ``no_commit_while_owed`` stopped the run.
+
+``spec_tlbsys_rd`` presents 8 satp writes with a destination register,
+which the core model now executes and writes back like any other uop and
+completes on ``lsu_core_sfence_done``. rd is KNOWN before the satp write,
+and an addi of rd decoded in the same group or the next one must not be
+eliminated. An addi of rd decoded after the core's writeback of the old
+satp must be eliminated with that value plus its immediate, and the
+reference model checks every elimination at T2 (Interface Specification,
+section 4.1). Half of the rounds use x10 and half use s0, so builds that
+track only sp and s0 check the learned value in 4 rounds. The test passed
+on each of the eight builds. It failed on a copy of the core model that
+presented the satp write with rd zero on the decode port while the
+reference model kept rd.
+
 ``random_system`` runs the random programs of ``random_stream`` on busy
 ports and places up to three system uops after every call. The system uops
 are listed below.
@@ -697,10 +801,11 @@ grant of the line inside that window, which the atomic performs after. An
 SC that fails with no event seen waits 80 ready cycles of the
 snoop-response channel for an eviction notice of its line, because a notice
 can be offered that late after its eviction (Interface Specification,
-section 7). A misaligned or device LR, SC or AMO between the pair leaves both
-outcomes open, because the specification does not say whether it clears the
-reservation. An LR or SC may take an access fault only after an L2 error on
-its line inside its window, and must take it then.
+section 7). An LR, SC or AMO between the pair that faults on its address or
+its translation leaves the reservation as it was (Interface Specification,
+section 6.1), so it changes neither outcome. An LR or SC may take an access
+fault only after an L2 error on its line inside its window, and must take
+it then.
 
 2.2 Cover points
 ----------------
