@@ -304,10 +304,12 @@ class wd_tb_directed extends wd_tb_tests;
     l2.snoop_pct = 5;
     l2.burst_pct = 30;
     l2.srsp_ready_pct = 80;
+    l2.offer_judge = 1;
     load_program(gen.trace);
     run_program(800000);
     measure("snoop_latency_max", $sformatf("%0d", l2.worst_snoop));
     measure("snoops_answered", $sformatf("%0d", l2.snoops_answered));
+    l2.report_offer("snoop_burst");
     expect_at_least("snoop bursts", l2.bursts, 20);
     expect_at_least("snoops answered", l2.snoops_answered, 200);
     if (l2.worst_snoop > 8)

@@ -25,7 +25,31 @@ typedef struct {
   int             inval_id;
   bit             pre_grant;
   wd_mesi_e       prior;
+  // Wait as the L2 sees it, from the first offer
+  longint         offer_start;
+  int             offer_skipped;
+  bit             held;
+  string          held_reason;
+  int             refused;
+  int             refused_grant;
+  int             refused_evict;
+  int             refused_open;
+  int             refused_hold;
 } wd_tb_l2_snoop_t;
+
+// A span in which a hold of the line is possible, as the ports show it
+typedef enum int {
+  WINDOW_LOAD,
+  WINDOW_ATOMIC,
+  WINDOW_RESERVE
+} wd_tb_window_e;
+
+typedef struct {
+  wd_tb_uop      uop;
+  logic [37:0]   line;
+  longint        start;
+  wd_tb_window_e kind;
+} wd_tb_l2_window_t;
 
 class wd_tb_l2;
 
@@ -134,6 +158,28 @@ class wd_tb_l2;
   longint          inval_answered[logic [37:0]];
   bit              dirty_downgraded[logic [37:0]];
 
+  // Snoop wait from the offer, index 0 for other snoops and 1 for snoops
+  // of a held line or queued behind one
+  localparam int   SNOOP_BOUND  = 8;
+  localparam int   LRSC_HOLD    = 64;
+  // A hold ends in the cycle after its end event, and the load-hold match
+  // of an offered snoop is taken from a register, so a window stays open
+  // for two cycles after its end event
+  localparam int   HOLD_SLACK   = 2;
+  bit              offer_judge;
+  int              offer_worst[2];
+  int              offer_count[2];
+  int              offer_late;
+  int              offer_late_queued;
+  int              offer_late_grant;
+  string           offer_worst_text[2];
+  bit              offer_keep;
+  wd_tb_l2_snoop_t offer_kept[$];
+  int              offer_kept_wait[$];
+  wd_tb_l2_window_t windows[$];
+  logic [63:0]     store_vaddr[int];
+  bit              fill_wait[int];
+
   // Lines listed in S whose upgrade the L2 failed. The S copy may have left
   // silently while it was being upgraded, so a GetS of such a line is legal.
   bit              upgrade_failed[logic [37:0]];
@@ -164,6 +210,9 @@ class wd_tb_l2;
     byte_floor.delete();
     byte_unknown.delete();
     upgrade_failed.delete();
+    windows.delete();
+    store_vaddr.delete();
+    fill_wait.delete();
     nc_requests = 0;
     last_req = '0;
     last_srsp = '0;
@@ -250,6 +299,14 @@ class wd_tb_l2;
       snp.line  = snoop_wait[0].line;
     end
     vif.l2_lsu_snp = snp;
+
+    // The channel carries one offer a cycle, so a queued snoop counts from
+    // the cycle after the one ahead of it
+    if (snp.valid)
+      foreach (snoop_wait[i])
+        if (snoop_wait[i].offer_start < 0)
+          snoop_wait[i].offer_start = i == 0 || snoop_wait[i-1].offer_start < cycle ? cycle :
+                                      snoop_wait[i-1].offer_start + 1;
   endfunction
 
   // The second agent writes a line whose upgrade is offered. The L2 orders
@@ -314,6 +371,15 @@ class wd_tb_l2;
     snoop.offered = -1;
     snoop.pre_grant = 0;
     snoop.prior = MESI_I;
+    snoop.offer_start = -1;
+    snoop.offer_skipped = 0;
+    snoop.held = 0;
+    snoop.held_reason = "";
+    snoop.refused = 0;
+    snoop.refused_grant = 0;
+    snoop.refused_evict = 0;
+    snoop.refused_open = 0;
+    snoop.refused_hold = 0;
     snoop.write = op == SNP_INV && shared_line.exists(line) &&
                   (write < 0 ? $urandom_range(99) < write_pct : write > 0);
     snoop_wait.push_back(snoop);
@@ -617,6 +683,13 @@ class wd_tb_l2;
     if (req.valid && !(last_req.valid && !last_req_ready)) request_offered = cycle;
     check_channels();
 
+    // A fill is outstanding from its first grant beat until its
+    // acknowledgement is offered, which the install comes before
+    if (vif.l2_lsu_rsp.valid && !vif.l2_lsu_rsp.beat && !vif.l2_lsu_rsp.error &&
+        vif.l2_lsu_rsp.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_M})
+      fill_wait[int'(vif.l2_lsu_rsp.id)] = 1;
+    if (ack.valid) fill_wait.delete(int'(ack.id));
+
     // Response beats
     if (vif.l2_lsu_rsp.valid) begin
       if (!vif.lsu_l2_rsp_ready) ;
@@ -639,6 +712,8 @@ class wd_tb_l2;
     end
 
     // Snoops
+    track_windows(cycle);
+    count_offer_wait(cycle);
     foreach (snoop_open[i]) if (!vif.l2_lsu_srsp_ready) snoop_open[i].stalls++;
     if (snoop_open.size() >= 2 && vif.lsu_l2_snp_ready)
       log.error("l2", "snoop ready high with two snoops unanswered");
@@ -675,6 +750,184 @@ class wd_tb_l2;
         grant_line.delete(int'(ack.id));
       end
     end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Snoop wait from the offer
+  // --------------------------------------------------------------------------
+
+  // A waiting cycle is not counted when the L2 offers nothing, when two
+  // accepted snoops are open or when the L2 holds the answer channel. A
+  // refusal with fewer than two snoops open, while a hold of the offered
+  // line is possible, makes that snoop and every snoop queued behind it
+  // held.
+  function void count_offer_wait(longint cycle);
+    bit accepted = vif.l2_lsu_snp.valid && vif.lsu_l2_snp_ready;
+    bit refused  = vif.l2_lsu_snp.valid && !vif.lsu_l2_snp_ready && snoop_open.size() < 2;
+    bit skip     = !vif.l2_lsu_snp.valid || snoop_open.size() >= 2 || !vif.l2_lsu_srsp_ready;
+    bit held     = 0;
+    if (snoop_wait.size() == 0) return;
+
+    if (refused) begin
+      held = hold_possible(snoop_wait[0].line, cycle);
+      snoop_wait[0].refused++;
+      if (fill_wait.size() > 0) snoop_wait[0].refused_grant++;
+      if (eviction_offered()) snoop_wait[0].refused_evict++;
+      if (snoop_open.size() == 1) snoop_wait[0].refused_open++;
+      if (held) snoop_wait[0].refused_hold++;
+      if (held && !snoop_wait[0].held) begin
+        snoop_wait[0].held = 1;
+        snoop_wait[0].held_reason = $sformatf("its line possibly held in cycle %0d", cycle);
+      end
+    end
+
+    foreach (snoop_wait[i]) begin
+      if (snoop_wait[i].offer_start < 0 || snoop_wait[i].offer_start > cycle) continue;
+      if (i == 0 && accepted) continue;
+      if (skip) snoop_wait[i].offer_skipped++;
+      if (held && i > 0 && !snoop_wait[i].held) begin
+        snoop_wait[i].held = 1;
+        snoop_wait[i].held_reason = $sformatf("queued behind the refused snoop of line %h in cycle %0d",
+                                              snoop_wait[0].line, cycle);
+      end
+    end
+  endfunction
+
+  function bit eviction_offered();
+    return vif.lsu_l2_srsp.valid && vif.lsu_l2_srsp.op inside {SRSP_PUTM, SRSP_EVICT};
+  endfunction
+
+  function void record_offer(wd_tb_l2_snoop_t snoop, int wait_cycles, longint cycle);
+    int    group = snoop.held ? 1 : 0;
+    string text;
+    text = $sformatf("%s of line %h offered in cycle %0d, accepted in %0d, answered in %0d, %0d cycles counted and %0d not; refused %0d cycles with fewer than two snoops open, %0d with a grant not yet acknowledged, %0d with an eviction offered, %0d with one snoop open, %0d with a hold of its line possible",
+                     snoop.op.name(), snoop.line, snoop.offer_start, snoop.accepted, cycle,
+                     wait_cycles, int'(cycle - snoop.offer_start) - wait_cycles, snoop.refused,
+                     snoop.refused_grant, snoop.refused_evict, snoop.refused_open,
+                     snoop.refused_hold);
+    if (snoop.held) text = {text, "; held: ", snoop.held_reason};
+    if (offer_keep) begin
+      offer_kept.push_back(snoop);
+      offer_kept_wait.push_back(wait_cycles);
+    end
+    offer_count[group]++;
+    if (offer_count[group] == 1 || wait_cycles > offer_worst[group]) begin
+      offer_worst[group] = wait_cycles;
+      offer_worst_text[group] = text;
+    end
+    if (snoop.held || wait_cycles <= SNOOP_BOUND) return;
+    offer_late++;
+    if (snoop.refused == 0) offer_late_queued++;
+    else if (snoop.refused_grant == snoop.refused) offer_late_grant++;
+    if (offer_judge)
+      log.error("snoop", $sformatf("answered %0d cycles after its offer, bound %0d: %s", wait_cycles,
+                                   SNOOP_BOUND, text));
+  endfunction
+
+  function void report_offer(string name);
+    string groups[2] = '{"other", "held"};
+    foreach (groups[g]) begin
+      $display("MEASURE %s_offer_latency_max_%s %s", name, groups[g],
+               offer_count[g] > 0 ? $sformatf("%0d", offer_worst[g]) : "none");
+      $display("MEASURE %s_offer_snoops_%s %0d", name, groups[g], offer_count[g]);
+      if (offer_count[g] > 0) $display("measure: slowest %s snoop: %s", groups[g], offer_worst_text[g]);
+    end
+    $display("measure: %0d other snoops answered later than %0d cycles after the offer: %0d waited only behind refused snoops, %0d were refused only while a grant was not yet acknowledged, %0d were refused otherwise",
+             offer_late, SNOOP_BOUND, offer_late_queued, offer_late_grant,
+             offer_late - offer_late_queued - offer_late_grant);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Hold windows
+  // --------------------------------------------------------------------------
+
+  // A load opens a window of its lines at its issue or claim, an atomic at
+  // its start grant. A load's window closes two cycles after its result or
+  // squash and an atomic's two cycles after its completion. An LR keeps
+  // its line open for LRSC_HOLD cycles more, for its reservation.
+  function void track_windows(longint cycle);
+    wd_ld_issue_t issue;
+    wd_claim_t    claim;
+    wd_st_issue_t store = vif.core_lsu_st_issue;
+    wd_tb_uop     uop;
+    bit           late;
+    if (core == null) return;
+
+    for (int p = 0; p < NUM_LD_PIPES; p++) begin
+      issue = vif.core_lsu_ld_issue[p];
+      if (!issue.valid || !vif.lsu_core_ld_issue_ready[p]) continue;
+      uop = issued_load(int'(issue.lq_idx), cycle);
+      if (uop != null) open_window(uop, issue.base + 64'(signed'(issue.imm)), WINDOW_LOAD, cycle);
+    end
+    for (int i = 0; i < DEC_WIDTH; i++) begin
+      claim = vif.lsu_core_claim_d4[i];
+      if (!claim.valid || !claim.claimed) continue;
+      uop = core.find_in_group(cycle - 4, int'(claim.rob_tag), late);
+      if (uop != null) open_window(uop, uop.pred_valid ? uop.pred.vaddr : uop.insn.address, WINDOW_LOAD, cycle);
+    end
+
+    if (store.valid && vif.lsu_core_st_issue_ready)
+      store_vaddr[int'(store.sq_idx)] = store.base + 64'(signed'(store.imm));
+    if (vif.core_lsu_start_grant) begin
+      uop = core.find_live(core.grant_tag);
+      if (uop != null && uop.granted && uop.dec.op inside {OP_AMO, OP_LR, OP_SC})
+        open_window(uop, store_vaddr.exists(uop.sq_idx) ? store_vaddr[uop.sq_idx] : uop.insn.address,
+                    uop.dec.op == OP_LR ? WINDOW_RESERVE : WINDOW_ATOMIC, cycle);
+    end
+
+    if (cycle % 16 == 0)
+      for (int i = windows.size() - 1; i >= 0; i--) begin
+        longint last = window_end(windows[i]);
+        if (last >= 0 && last < cycle) windows.delete(i);
+      end
+  endfunction
+
+  function wd_tb_uop issued_load(int lq_idx, longint cycle);
+    foreach (core.rob[i])
+      if (core.rob[i].has_lq && core.rob[i].lq_idx == lq_idx && core.rob[i].issued &&
+          core.rob[i].issue_cycle == cycle) return core.rob[i];
+    foreach (core.recent_squashed[i])
+      if (core.recent_squashed[i].has_lq && core.recent_squashed[i].lq_idx == lq_idx &&
+          core.recent_squashed[i].issued && core.recent_squashed[i].issue_cycle == cycle)
+        return core.recent_squashed[i];
+    return null;
+  endfunction
+
+  function void open_window(wd_tb_uop uop, logic [63:0] vaddr, wd_tb_window_e kind, longint cycle);
+    logic [43:0]      first;
+    logic [43:0]      last;
+    wd_tb_l2_window_t window;
+    if (!physical(vaddr, first)) return;
+    window.uop = uop;
+    window.line = first[43:6];
+    window.start = cycle;
+    window.kind = kind;
+    windows.push_back(window);
+    if (physical(vaddr + 64'((1 << int'(uop.dec.size)) - 1), last) && last[43:6] != first[43:6]) begin
+      window.line = last[43:6];
+      windows.push_back(window);
+    end
+  endfunction
+
+  // Last cycle of a window, -1 while it is open
+  function longint window_end(wd_tb_l2_window_t window);
+    wd_tb_uop uop = window.uop;
+    longint   last = -1;
+    if (window.kind == WINDOW_LOAD && uop.result_seen) last = uop.result_cycle;
+    else if (window.kind != WINDOW_LOAD && uop.done) last = uop.done_cycle;
+    else if (uop.squashed) last = uop.squash_cycle;
+    if (last < 0) return -1;
+    return last + HOLD_SLACK + (window.kind == WINDOW_RESERVE ? LRSC_HOLD : 0);
+  endfunction
+
+  function bit hold_possible(logic [37:0] line, longint cycle);
+    foreach (windows[i]) begin
+      longint last;
+      if (windows[i].line != line || windows[i].start > cycle) continue;
+      last = window_end(windows[i]);
+      if (last < 0 || cycle <= last) return 1;
+    end
+    return 0;
   endfunction
 
   function void accept_request(wd_l2_req_t req, longint cycle);
@@ -812,8 +1065,9 @@ class wd_tb_l2;
           snoop_open.delete(found);
           snoops_answered++;
           if (latency > worst_snoop) worst_snoop = latency;
-          if (latency > 8)
+          if (latency > SNOOP_BOUND)
             log.error("l2", $sformatf("snoop of line %h answered after %0d cycles", line, latency));
+          record_offer(snoop, int'(cycle - snoop.offer_start) - snoop.offer_skipped - snoop.stalls, cycle);
           if (srsp.op == SRSP_ACK_DATA)
             check_line_data(line, data, snoop.op == SNP_INV ? "invalidation answer" : "downgrade answer");
           if (snoop.pre_grant) begin

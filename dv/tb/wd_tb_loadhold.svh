@@ -195,6 +195,7 @@ class wd_tb_loadhold extends wd_tb_evict;
     measure("load_progress", $sformatf("%0d of %0d loads completed, worst decode to result %0d cycles, worst snoop wait %0d cycles, %0d invalidations accepted",
                                        load_completed.size(), load_entry.size(), worst_load,
                                        worst_taken_wait, taken_accepted));
+    l2.report_offer("load_progress");
     expect_at_least("loads completed", load_completed.size(), load_entry.size());
     // Every round's line is taken from this L1 at least once
     expect_at_least("second-agent invalidations accepted", taken_accepted, LOAD_ROUNDS);

@@ -658,6 +658,7 @@ class wd_tb_system extends wd_tb_victim;
     foreach (reach[what]) kinds = {kinds, $sformatf(" %s %0d", what, reach[what])};
     $display("measure: system uops:%s", kinds);
     sys_judge.report();
+    l2.report_offer("random_system");
     $display("measure: L2 errors sent %0d, upgrade races %0d, snoops before a grant %0d (%0d of them upgrades), traps %0d, exceptions checked %0d",
              l2.errors_sent, l2.races, l2.pregrant_snoops, l2.pregrant_upgrades, core.traps,
              core.exceptions_checked);

@@ -264,6 +264,7 @@ class wd_tb_tests extends wd_tb_env;
       if (core.squashed_issues == 0)
         log.error("test", "no squashed uop was taken on an issue port in its squash cycle");
     end
+    if (name == "random_stream") l2.report_offer(name);
     read_counters();
     report_counters();
   endtask
@@ -278,9 +279,11 @@ class wd_tb_tests extends wd_tb_env;
     l2.snoop_pct = 40;
     l2.snoop_free_pct = 10;
     l2.srsp_ready_pct = 70;
+    l2.offer_judge = 1;
     load_program(gen.trace);
     run_program(600000);
     $display("MEASURE snoop_stress_latency_max %0d", l2.worst_snoop);
+    l2.report_offer("snoop_stress");
     if (l2.snoops_answered < 500)
       log.error("test", $sformatf("only %0d snoops answered", l2.snoops_answered));
     read_counters();
