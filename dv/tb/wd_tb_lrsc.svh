@@ -50,14 +50,27 @@ class wd_tb_lrsc extends wd_tb_amospin;
   longint      offered_at[logic [37:0]];
   int          worst_wait = -1;
 
+  // Snoop queued behind a reservation hold
+  localparam int BEHIND_ROUNDS = 4;
+  localparam int BEHIND_PARK   = 400;
+  bit          behind_watch;
+  int          behind_lr[int];
+  int          behind_sc[int];
+  int          behind_hold_entry[int];
+  logic [37:0] behind_held_line[$];
+  logic [37:0] behind_other_line[$];
+  longint      behind_inject_at[$];
+  longint      behind_sc_grant[$];
+
   function new(virtual wd_tb_if vif, bit track_all, bit stack_cache, bit fed);
     super.new(vif, track_all, stack_cache, fed);
   endfunction
 
   virtual task dispatch(string name);
     case (name)
-      "lrsc_progress": test_lrsc_progress();
-      default:         super.dispatch(name);
+      "lrsc_progress":     test_lrsc_progress();
+      "snoop_behind_hold": test_snoop_behind_hold();
+      default:             super.dispatch(name);
     endcase
   endtask
 
@@ -135,6 +148,7 @@ class wd_tb_lrsc extends wd_tb_amospin;
   virtual function void observe();
     super.observe();
     if (lock_watch) observe_locks();
+    if (behind_watch) observe_behind();
   endfunction
 
   // While this L1 holds a lock line, an invalidation for a write is kept
@@ -255,6 +269,7 @@ class wd_tb_lrsc extends wd_tb_amospin;
     measure("lrsc_progress", $sformatf("%0d of %0d SCs succeeded on the first try, worst LR to SC %0d cycles, worst lock-line snoop wait %0d cycles, %0d second-agent invalidations accepted",
                                        sc_done - sc_failures, expected_sc, worst_lr_to_sc, worst_wait,
                                        agent_invalidations));
+    l2.report_offer("lrsc_progress");
     if (sc_failures > expected_sc * (MAX_TRIES - 1))
       log.error("lrsc", $sformatf("%0d SC failures in %0d loops, at most %0d tries a loop allowed",
                                   sc_failures, expected_sc, MAX_TRIES));
@@ -292,6 +307,151 @@ class wd_tb_lrsc extends wd_tb_amospin;
         log.error("lrsc", $sformatf("%s counter at %h is %h in the L2 after %0d loops, expected %h",
                                     locks[i].name, locks[i].counter_pa, value, locks[i].loops, expected));
     end
+  endtask
+
+  // ==========================================================================
+  // Snoop queued behind a reservation hold
+  // ==========================================================================
+
+  // x20 points at the reserved word and x21 at a line of its own, brought in
+  // by a store or a load. The SC waits behind a multiply whose writeback is
+  // set once the LR completes, so that the SC starts within the first
+  // condition of a constrained pair (Interface Specification, section 7.1).
+  function int behind_delay(int round);
+    return 15 + 10 * round;
+  endfunction
+
+  function void behind_round(wd_tb_gen gen, int round);
+    logic [63:0] held_va = LOCK_AREA + 64'h400 + 64'(128 * round) + 64'(8 * round);
+    logic [63:0] other_va = LOCK_AREA + 64'h800 + 64'(64 * round);
+    logic [63:0] paddr;
+    int          entry;
+    void'(wd_tb_ptw::translate(held_va, paddr));
+    behind_held_line.push_back(paddr[43:6]);
+    void'(wd_tb_ptw::translate(other_va, paddr));
+    behind_other_line.push_back(paddr[43:6]);
+    behind_inject_at.push_back(-1);
+    behind_sc_grant.push_back(-1);
+
+    void'(gen.load_address(20, held_va));
+    void'(gen.load_address(21, other_va));
+    if (round % 2 == 1) void'(gen.store(22, 21, 0));
+    else void'(gen.load(22, 21, 0));
+    pause(gen);
+    entry = gen.lr(23, 20);
+    behind_lr[entry] = round;
+    void'(gen.addi(24, 23, 1));
+    entry = hold_commit(gen, BEHIND_PARK);
+    behind_hold_entry[entry] = round;
+    entry = gen.sc(25, 20, 24);
+    behind_sc[entry] = round;
+    pause(gen);
+  endfunction
+
+  // Two cycles after the LR completes its reservation hold has begun. The
+  // held line's invalidation is offered then, with the other line's snoop
+  // queued right behind it.
+  function void observe_behind();
+    wd_st_done_t done = vif.lsu_core_st_done;
+    wd_tb_uop    uop;
+    foreach (behind_inject_at[r])
+      if (behind_inject_at[r] == cycle) begin
+        l2.inject_snoop(behind_held_line[r], SNP_INV, 0);
+        l2.inject_snoop(behind_other_line[r], r % 2 == 1 ? SNP_DOWN : SNP_INV, 0);
+      end
+    if (vif.lsu_core_start_req.valid && vif.core_lsu_start_grant) begin
+      uop = core.find_live(int'(vif.lsu_core_start_req.rob_tag));
+      if (uop != null && !uop.wrong_path && behind_sc.exists(uop.index))
+        behind_sc_grant[behind_sc[uop.index]] = cycle;
+    end
+    if (!done.valid || done.exc) return;
+    uop = core.find_live(int'(done.rob_tag));
+    if (uop == null || uop.wrong_path || !behind_lr.exists(uop.index)) return;
+    behind_inject_at[behind_lr[uop.index]] = cycle + 2;
+    foreach (core.rob[i])
+      if (!core.rob[i].wrong_path && behind_hold_entry.exists(core.rob[i].index) &&
+          behind_hold_entry[core.rob[i].index] == behind_lr[uop.index] && !core.rob[i].wb_sent) begin
+        core.rob[i].wb_at = cycle + longint'(behind_delay(behind_lr[uop.index]));
+        if (core.rob[i].exec_cycle >= 0) core.rob[i].exec_cycle = core.rob[i].wb_at;
+      end
+  endfunction
+
+  // In each round the held line's snoop must be kept off until the SC's
+  // start grant and be judged held, and the snoop behind it must be judged
+  // held and answered within the shared register's hold bound (128 cycles,
+  // Interface Specification, section 7.1) plus the answer bound from its
+  // offer.
+  function void check_behind();
+    int worst_held = -1;
+    int worst_other = -1;
+    int rounds = 0;
+    foreach (behind_held_line[r]) begin
+      int held = -1;
+      int other = -1;
+      foreach (l2.offer_kept[k]) begin
+        if (l2.offer_kept[k].offer_start < behind_inject_at[r]) continue;
+        if (held < 0 && l2.offer_kept[k].line == behind_held_line[r]) held = k;
+        if (other < 0 && l2.offer_kept[k].line == behind_other_line[r]) other = k;
+      end
+      if (behind_inject_at[r] < 0 || held < 0 || other < 0) begin
+        log.error("behind", $sformatf("round %0d: LR completion or snoop answers not seen (inject %0d)", r,
+                                      behind_inject_at[r]));
+        continue;
+      end
+      rounds++;
+      begin
+        wd_tb_l2_snoop_t first = l2.offer_kept[held];
+        wd_tb_l2_snoop_t second = l2.offer_kept[other];
+        int              wait_first = l2.offer_kept_wait[held];
+        int              wait_second = l2.offer_kept_wait[other];
+        $display("measure: round %0d: held line %h refused %0d cycles, accepted %0d, SC start grant %0d, answered %0d cycles after its offer; line %h behind it answered %0d cycles after its offer",
+                 r, first.line, first.refused, first.accepted, behind_sc_grant[r], wait_first,
+                 second.line, wait_second);
+        if (wait_first > worst_held) worst_held = wait_first;
+        if (wait_second > worst_other) worst_other = wait_second;
+        if (behind_sc_grant[r] < 0 || first.accepted < behind_sc_grant[r])
+          log.error("behind", $sformatf("round %0d: snoop of reserved line %h accepted in %0d, before the SC start grant in %0d",
+                                        r, first.line, first.accepted, behind_sc_grant[r]));
+        if (!first.held)
+          log.error("behind", $sformatf("round %0d: snoop of reserved line %h not judged held", r, first.line));
+        if (!second.held)
+          log.error("behind", $sformatf("round %0d: snoop of line %h queued behind a held snoop not judged held",
+                                        r, second.line));
+        if (second.accepted <= first.accepted)
+          log.error("behind", $sformatf("round %0d: snoop of line %h accepted in %0d, not after the one ahead of it in %0d",
+                                        r, second.line, second.accepted, first.accepted));
+        if (wait_second > HOLD_WAIT + l2.SNOOP_BOUND)
+          log.error("behind", $sformatf("round %0d: snoop of line %h answered %0d cycles after its offer, bound %0d",
+                                        r, second.line, wait_second, HOLD_WAIT + l2.SNOOP_BOUND));
+      end
+    end
+    measure("snoop_behind_hold_offer_latency_max_behind", $sformatf("%0d", worst_other));
+    measure("snoop_behind_hold_offer_latency_max_reserved", $sformatf("%0d", worst_held));
+    expect_at_least("rounds with both snoops answered", rounds, BEHIND_ROUNDS);
+  endfunction
+
+  // A reserved line's invalidation with another line's snoop queued right
+  // behind it, in BEHIND_ROUNDS rounds. The snoop behind waits for the
+  // reservation hold and must be answered within its bound from its offer.
+  task test_snoop_behind_hold();
+    wd_tb_gen gen = new("snoop_behind_hold");
+    watchdog = 100000;
+    gen.setup();
+    seed_page(gen, LOCK_AREA);
+    for (int r = 0; r < BEHIND_ROUNDS; r++) behind_round(gen, r);
+    start_block();
+    busy_system(0);
+    load_program(gen.trace);
+    core.issue_delay_pct = 0;
+    l2.write_pct = 0;
+    ptw.ready_percent = 100;
+    l2.offer_keep = 1;
+    behind_watch = 1;
+    run_program(50000);
+    behind_watch = 0;
+    check_behind();
+    l2.report_offer("snoop_behind_hold");
+    finish_counters();
   endtask
 
 endclass
