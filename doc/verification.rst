@@ -278,6 +278,8 @@ Test                               Stimulus
 ``lrsc_progress``                  constrained LR/SC increment loops while the
                                    second agent invalidates the line to write
                                    it whenever this L1 holds it
+``snoop_behind_hold``              a snoop queued behind the invalidation of
+                                   a reserved line (section 2.5)
 ``evict_during_hold``              an AMO misses while younger loads with
                                    late bases miss on eight lines of its
                                    set and hit seven, at swept delays
@@ -467,7 +469,7 @@ model. The tests do not check the first cycle in which a store
 resolution's replay is shown, because the Interface Specification gives no
 cycle for the resolution event relative to the store's issue. The loads
 after an LR or SC get a late base, so that they are not claimed (section
-2.5). All five passed in each of the eight builds, run alone with
+2.6). All five passed in each of the eight builds, run alone with
 ``dv/tb/run.sh`` and in the clean-clone run of ``make ci`` of section 6.
 
 The ``review`` tests build the cases of rows C2 and C3 of the Design Review
@@ -1070,6 +1072,9 @@ early stack-cache hit data by D+6      ``early_stack_d6``          none, every h
 early loads a cycle, decode not        ``sustained_throughput``    ``sustained_*``
 stalled
 snoop answered within 8 cycles         ``snoop_burst``             ``snoop_latency_max``
+of its acceptance
+snoop answered within 8 cycles of      ``snoop_burst``,            ``*_offer_latency_max_other``
+its offer, unless held (section 2.5)   ``snoop_stress``
 =====================================  ==========================  ===============================
 
 A load is resolved early when its address is known at T2, and it is claimed
@@ -1097,7 +1102,8 @@ stimulus peaks at 23 of the 28 store-queue entries, so it does not reach the
 disambiguator overflow rule of the Interface Specification, which
 ``fed_overflow_rule`` reaches.
 
-``snoop_burst`` answered 1,048 snoops, the slowest in 6 cycles.
+``snoop_burst`` answered 1,029 snoops, the slowest in 6 cycles from its
+acceptance. Section 2.5 gives the wait of the same snoops from their offer.
 ``dcache_hit_latency`` saw every data-cache hit return 4 cycles after issue
 (``dc_hit_latency_min`` and ``dc_hit_latency_max``). ``migration_progress``
 alternates sp-based and other accesses to one line and checks each round
@@ -1117,7 +1123,141 @@ Program            GetS    GetM    PutM    Clean evictions
 ``wd_deep_O2``     510     1,672   1,814   188
 =================  ======  ======  ======  ================
 
-2.5 Open points and limits
+2.5 Snoop wait from the offer
+-----------------------------
+
+The Interface Specification (section 7) counts the 8-cycle answer bound from
+the acceptance of a snoop. The L2 model also measures every snoop from its
+offer, which is the wait the L2 sees. A snoop's offer is the first cycle in
+which the snoop channel carries it. A snoop queued in the L2 behind another
+is offered in the first cycle in which the channel carries a snoop and, at
+the earliest, in the cycle after the offer of the snoop ahead of it, because
+the channel carries one offer a cycle. The wait ends in the cycle in which
+the last beat of its answer is taken. The cycles listed below are not
+counted.
+
+- A cycle before acceptance in which the L2 offers no snoop (the L2 model
+  offers none for a line between a grant and its acknowledgement).
+- A cycle before acceptance in which two accepted snoops are unanswered,
+  which is the capacity that section 7 gives the L1.
+- A cycle in which the L2 holds ``l2_lsu_srsp_ready`` low.
+
+A snoop accepted in the cycle of its offer therefore has the same wait from
+the offer as from its acceptance.
+
+Each snoop is classed as held or other. A snoop is held when it is refused,
+with fewer than two accepted snoops open, in a cycle in which a hold of its
+own line is possible, or when it is queued behind such a snoop in the cycle
+of that refusal. The testbench cannot see the holds, so it takes a hold of a
+line as possible over the spans below. Each span covers the holds of
+section 7.1 that its uop can cause, save a load install hold that would
+start after its load is gone.
+
+- A load, from the cycle its issue is taken or it is claimed, until two
+  cycles after its result or its squash.
+- An AMO or SC, from its start grant until two cycles after its completion.
+- An LR, from its start grant until LRSC_HOLD (64) plus two cycles after its
+  completion.
+
+The two cycles cover the end of a hold in the cycle after its end event and
+the registered match of the load install holds. A snoop refused only in the
+first cycle of its offer because some other line is held for a load
+(section 7.1) is not classed held, nor are the snoops behind it, so the rule
+errs towards other. ``snoop_burst`` and ``snoop_stress`` have no atomics, so
+only their loads can hold a line.
+
+``snoop_burst`` and ``snoop_stress`` fail when any other snoop is answered
+more than 8 counted cycles after its offer, on the default seed in
+``make test`` and on every seed in ``make regress``. Each such snoop is
+named with its kind, line, offer, acceptance and answer cycles, and the
+number of its refused cycles with fewer than two snoops open, and of those
+the cycles in which a grant had not yet been acknowledged, an eviction was
+offered, one snoop was open or a hold of its line was possible. These
+tests, ``random_stream``, ``random_system``, ``load_progress`` and
+``lrsc_progress`` print the figures as ``<test>_offer_latency_max_other``,
+``<test>_offer_latency_max_held``, ``<test>_offer_snoops_other`` and
+``<test>_offer_snoops_held``.
+
+``snoop_behind_hold`` checks the wait of a snoop queued behind a held one.
+In each of four rounds an LR reserves a line, and two cycles after the LR
+completes the L2 offers an invalidation of that line with a snoop of
+another line held by this L1 queued right behind it. A multiply whose
+writeback is set 15, 25, 35 or 45 cycles after the LR's completion keeps
+the SC from starting, so the reservation hold refuses the first snoop for
+that long. The first snoop must not be accepted before the SC's start grant,
+both snoops must be classed held, and the snoop behind must be answered
+within 136 counted cycles of its offer. These are the 128 cycles of the
+shared hold register (section 7.1) and the 8-cycle answer bound.
+
+The figures of the default seeds are listed below, as ``dv/tb/run.sh``
+runs them in ``make test``, on the RTL of commit ea047a9. Each row gives the
+number of other snoops, the slowest of them in counted cycles from its
+offer, how many took more than 8, and the number and slowest of the held
+snoops. Every snoop of these two tests was answered within 6 cycles of its
+acceptance.
+
+==================  =====  ======  =====  ======  =====  =====
+Test                Build  Other   Worst  Over 8  Held   Worst
+==================  =====  ======  =====  ======  =====  =====
+``snoop_burst``     111    1,007   31     357     22     18
+``snoop_burst``     110    1,037   31     359     13     19
+``snoop_burst``     101    992     18     331     22     18
+``snoop_burst``     100    1,024   24     298     9      18
+``snoop_burst``     011    1,053   31     359     18     33
+``snoop_burst``     010    1,034   27     340     11     11
+``snoop_burst``     001    1,023   23     316     8      11
+``snoop_burst``     000    1,045   22     287     14     17
+``snoop_stress``    111    5,029   32     458     843    39
+``snoop_stress``    110    4,456   35     371     762    42
+``snoop_stress``    101    7,982   12     307     1,316  18
+``snoop_stress``    100    8,115   16     315     1,305  20
+``snoop_stress``    011    4,582   35     414     813    42
+``snoop_stress``    010    4,761   45     381     779    36
+``snoop_stress``    001    8,254   19     312     1,292  19
+``snoop_stress``    000    8,135   11     329     1,225  18
+==================  =====  ======  =====  ======  =====  =====
+
+Both tests therefore fail on every build, and so do the seeds
+``snoop_stress+16`` and ``snoop_stress+12@000`` of ``make test``. Of the
+late snoops of ``snoop_stress``, 94 % to 100 % were refused only in cycles
+in which a grant of the L2 had not yet been acknowledged, and the rest in
+cycles in which the L2 port shows no grant, eviction or possible hold. In
+``snoop_burst`` 227 to 266 a run were refused only while a grant was not yet
+acknowledged, 52 to 84 were never refused and waited behind snoops of the
+same burst that were, and 5 to 29 were refused otherwise. This follows the
+Interface Specification (section 7), which keeps ``lsu_l2_snp_ready`` low
+while a fill is offered to a cache or in flight, and holds fills back only
+for a snoop that has been accepted. Grants that arrive back to back thus
+keep an offered snoop waiting for the whole train. On build 111,
+``snoop_stress`` offered a downgrade of line ``00fe0002db`` in cycle 26,192
+while nine grants arrived between cycles 26,197 and 26,216. It was refused
+for 35 cycles, each with a grant not yet acknowledged, accepted in cycle
+26,227 and answered in cycle 26,233, 32 counted cycles after its offer. The
+refusals without a grant at the port fit migrations between the two caches
+and the use of a coherence port, which the L2 port does not show.
+
+The other tests that print the figures gave the results below on builds
+111 and 000. They do not judge them.
+
+=====================  =====  =====  =====  ======  =====  =====
+Test                   Build  Other  Worst  Over 8  Held   Worst
+=====================  =====  =====  =====  ======  =====  =====
+``random_stream``      111    449    18     36      17     18
+``random_stream``      000    432    11     15      6      20
+``random_system``      111    536    17     46      45     43
+``random_system``      000    536    11     20      28     61
+``load_progress``      111    0      none   0       322    54
+``load_progress``      000    0      none   0       259    57
+``lrsc_progress``      111    2      4      0       52     35
+``lrsc_progress``      000    2      6      0       52     31
+=====================  =====  =====  =====  ======  =====  =====
+
+``snoop_behind_hold`` passed on all eight builds. Its snoops behind the
+reserved line were answered at most 46 to 53 counted cycles after their
+offer (``snoop_behind_hold_offer_latency_max_behind``), and the held
+snoops ahead of them at most 45 to 52.
+
+2.6 Open points and limits
 --------------------------
 
 The Interface Specification does not yet settle the points below. Where the
