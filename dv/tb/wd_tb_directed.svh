@@ -15,7 +15,8 @@ class wd_tb_directed extends wd_tb_tests;
       "sfence_remap":                test_sfence_remap();
       "l2_error_fill":               test_l2_error_fill();
       "fed_overflow_recover":        test_fed_overflow_recover();
-      "snoop_burst":                 test_snoop_burst();
+      "snoop_burst":                 test_snoop_burst(0);
+      "snoop_burst_offer":           test_snoop_burst(1);
       "throughput":                  test_throughput();
       "lrsc_migration":              test_lrsc_migration();
       "amo_after_store":             test_amo_after_store();
@@ -280,7 +281,7 @@ class wd_tb_directed extends wd_tb_tests;
   // R6: snoop bursts to M lines with PutM in flight and migrations
   // --------------------------------------------------------------------------
 
-  task test_snoop_burst();
+  task test_snoop_burst(bit judge_offer);
     wd_tb_gen gen = new("snoop_burst");
     watchdog = 1000000;
     gen.setup();
@@ -304,7 +305,7 @@ class wd_tb_directed extends wd_tb_tests;
     l2.snoop_pct = 5;
     l2.burst_pct = 30;
     l2.srsp_ready_pct = 80;
-    l2.offer_judge = 1;
+    l2.offer_judge = judge_offer;
     load_program(gen.trace);
     run_program(800000);
     measure("snoop_latency_max", $sformatf("%0d", l2.worst_snoop));

@@ -60,7 +60,8 @@ class wd_tb_tests extends wd_tb_env;
       "four_sp_updates":    test_four_sp_updates();
       "reset_traffic":      test_reset_traffic();
       "early_stack_d6":     test_early_stack_d6();
-      "snoop_stress":       test_snoop_stress();
+      "snoop_stress":       test_snoop_stress(0);
+      "snoop_stress_offer": test_snoop_stress(1);
       "review_squash_l2_error",
       "review_squash_snoop",
       "review_squash_wait_data": run_review2(name);
@@ -270,7 +271,7 @@ class wd_tb_tests extends wd_tb_env;
   endtask
 
   // Snoops in most cycles while sp and s0 traffic migrates lines
-  task test_snoop_stress();
+  task test_snoop_stress(bit judge_offer);
     wd_tb_gen gen = new("snoop_stress");
     watchdog = 1000000;
     gen.random_program(80);
@@ -279,7 +280,7 @@ class wd_tb_tests extends wd_tb_env;
     l2.snoop_pct = 40;
     l2.snoop_free_pct = 10;
     l2.srsp_ready_pct = 70;
-    l2.offer_judge = 1;
+    l2.offer_judge = judge_offer;
     load_program(gen.trace);
     run_program(600000);
     $display("MEASURE snoop_stress_latency_max %0d", l2.worst_snoop);
