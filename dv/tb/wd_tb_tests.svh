@@ -61,7 +61,8 @@ class wd_tb_tests extends wd_tb_env;
       "four_sp_updates":    test_four_sp_updates();
       "reset_traffic":      test_reset_traffic();
       "early_stack_d6":     test_early_stack_d6();
-      "snoop_stress":       test_snoop_stress();
+      "snoop_stress":       test_snoop_stress(0);
+      "snoop_stress_offer": test_snoop_stress(1);
       "review_squash_l2_error",
       "review_squash_snoop",
       "review_squash_wait_data",
@@ -274,12 +275,13 @@ class wd_tb_tests extends wd_tb_env;
       if (core.squashed_issues == 0)
         log.error("test", "no squashed uop was taken on an issue port in its squash cycle");
     end
+    if (name == "random_stream") l2.report_offer(name);
     read_counters();
     report_counters();
   endtask
 
   // Snoops in most cycles while sp and s0 traffic migrates lines
-  task test_snoop_stress();
+  task test_snoop_stress(bit judge_offer);
     wd_tb_gen gen = new("snoop_stress");
     watchdog = 1000000;
     gen.random_program(80);
@@ -288,9 +290,11 @@ class wd_tb_tests extends wd_tb_env;
     l2.snoop_pct = 40;
     l2.snoop_free_pct = 10;
     l2.srsp_ready_pct = 70;
+    l2.offer_judge = judge_offer;
     load_program(gen.trace);
     run_program(600000);
     $display("MEASURE snoop_stress_latency_max %0d", l2.worst_snoop);
+    l2.report_offer("snoop_stress");
     if (l2.snoops_answered < 500)
       log.error("test", $sformatf("only %0d snoops answered", l2.snoops_answered));
     read_counters();
