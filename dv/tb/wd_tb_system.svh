@@ -312,7 +312,8 @@ class wd_tb_system extends wd_tb_victim;
   localparam int          ERROR_LINES  = 4;
   localparam int          LOST_LINES   = 2;
   localparam int          IO_LINES     = 8;
-  localparam int          SYSTEM_CALLS = 100;
+  localparam int          SYSTEM_CALLS = 1200;
+  localparam int          CALL_CYCLES  = 2000;
   localparam int          ALWAYS       = 1 << 30;
 
   // Registers of the system traffic, which the random calls never use
@@ -328,7 +329,7 @@ class wd_tb_system extends wd_tb_victim;
   wd_tb_sys_judge sys_judge;
 
   // Reach of the stimulus
-  int             amo_count[string];
+  int             system_calls = SYSTEM_CALLS;
   int             reach[string];
   logic [63:0]    lost_addresses[$];
   int             nc_stores;
@@ -370,12 +371,16 @@ class wd_tb_system extends wd_tb_victim;
     end
   endfunction
 
+  static function string amo_function(int pick);
+    string ops[9] = '{"amoswap", "amoadd", "amoxor", "amoand", "amoor", "amomin", "amomax",
+                      "amominu", "amomaxu"};
+    return ops[pick];
+  endfunction
+
   // Every AMO function at both widths, aligned, on the atomic lines, and
   // loads that read back what they left
   function void random_amo(wd_tb_gen gen);
-    string       ops[9] = '{"amoswap", "amoadd", "amoxor", "amoand", "amoor", "amomin", "amomax",
-                            "amominu", "amomaxu"};
-    string       op = ops[$urandom_range(8)];
+    string       op = amo_function($urandom_range(8));
     int          size = 2 + $urandom_range(1);
     int          rd = 22 + $urandom_range(3);
     logic [63:0] target = ATOMIC_AREA + 64'(64 * $urandom_range(ATOMIC_LINES - 1)) +
@@ -390,11 +395,11 @@ class wd_tb_system extends wd_tb_victim;
       return;
     end
     void'(gen.amo(op, rd, REG_BASE, REG_VALUE, size));
-    amo_count[{op, size == 3 ? ".d" : ".w"}]++;
+    count({op, size == 3 ? ".d" : ".w"});
     if ($urandom_range(2) == 0) void'(gen.load(REG_SCRATCH, REG_BASE, 0, size, $urandom_range(1)));
     // The result as the operand of the next one
     if ($urandom_range(3) == 0) begin
-      void'(gen.amo(ops[$urandom_range(8)], rd == 25 ? 22 : rd + 1, REG_BASE, rd, size));
+      void'(gen.amo(amo_function($urandom_range(8)), rd == 25 ? 22 : rd + 1, REG_BASE, rd, size));
       count("amo_chained");
     end
   endfunction
@@ -575,6 +580,7 @@ class wd_tb_system extends wd_tb_victim;
     else begin
       base(gen, ATOMIC_AREA + 64'(64 * $urandom_range(ATOMIC_LINES - 1)));
       void'(gen.load(REG_SCRATCH, REG_BASE, 8 * $urandom_range(7)));
+      count("atomic_line_load");
     end
   endfunction
 
@@ -602,7 +608,7 @@ class wd_tb_system extends wd_tb_victim;
     for (int r = 22; r <= 25; r++) void'(gen.addi(r, 0, 16 * r));
     void'(gen.addi(REG_SCRATCH, 0, 1));
     void'(gen.addi(REG_SC_DATA, 0, 1));
-    for (int i = 0; i < SYSTEM_CALLS; i++) begin
+    for (int i = 0; i < system_calls; i++) begin
       gen.random_call(0);
       for (int k = $urandom_range(3); k > 0; k--) system_op(gen);
     end
@@ -621,12 +627,48 @@ class wd_tb_system extends wd_tb_victim;
       l2.upgrade_error_count[line_of(LOCK_AREA + 64'(64 * i))] = $urandom_range(2);
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Reach
+  // --------------------------------------------------------------------------
+
+  // The default seed must draw every kind, and other seeds only print theirs
+  function void report_reach(bit required);
+    string kinds[$] = '{"lrsc_pair", "lr_alone", "sc_alone", "sc_other_address", "lrsc_around_amo",
+                        "lrsc_misaligned", "lrsc_noncacheable", "lr_l2_error", "amo_chained",
+                        "amo_misaligned", "amo_l2_error", "nc_load", "nc_load_misaligned", "nc_store",
+                        "nc_store_misaligned", "nc_load_l2_error", "nc_store_l2_error",
+                        "access_fault_load", "page_fault_load", "fault_page_load_ok",
+                        "access_fault_store", "page_fault_store", "access_fault_amo",
+                        "page_fault_amo", "load_l2_error", "store_l2_error", "satp_write",
+                        "sfence_vma", "atomic_line_load"};
+    string counts = "";
+    string missing = "";
+    int    reached = 0;
+    for (int i = 0; i < 9; i++) begin
+      kinds.push_back({amo_function(i), ".w"});
+      kinds.push_back({amo_function(i), ".d"});
+    end
+    foreach (kinds[i]) begin
+      int drawn = reach.exists(kinds[i]) ? reach[kinds[i]] : 0;
+      counts = {counts, $sformatf(" %s %0d", kinds[i], drawn)};
+      if (drawn > 0) reached++;
+      else missing = {missing, " ", kinds[i]};
+    end
+    $display("measure: system uops in %0d calls:%s", system_calls, counts);
+    measure("random_system_kinds", $sformatf("%0d of %0d", reached, kinds.size()));
+    if (reached < kinds.size())
+      $display("measure: system uop kinds not drawn:%s", missing);
+    if (required && reached < kinds.size())
+      log.error("test", $sformatf("default seed drew %0d of %0d system uop kinds, missing:%s", reached,
+                                  kinds.size(), missing));
+  endfunction
+
   task test_random_system();
     wd_tb_gen    gen = new("random_system");
     logic [63:0] value;
-    string       kinds = "";
-    int          missing = 0;
-    watchdog = 1500000;
+    int          seed;
+    void'($value$plusargs("SYSTEM_CALLS=%d", system_calls));
+    watchdog = longint'(CALL_CYCLES) * system_calls + 600000;
     gen.amo_pct = 2;
     gen.sfence_pct = 1;
     sys_judge = new(vif, log, core);
@@ -646,17 +688,12 @@ class wd_tb_system extends wd_tb_victim;
     end
     load_program(gen.trace);
     plan_errors();
-    run_program(900000);
+    run_program(longint'(CALL_CYCLES) * system_calls + 500000);
     repeat (2 * sys_judge.EVICT_BOUND) step();
     sys_judge.finish();
     $display("measure: commit in the result cycle %0d", core.commit_on_result);
 
-    // Reach
-    foreach (amo_count[op]) kinds = {kinds, $sformatf(" %s %0d", op, amo_count[op])};
-    $display("measure: AMOs:%s", kinds);
-    kinds = "";
-    foreach (reach[what]) kinds = {kinds, $sformatf(" %s %0d", what, reach[what])};
-    $display("measure: system uops:%s", kinds);
+    report_reach(!$value$plusargs("SEED=%d", seed));
     sys_judge.report();
     $display("measure: L2 errors sent %0d, upgrade races %0d, snoops before a grant %0d (%0d of them upgrades), traps %0d, exceptions checked %0d",
              l2.errors_sent, l2.races, l2.pregrant_snoops, l2.pregrant_upgrades, core.traps,
