@@ -60,6 +60,7 @@ amospin_tests="amo_spin_progress"
 lrsc_tests="lrsc_progress"
 evict_tests="evict_during_hold evict_under_snoops"
 loadhold_tests="load_progress"
+system_tests="random_system"
 victim_tests="evict_reserved_line evict_load_held_line"
 full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests $killmeet_tests $rules_tests
   $review_tests $snoopgap_tests"
@@ -67,7 +68,8 @@ spec_tests="spec_lr_claim spec_lr_alias spec_link_elim spec_holdoff_bounds spec_
   spec_nc_misaligned spec_walk_first spec_wb_commit spec_cross_store_snoop spec_overflow_cycle
   spec_bare_high flush_commit_same_cycle holdoff_same_group"
 full_tests="$full_tests $spec_tests"
-full_tests="$full_tests $amospin_tests $lrsc_tests $evict_tests $loadhold_tests $victim_tests"
+full_tests="$full_tests $amospin_tests $lrsc_tests $evict_tests $loadhold_tests $victim_tests
+  $system_tests"
 # Seeds that failed in make regress, run on the full build only
 seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)
 all_combos="111 110 101 100 011 010 001 000"
