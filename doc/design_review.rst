@@ -323,8 +323,8 @@ The changes, the cases worked and the outcome are listed below.
        test invalidates the line while the squashed load's GetS waits at the
        port. The L2 model can also snoop a line between accepting its GetS
        and granting it (``pregrant_pct``), but only ``random_system`` does
-       so, outside the suite and not aimed at squashed loads, so no test of
-       the suite covers that window.
+       so, and it is not aimed at squashed loads, so no test of the suite
+       is known to cover that window.
    * - C5
      - Proposed: the start request is gated by the full flush alone, and the
        ordering unit takes store resolutions and claims without the kill of

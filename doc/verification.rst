@@ -675,6 +675,18 @@ are listed below.
 - satp writes that change the ASID or the mode but no mapping, and
   sfence.vma with and without rs1 and rs2.
 
+A run has 1,200 calls, each followed by up to three system uops, and the
+plusarg ``SYSTEM_CALLS`` sets another count. The program limit is 2,000
+cycles a call plus 500,000, and the test watchdog 100,000 cycles more. The
+log lists how often each of 47 kinds was drawn: the 29 kinds of the list
+above (with the loads of the AMO lines and the fault-window loads that do
+not fault) and the nine AMO functions at both widths. The line ``MEASURE
+random_system_kinds`` gives the number of kinds drawn at least once. The
+default seed must draw all 47, so a shorter default fails the test. A run
+with a seed only prints its count, because the rarest kinds make up less
+than one system uop in a hundred (11 of about 1,800 for the default seed)
+and a seed can miss one.
+
 The L2 model holds 30 % of the upgrades offered behind an invalidation of
 their line (``race_hint_pct``). After taking a request it lets the second
 agent write the line first in 8 % of the upgrades and in 8 % of the other
@@ -762,11 +774,12 @@ and a count line with the CPU seconds of each test and build are kept in
 
 The CPU time of one seed is listed below, as the mean over the seeds of the
 release-scope run (for ``random_stream`` and ``snoop_stress`` over the
-earlier run on the same scope). From it the whole regression takes about
-49,000 CPU seconds (about 12,400 for each of builds 111 and 000,
-3,100 for each other build, 1,000 for the unit testbench and about
-500 for each testbench build), or about 4.5 hours with three runs at a
-time on free cores.
+earlier run on the same scope, and for ``random_system`` over seeds 1 to 10
+at its present length). From it the whole regression takes about 88,000 CPU
+seconds (about 24,900 for build 111, 21,600 for build 000, 6,000 for each
+other build, 1,000 for the unit testbench and about 500 for each testbench
+build), or about 8 hours with three runs at a time on free cores.
+``random_system`` takes about 39,000 of them.
 
 ==================  ==========  ==========
 Test                Build 111   Build 000
@@ -779,6 +792,7 @@ Test                Build 111   Build 000
 ``snoop_burst``     7.7 s       6.1 s
 ``forward_bytes``   3.3 s       2.8 s
 ``lrsc_progress``   1.4 s       not run
+``random_system``   62.4 s      45.8 s
 ==================  ==========  ==========
 
 The release-scope run covered, on builds 111 and 000, the tests that had not
@@ -1007,15 +1021,61 @@ from the install hold to the LR lookup and the reservation), with the
 commit-in-result-cycle mode off as in the failing runs. The cause in the
 earlier RTL was not isolated, so the rework is not shown to have removed it.
 
-``random_system`` is in the default list of ``make regress``, because it
-passed seeds 1 to 30 on builds 111 and 000, and not in the suite of
-``run.sh``, because its default seed has not passed on all eight builds with
-the corrected L2 model of the next paragraph. The runs used ``dv/tb/run.sh`` with the binaries built
-at ``OPT_FAST=-O0``, one build at a time, on a machine at a load average of
-about 20. A run that passed the 300 s limit of ``run.sh`` has no verdict and
-is counted as timed out, not as passed. Seeds of build 111 that timed out
-were run again alone with a limit of 1,200 s, and their verdicts are in the
-last column. No run failed a check.
+``random_system`` runs in the suite of ``run.sh`` on all eight builds at its
+default length of 1,200 calls (section 2.1), and in ``make regress`` with
+the other random tests. The length was set from run time alone, so that
+one run takes about 60 s of the 300 s ``TEST_TIMEOUT`` of ``run.sh``, from
+runs of the default seed on build 111 at 500 and 1,000 calls (26 s and 50 s
+of wall time, both passed). Its default seed was run with
+``dv/tb/run.sh`` on each build, one build at a time, with the binaries built
+at the suite's options (``OPT_FAST=-O1``) on a machine at a load average of 8
+to 16. It passed on every build, drew all 47 kinds of system uop, and took
+the times below. The eight runs add about 450 CPU seconds to ``make test``.
+
+=====  =========  ========
+Build  Wall time  CPU time
+=====  =========  ========
+111    61.3 s     60.6 s
+110    64.8 s     63.8 s
+101    53.4 s     52.9 s
+100    51.8 s     51.3 s
+011    71.3 s     69.0 s
+010    63.2 s     62.1 s
+001    53.3 s     51.7 s
+000    42.9 s     42.5 s
+=====  =========  ========
+
+On each build the default seed judged 283 LR results, 2 LR access faults
+and 262 SC outcomes, of which 204 to 207 had to succeed, 52 to 55 had to
+fail and 2 or 3 could take either outcome. It checked 562 exceptions and
+reached 503 to 550 L2 error answers, 364 to 460 snoops before a grant (50 to
+80 of them on upgrades) and 325 to 395 upgrade races. The worst snoop answer
+took 6 cycles.
+
+Seeds 1 to 10 were then run on builds 111 and 000 with ``dv/tb/run.sh``, two
+at a time beside a testbench build, with the results below. Every run drew
+all 47 kinds. Over the 20 runs the judge checked 5,452 LR results and 82 LR
+access faults, and 5,414 SC outcomes, of which 4,175 had to succeed, 1,165
+had to fail and 74 could take either outcome. No SC took an access fault.
+
+=================  =====  =====  ======  ======  ==========  ===============
+Run                Build  Seeds  Passed  Failed  Wall time   CPU time
+=================  =====  =====  ======  ======  ==========  ===============
+``random_system``  111    1-10   10      0       64-105 s    57-69 s, 624 s
+``random_system``  000    1-10   10      0       63-95 s     43-49 s, 458 s
+=================  =====  =====  ======  ======  ==========  ===============
+
+No run of the present length evicted a line, so the eviction rule of the
+judge was not reached. The other six builds have run only their default
+seed at this length.
+
+The runs below used the earlier length of 100 calls. They used
+``dv/tb/run.sh`` with the binaries built at ``OPT_FAST=-O0``, one build at a
+time, on a machine at a load average of about 20. A run that passed the
+300 s limit of ``run.sh`` has no verdict and is counted as timed out, not as
+passed. Seeds of build 111 that timed out were run again alone with a limit
+of 1,200 s, and their verdicts are in the last column. No run failed a
+check. At that length the default seed draws 40 of the 47 kinds.
 
 =================  =====  =============  ======  ======  =========  =============
 Run                Build  Seeds          Passed  Failed  Timed out  Run again
@@ -1027,8 +1087,8 @@ Run                Build  Seeds          Passed  Failed  Timed out  Run again
 ``random_system``  110    default, 1-2   0       0       3
 =================  =====  =============  ======  ======  =========  =============
 
-So every seed from 1 to 30 of builds 111 and 000 passed with the
-corrected L2 model. The other six builds have not completed a run with it.
+So every seed from 1 to 30 of builds 111 and 000 passed at 100 calls with
+the corrected L2 model.
 
 A first run, with an L2 model that checked only the head of its response
 queue against the snoops ordered ahead of a grant, failed seeds 4 and 16 on
@@ -1050,6 +1110,45 @@ error answers, 1,305 snoops before a grant (162 of them on upgrades), 756
 upgrade races at the channel and every AMO function at both widths (42 to 80
 of each). No run evicted a lock line, so the eviction rule of the judge was
 not reached.
+
+The checks of ``random_system`` were run on copies of the RTL with faults
+planted by hand. These are deliberate test bugs. Each was applied to a copy
+of ``rtl/`` in the build folder and built with ``RTL_DIR`` on build 111, and
+the product RTL does not contain them. The changes are listed below, with
+files under ``rtl/`` and lines as numbered in this tree.
+
+===  ===================  ========  ================================================================================  ==================================================
+ID   File                 Lines     Old text                                                                          New text
+===  ===================  ========  ================================================================================  ==================================================
+PB1  ``dc/wd_dc_amo.sv``  227       ``res_clear = (sh_amo_snoop_inv.valid && (sh_amo_snoop_inv.line == res_line))``   ``res_clear = 1'b0``
+PB2  ``dc/wd_dc_amo.sv``  230       ``if (mhu_dc_inval[port].valid && (mhu_dc_inval[port].line == res_line)) begin``  ``if (1'b0) begin``
+PB3  ``dc/wd_dc_amo.sv``  227, 230  both lines as in PB1 and PB2                                                      as PB1 and PB2
+PB4  ``dc/wd_dc_amo.sv``  96        ``AMO_ADD:  value = old_value + operand;``                                        ``AMO_ADD:  value = old_value + operand + 64'd1;``
+===  ===================  ========  ================================================================================  ==================================================
+
+PB1 to PB3 keep the reservation of an LR across an accepted snoop
+invalidation of its line, PB1 on the snoop term of the clear, PB2 on the
+invalidations reported by the miss-handling unit, and PB3 on both. PB4 adds
+one to the value that amoadd writes. The results are listed below.
+
+====  ============  ======  ===========================================================================
+ID    Seeds         Result  First failure
+====  ============  ======  ===========================================================================
+PB1   default, 1-4  passed  none, and the LR and SC counts of the default seed equal those of the
+                            unmodified RTL
+PB2   default       passed  none
+PB3   default       failed  cycle 66527, ``judge: SC succeeded without a reservation of its line
+                            (reservation 0 on line 00fe002483 from record 23175)``, an sc.d decoded in
+                            cycle 66330, and a second such SC in cycle 187096
+PB4   default       failed  cycle 3889, ``result: data 000000004557e720, expected 000000004557e71f``,
+                            an ld of an AMO word one above the model's value, then 688 more errors
+====  ============  ======  ===========================================================================
+
+So the judge fails an SC that succeeds after an accepted invalidation
+cleared its reservation, and the reference model fails a wrong AMO result.
+Either term of the clear alone was enough for every SC of these runs, so
+PB1 and PB2 survive them. Whether the two terms are ever apart was not
+checked, because it needs a reading of the RTL.
 
 2.4 Measured targets
 --------------------
@@ -1975,7 +2074,8 @@ cache (lines 99.1 %), and 96 of 96 cover points. The run was not repeated.
 After it, the store pipe was held while an atomic completion waits and
 ``random_system`` was added outside the suite. The whole suite then passed
 on builds 111 and 000 (``dv/tb/run.sh``), and the 38 store, atomic and
-non-cacheable tests on 110 and 010.
+non-cacheable tests on 110 and 010. ``random_system`` has since joined the
+suite (section 2.3), which adds about 450 CPU seconds to ``make test``.
 
 7. Gate-level checks
 ====================
