@@ -1030,7 +1030,11 @@ of wall time, both passed). Its default seed was run with
 ``dv/tb/run.sh`` on each build, one build at a time, with the binaries built
 at the suite's options (``OPT_FAST=-O1``) on a machine at a load average of 8
 to 16. It passed on every build, drew all 47 kinds of system uop, and took
-the times below. The eight runs add about 450 CPU seconds to ``make test``.
+the times below. The eight runs add about 450 CPU seconds to ``make test``. A
+binary built at ``OPT_FAST=-O0`` ran the default seed of build 111 in 310 s
+(it passed when run alone without the limit, after a run under ``run.sh``
+timed out at 300 s), so the test fits ``TEST_TIMEOUT`` only at the suite's
+optimization.
 
 =====  =========  ========
 Build  Wall time  CPU time
