@@ -2801,7 +2801,7 @@ Unit         Build parameters                  Cells      Result
                                                           end of clock-tree synthesis with no negative slack
                                                           (setup +185.3 ps after placement) and was stopped
                                                           there. The third was stopped in detailed routing.
-``wd_sq``   ``ENTRIES 4 CB_DEPTH 1``          27,657     meets every layout target: 30,514 cells placed,
+``wd_sq``    ``ENTRIES 4 CB_DEPTH 1``          27,657     meets every layout target: 30,514 cells placed,
                                                           3,679.7 um2, 31.5 % utilization, 0 open nets,
                                                           0 DRC violations, WC setup +308.6 ps, WC hold
                                                           +34.2 ps, BC setup +678.7 ps, BC hold +29.5 ps.
@@ -2809,7 +2809,7 @@ Unit         Build parameters                  Cells      Result
                                                           earlier runs were stopped for memory or time.
 ``wd_mhu``   ``MSHR_DEPTH 1 WB_DEPTH 2``       33,009     not run
 ``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8        30,516     meets every layout target: 32,230 cells placed,
-             FED_DEPTH 8``                               4,123.2 um2, 31.5 % utilization, 0 open nets,
+             FED_DEPTH 8``                                4,123.2 um2, 31.5 % utilization, 0 open nets,
                                                           0 DRC violations, WC setup +54.6 ps, WC hold
                                                           +23.1 ps, BC setup +652.9 ps, BC hold +21.4 ps.
                                                           3,608 s on 3 threads at commit 62f9629, detailed
@@ -2832,7 +2832,17 @@ Unit         Build parameters                  Cells      Result
                                                           with the platform's buffer choice, stopped in
                                                           clock-tree synthesis (DPL-0036, one BUFx24 leaf
                                                           buffer not legalized).
-``wd_dc``    ``WAYS 4``                        27,842     not run
+``wd_dc``    ``WAYS 4``                        27,842     misses BC hold by 2.2 ps: 35,553 cells placed,
+                                                          14,140.0 um2, 31.4 % utilization, 0 open nets,
+                                                          0 DRC violations, WC setup +237.9 ps, WC hold
+                                                          +10.0 ps, BC setup +827.4 ps, BC hold -2.2 ps
+                                                          (``dc_mhu_miss[30]`` to its output, against the
+                                                          -25 ps output minimum delay, with 50 ps of clock
+                                                          skew to the reference flop). 3,518 s on 4
+                                                          threads from global routing, at commit ea047a9
+                                                          with hold repaired to 10 ps, after a first run
+                                                          was stopped for memory in detailed routing
+                                                          (11.7 GB). Detailed routing peaked near 15 GB.
 ``wd_regs``  full size                         10,308     meets every layout target with the minimum
                                                           delays: 11,419 cells placed, 1,462.3 um2, 32.0 %
                                                           utilization, 0 open nets, 0 DRC violations, WC
