@@ -129,17 +129,19 @@ last clean-clone run of `.ci/run` (commit 62f9629). The Verification document de
 | data-cache hit latency from issue                   | 4 cycles                     | 4 cycles                                                                                  | `make test` (`dcache_hit_latency`)        |
 | 2 back-end loads, 1 store, 2 early loads, in bursts | no stall                     | 0 ready-low and 0 decode-stall cycles in 120 burst cycles                                 | `make test` (`throughput`)                |
 | the same mix offered for 2,000 cycles               | no refusal                   | 0 refusals                                                                                | `make test` (`sustained_throughput`)      |
-| worst snoop answer                                  | at most 8 cycles             | 6 cycles over 1,029 snoops                                                                | `make test` (`snoop_burst`)               |
+| worst snoop answer from acceptance                  | at most 8 cycles             | 6 cycles over 1,029 snoops                                                                | `make test` (`snoop_burst`)               |
+| worst snoop answer from the offer, line not held    | at most 8 cycles             | 11 to 45 cycles on the eight builds (111: 31 and 32), 287 to 458 snoops a run over 8       | `make test` (`snoop_burst_offer`, `snoop_stress_offer`) |
+| snoop queued behind a snoop of a reserved line      | at most 136 cycles from offer | 46 to 53 cycles on the eight builds                                                      | `make test` (`snoop_behind_hold`)         |
 | worst migration round on one line                  | at most 400 cycles (test)    | 164 cycles                                                                                | `make test` (`migration_progress`)        |
 | LR/SC loops against a writing second agent          | every SC on its first try    | 48 of 48, worst lock-line snoop wait 35 cycles (bound 145)                                | `make test` (`lrsc_progress`)             |
 | loads against a line taken after every grant        | every load, no stall         | 144 of 144, worst 111 cycles from decode to result, worst snoop wait 18 cycles            | `make test` (`load_progress`)             |
 | eviction wait behind snoop answers                  | at most 80 ready cycles      | at most 15 on each build                                                                  | `make test` (`evict_under_snoops`)        |
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
-| `random_system` seeds 1 to 30                       | every seed, every build      | 111 and 000: 30 of 30 and the default seed (some after a rerun at a 1,200 s limit under load); 110: seed 4; other builds not run | `dv/tb/run.sh`                            |
-| random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 (on 000 on older RTL only); unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
+| `random_system`, 1,200 calls                        | every seed, every build      | default seed on all 8 builds (43 to 71 s, 47 of 47 kinds of system uop); seeds 1 to 10 on 111 and 000 | `make test` (`random_system`), `dv/tb/run.sh` |
+| random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup +132.5 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,343,540 cells, commit 62f9629) | `make synth`                              |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +102.4 ps (`wd_lq`), commit 62f9629                       | `make synth`, then `syn/sta.tcl` per unit |
-| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_lq`, `wd_mhu`, `wd_dc` not run | `make pnr`                                |
+| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_dc` (reduced) misses BC hold by 2.2 ps, meets the rest; `wd_lq`, `wd_mhu` not finished | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size, valids low in reset and idle (Interface Specification, section 2.1); reduced `wd_rvt`, `wd_sc`, `wd_sq`, `wd_lq`, `wd_eau`, `wd_dtlb`, `wd_dc`, `wd_mhu` and routed `wd_regs`, `wd_sc` pass | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 8 of 9 units pass, `wd_sq` on its netlist with the rotation fix (it had failed `forward_bytes` before); `wd_rvt` not built | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.0 %, stack-cache lines 99.1 %      | `make coverage`                           |
@@ -160,7 +162,17 @@ reason.
 - `evict_reserved_line+2@000` fails a data check: its SC started 100 cycles after the LR, outside condition 1 of section 7.1 of the Interface Specification, and failed, which is legal, but the test expects every SC to succeed.
 - No test reaches a fill whose set has every way held, so that wait rests on reasoning; in the data cache a fill sees at most five held ways of eight (one shared hold and four load holds, found by reading the RTL), so the wait is not reachable there.
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
-- The load queue, the miss-handling unit and the data cache have no layout yet, because detailed routing needs 11 to 14 GB a run, so at most two layouts fit the machine at once, and these have not been started.
+- `snoop_burst_offer` and `snoop_stress_offer` fail on all eight builds: a snoop of a line that is not held waits up to 45 cycles from its offer, because snoop ready is low while a fill is offered or in flight (Interface Specification, section 7), so back-to-back grants keep an offered snoop out.
+- A snoop of a held line, and every snoop behind it on the channel, can wait up to 145 cycles before it is accepted (Interface Specification, section 7.1), because the constrained LR/SC guarantee and load progress need the holds; the worst measured is 61 cycles from the offer (`random_system` on 000).
+- The testbench cannot see the holds, so it classes a snoop as held from the loads and atomics of its line at the core ports, and a snoop refused only in its first offer cycle by another line's load hold counts as not held.
+- The data cache's reduced layout misses BC hold by 2.2 ps on an output port (`make pnr`), because hold was repaired to 10 ps at the WC corner only; the repair margin is now 30 ps and the layout has not been run again.
+- The load queue has no layout, because its 8-entry run needs 11 to 14 GB in detailed routing and only one layout fits beside other work; the 4-entry size has not been tried.
+- No `random_system` run evicted a line, so its judge's eviction rule is not reached.
+- A planted fault in either invalidation term of the data cache's reservation clear alone is not caught by `random_system`, because the other term clears the reservation on the same invalidations; both together are caught.
+- `random_system` takes 310 s at `OPT_FAST=-O0` on build 111, so it fits the 300 s `TEST_TIMEOUT` only at the suite's `-O1` build.
+- `make regress` takes about 88,000 CPU s, because each `random_system` seed runs about 60 s.
+- `spec_amo_acquire` checks acquire order only with the lock line fetched after the second agent's writes, because an atomic that hits its lock line gives the second agent no write to order.
+- `review_squash_pregrant` squashes no later than 3 cycles after the grant, so no squashed load in it has a result before its squash.
 - The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
 - The load queue's layout size (8 entries) is still above the 40,000 cells of one layout, at 50,195 cells.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
@@ -171,16 +183,10 @@ reason.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
 - `make regress` has run its release scope only for `random_quiet`, `random_squash`, `reset_traffic`, `snoop_burst`, `forward_bytes` and `lrsc_progress` on 111 and for the first five on 000 (`forward_bytes` to seed 154), because of time; `snoop_stress`, `random_stream` and the tracker unit testbench ran on older RTL, and the other six builds have not run.
 - `random_stream+52@000` and `random_squash+40@000` failed `a_atomic_done_in_hold` before the snoop hold register was reworked and pass since; whether their cause was the completion-port wait fixed for `random_squash+126@000` (an atomic's completion held behind younger store completions) was not checked.
-- `random_system` reaches LR/SC, AMOs, device accesses, faults, L2 errors, satp writes, upgrade races and snoops before a grant, and is in `make regress` but not in the suite, because its default seed has not passed on six builds with the present L2 model.
-- The Interface Specification (section 6.1) does not say whether a misaligned or device LR, SC or AMO clears the reservation, so `random_system` accepts either SC outcome after one.
-- No `random_system` run evicted a lock line, so its judge's eviction rule is not reached, and no planted fault has shown that the judge can fail.
-- The core model never presents OP_TLBSYS with a destination register, so the rd rule of the Interface Specification (section 4.1) for it is checked only by the tracker unit testbench.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded machine, because `programs` ran past it once at a load average above 20.
 - `make model` ran its largest configuration in 281 s of its 300 s limit on a loaded machine, so it may time out under load.
 - Tracker soundness (depth 7, and 8 with two uops a group) and the disambiguator proof (depth 8) are bounded, because k-induction fails without invariants that are not written or did not finish.
-- The Interface Specification names the `aq` and `rl` bits but gives them no rule of their own, because the ordered start (section 6.1) already orders every AMO after all older stores, and no test checks `aq`.
 - Seeded reruns of `random_stream` and `random_quiet` draw the commit-in-result-cycle mode from their seed, so those in `dv/tests/seeds.txt` no longer repeat the commit timing of their original failure.
-- `review_squash_snoop` invalidates the line while the squashed load's GetS waits at the port, because it predates the L2 model's snoops between a request and its grant (`pregrant_pct`).
 - Where two second-agent values are legal, the reference model judges each doubleword of a load alone, so a load across two doublewords could mix them unnoticed.
 - A claimed load waiting in the early-issue queue counts as performed from its claim, so an invalidation before its read can replay it needlessly (no loop seen).
 - A load squashed in a cycle still makes that cycle's cache, DTLB and forwarding requests, which costs extra walks and line moves but no wrong result.
