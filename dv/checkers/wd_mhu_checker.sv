@@ -291,7 +291,7 @@ module wd_mhu_checker
 
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      load_held[idx]         = u_mshr.load_hold_q[idx];
+      load_held[idx]         = u_mshr.u_hold.load_hold_q[idx];
       load_held_offered[idx] = load_held[idx] && l2_mhu_snp.valid
                             && (l2_mhu_snp.line == mshr_all_line[idx]);
       load_install_due[idx]  = ((dc_mhu_fill_done.valid
