@@ -27,6 +27,7 @@ lq/wd_lq_order.sv
 lq/wd_lq_pipe.sv
 lq/wd_lq_result.sv
 mhu/wd_mhu.sv
+mhu/wd_mhu_arb.sv
 mhu/wd_mhu_hold.sv
 mhu/wd_mhu_mshr.sv
 mhu/wd_mhu_snoop.sv

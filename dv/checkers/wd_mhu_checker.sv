@@ -685,10 +685,11 @@ module wd_mhu_checker
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       fill_wait_dc[idx] = (u_mshr.entry_q[idx].phase == MS_FILL) && !u_mshr.entry_q[idx].to_stack;
       fill_wait_sc[idx] = (u_mshr.entry_q[idx].phase == MS_FILL) && u_mshr.entry_q[idx].to_stack;
-      lookup_wait_dc[idx] = u_mshr.want_lookup_dc[idx];
-      lookup_wait_sc[idx] = u_mshr.want_lookup_sc[idx];
-      request_wait[idx]   = u_mshr.want_request[idx]
-                         || (u_mshr.get_held_q && (u_mshr.get_held_idx_q == mshr_idx_t'(idx)));
+      lookup_wait_dc[idx] = u_mshr.u_arb.want_lookup_dc[idx];
+      lookup_wait_sc[idx] = u_mshr.u_arb.want_lookup_sc[idx];
+      request_wait[idx]   = u_mshr.u_arb.want_request[idx]
+                         || (u_mshr.u_arb.get_held_q
+                             && (u_mshr.u_arb.get_held_idx_q == mshr_idx_t'(idx)));
       wake_wait[idx] = u_mshr.entry_q[idx].wake_due;
       ack_wait[idx] = u_mshr.entry_q[idx].ack_due;
     end

@@ -106,7 +106,7 @@ build_combo() {
   local binary=$mdir/tb
   local extra=()
   if ! grep -q 'wd_mhu\.sv' "$rtl_dir/wd_lsu.f"; then
-    for file in wd_mhu_pkg.sv wd_mhu_wb.sv wd_mhu_snoop.sv wd_mhu_hold.sv wd_mhu_mshr.sv wd_mhu.sv; do
+    for file in wd_mhu_pkg.sv wd_mhu_wb.sv wd_mhu_snoop.sv wd_mhu_arb.sv wd_mhu_hold.sv wd_mhu_mshr.sv wd_mhu.sv; do
       [[ -f $rtl_dir/mhu/$file ]] && extra+=("$rtl_dir/mhu/$file")
     done
   fi

@@ -225,171 +225,40 @@ module wd_mhu_mshr
   // Arbitration of lookups, requests, fills, wakes and acks
   // ==========================================================================
 
-  function automatic logic wb_holds(line_addr_t line);
-    logic found;
-    found = 1'b0;
-    for (int wb = 0; wb < WB_ENTRIES; wb++) begin
-      if (wb_mshr_busy[wb] && (wb_mshr_line[wb] == line)) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
+  logic      fill_dc_due;
+  logic      fill_sc_due;
+  mshr_idx_t fill_dc_pick;
+  mshr_idx_t fill_sc_pick;
+  logic      dc_fill_start;
+  logic      sc_fill_start;
 
-  // The L2 must see the answer to a snoop of the line before the request
-  function automatic logic snoop_holds(line_addr_t line);
-    logic found;
-    found = 1'b0;
-    for (int slot = 0; slot < SNOOP_SLOTS; slot++) begin
-      if (snoop_mshr_open[slot] && (snoop_mshr_line[slot] == line)) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
-
-  logic      [MSHR_ENTRIES-1:0] want_lookup_dc;
-  logic      [MSHR_ENTRIES-1:0] want_lookup_sc;
-  logic      [MSHR_ENTRIES-1:0] want_request;
-  logic      [MSHR_ENTRIES-1:0] want_fill_dc;
-  logic      [MSHR_ENTRIES-1:0] want_fill_sc;
-  logic      [MSHR_ENTRIES-1:0] want_wake;
-  logic      [MSHR_ENTRIES-1:0] want_ack;
-  mshr_idx_t                    request_rr_q;
-  mshr_idx_t                    lookup_dc_rr_q;
-  mshr_idx_t                    lookup_sc_rr_q;
-  mshr_idx_t                    wake_rr_q;
-  mshr_idx_t                    ack_rr_q;
-
-  // The other cache is looked up for a migration and the requesting cache
-  // itself for the S hint. They are different ports, so one MSHR never has
-  // two lookups at one cache.
-  logic      [MSHR_ENTRIES-1:0] want_own;
-
-  always_comb begin
-    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      want_own[idx] = (entry_q[idx].own_read == OWN_DUE)
-                   && (entry_q[idx].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST});
-      want_lookup_dc[idx] = ((entry_q[idx].phase == MS_LOOKUP) && entry_q[idx].to_stack)
-                         || (want_own[idx] && !entry_q[idx].to_stack);
-      want_lookup_sc[idx] = ((entry_q[idx].phase == MS_LOOKUP) && !entry_q[idx].to_stack)
-                         || (want_own[idx] && entry_q[idx].to_stack);
-      want_request[idx] = (entry_q[idx].phase == MS_REQUEST) && !wb_holds(entry_q[idx].line) &&
-          !snoop_holds(entry_q[idx].line) && (entry_q[idx].own_read == OWN_NONE) &&
-          !entry_q[idx].ack_due;
-      want_fill_dc[idx] = (entry_q[idx].phase == MS_FILL) && !entry_q[idx].to_stack;
-      want_fill_sc[idx] = (entry_q[idx].phase == MS_FILL) && entry_q[idx].to_stack;
-      want_wake[idx] = entry_q[idx].wake_due;
-      want_ack[idx] = entry_q[idx].ack_due;
-    end
-  end
-
-  function automatic mshr_idx_t first_set(logic [MSHR_ENTRIES-1:0] mask);
-    mshr_idx_t found;
-    found = '0;
-    for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
-      if (mask[idx]) begin
-        found = mshr_idx_t'(idx);
-      end
-    end
-    return found;
-  endfunction
-
-  // Lookups, requests, wakes and acknowledgements each rotate from the entry
-  // after the last one served, so a requester waits for 15 others at most.
-  function automatic mshr_idx_t rotate_pick(logic [MSHR_ENTRIES-1:0] mask, mshr_idx_t start);
-    logic      [2*MSHR_ENTRIES-1:0] doubled;
-    logic      [  MSHR_ENTRIES-1:0] shifted;
-    mshr_idx_t                      found;
-    doubled = {mask, mask};
-    shifted = MSHR_ENTRIES'(doubled >> start);
-    found   = start + first_set(shifted);
-    return found;
-  endfunction
-
-  mshr_idx_t lookup_dc_idx;
-  mshr_idx_t lookup_sc_idx;
-  mshr_idx_t request_idx;
-  mshr_idx_t wake_idx;
-  mshr_idx_t ack_idx;
-
-  assign lookup_dc_idx = rotate_pick(want_lookup_dc, lookup_dc_rr_q);
-  assign lookup_sc_idx = rotate_pick(want_lookup_sc, lookup_sc_rr_q);
-  // A request or acknowledgement offered and not taken is offered again
-  logic      get_held_q;
-  mshr_idx_t get_held_idx_q;
-  logic      ack_held_q;
-  mshr_idx_t ack_held_idx_q;
-
-  assign request_idx = get_held_q ? get_held_idx_q : rotate_pick(want_request, request_rr_q);
-  assign wake_idx    = rotate_pick(want_wake, wake_rr_q);
-  assign ack_idx     = ack_held_q ? ack_held_idx_q : rotate_pick(want_ack, ack_rr_q);
-
-  always_comb begin
-    mshr_coh_lookup_dc       = '0;
-    mshr_coh_lookup_dc.valid = live_i && |want_lookup_dc;
-    mshr_coh_lookup_dc.mshr  = lookup_dc_idx;
-    mshr_coh_lookup_dc.line  = entry_q[lookup_dc_idx].line;
-    mshr_coh_lookup_dc.own   = !entry_q[lookup_dc_idx].to_stack;
-    mshr_coh_lookup_sc       = '0;
-    mshr_coh_lookup_sc.valid = live_i && STACK_CACHE && |want_lookup_sc;
-    mshr_coh_lookup_sc.mshr  = lookup_sc_idx;
-    mshr_coh_lookup_sc.line  = entry_q[lookup_sc_idx].line;
-    mshr_coh_lookup_sc.own   = entry_q[lookup_sc_idx].to_stack;
-  end
-
-  always_comb begin
-    mshr_l2_get        = '0;
-    mshr_l2_get.valid  = live_i && (get_held_q || |want_request);
-    mshr_l2_get.mshr   = request_idx;
-    mshr_l2_get.line   = entry_q[request_idx].line;
-    mshr_l2_get.want_m = entry_q[request_idx].want_m;
-    mshr_l2_get.hint   = entry_q[request_idx].want_m && entry_q[request_idx].hint;
-  end
-
-  always_comb begin
-    mshr_all_wake       = '0;
-    mshr_all_wake.valid = live_i && |want_wake;
-    mshr_all_wake.mshr  = wake_idx;
-    mshr_all_wake.error = entry_q[wake_idx].wake_error;
-    mshr_l2_ack         = '0;
-    mshr_l2_ack.valid   = live_i && |want_ack;
-    mshr_l2_ack.mshr    = ack_idx;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_rr_q   <= '0;
-      lookup_dc_rr_q <= '0;
-      lookup_sc_rr_q <= '0;
-      wake_rr_q      <= '0;
-      ack_rr_q       <= '0;
-      get_held_q     <= 1'b0;
-      get_held_idx_q <= '0;
-      ack_held_q     <= 1'b0;
-      ack_held_idx_q <= '0;
-    end else begin
-      if (mshr_coh_lookup_dc.valid && coh_mshr_lookup_dc_taken) begin
-        lookup_dc_rr_q <= lookup_dc_idx + 1'b1;
-      end
-      if (mshr_coh_lookup_sc.valid && coh_mshr_lookup_sc_taken) begin
-        lookup_sc_rr_q <= lookup_sc_idx + 1'b1;
-      end
-      if (mshr_l2_get.valid && l2_mshr_get_taken) begin
-        request_rr_q <= request_idx + 1'b1;
-      end
-      if (mshr_all_wake.valid) begin
-        wake_rr_q <= wake_idx + 1'b1;
-      end
-      if (mshr_l2_ack.valid && l2_mshr_ack_taken) begin
-        ack_rr_q <= ack_idx + 1'b1;
-      end
-      get_held_q     <= mshr_l2_get.valid && !l2_mshr_get_taken;
-      get_held_idx_q <= request_idx;
-      ack_held_q     <= mshr_l2_ack.valid && !l2_mshr_ack_taken;
-      ack_held_idx_q <= ack_idx;
-    end
-  end
+  wd_mhu_arb #(
+      .STACK_CACHE(STACK_CACHE)
+  ) u_arb (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .live_i                 (live_i),
+      .mshr_arb_entry         (entry_q),
+      .wb_arb_busy            (wb_mshr_busy),
+      .wb_arb_line            (wb_mshr_line),
+      .snoop_arb_open         (snoop_mshr_open),
+      .snoop_arb_line         (snoop_mshr_line),
+      .arb_coh_lookup_dc      (mshr_coh_lookup_dc),
+      .coh_arb_lookup_dc_taken(coh_mshr_lookup_dc_taken),
+      .arb_coh_lookup_sc      (mshr_coh_lookup_sc),
+      .coh_arb_lookup_sc_taken(coh_mshr_lookup_sc_taken),
+      .arb_l2_get             (mshr_l2_get),
+      .l2_arb_get_taken       (l2_mshr_get_taken),
+      .arb_all_wake           (mshr_all_wake),
+      .arb_l2_ack             (mshr_l2_ack),
+      .l2_arb_ack_taken       (l2_mshr_ack_taken),
+      .mshr_arb_fill_dc_start (dc_fill_start),
+      .mshr_arb_fill_sc_start (sc_fill_start),
+      .arb_mshr_fill_dc_due   (fill_dc_due),
+      .arb_mshr_fill_sc_due   (fill_sc_due),
+      .arb_mshr_fill_dc_pick  (fill_dc_pick),
+      .arb_mshr_fill_sc_pick  (fill_sc_pick)
+  );
 
   // ==========================================================================
   // Fill ports
@@ -402,21 +271,9 @@ module wd_mhu_mshr
   logic      sc_fill_active_q;
   logic      sc_fill_taken_q;
   mshr_idx_t sc_fill_idx_q;
-  logic      dc_fill_start;
-  logic      sc_fill_start;
 
-  // Each port rotates from the entry after its last fill, so a grant waits
-  // at most one fill of every other entry while snoops or writeback space
-  // hold the port back.
-  mshr_idx_t fill_dc_rr_q;
-  mshr_idx_t fill_sc_rr_q;
-  mshr_idx_t fill_dc_pick;
-  mshr_idx_t fill_sc_pick;
-
-  assign fill_dc_pick  = rotate_pick(want_fill_dc, fill_dc_rr_q);
-  assign fill_sc_pick  = rotate_pick(want_fill_sc, fill_sc_rr_q);
-  assign dc_fill_start = live_i && !dc_fill_active_q && |want_fill_dc && wb_mshr_fill_dc_ok;
-  assign sc_fill_start = live_i && STACK_CACHE && !sc_fill_active_q && |want_fill_sc
+  assign dc_fill_start = live_i && !dc_fill_active_q && fill_dc_due && wb_mshr_fill_dc_ok;
+  assign sc_fill_start = live_i && STACK_CACHE && !sc_fill_active_q && fill_sc_due
                       && wb_mshr_fill_sc_ok;
 
   assign mshr_wb_fill_dc_start = dc_fill_start;
@@ -428,16 +285,13 @@ module wd_mhu_mshr
     if (!rst_ni) begin
       dc_fill_active_q <= 1'b0;
       dc_fill_idx_q    <= '0;
-      fill_dc_rr_q     <= '0;
       sc_fill_active_q <= 1'b0;
       sc_fill_taken_q  <= 1'b0;
       sc_fill_idx_q    <= '0;
-      fill_sc_rr_q     <= '0;
     end else begin
       if (dc_fill_start) begin
         dc_fill_active_q <= 1'b1;
         dc_fill_idx_q    <= fill_dc_pick;
-        fill_dc_rr_q     <= fill_dc_pick + 1'b1;
       end else if (dc_mhu_fill_ready) begin
         dc_fill_active_q <= 1'b0;
       end
@@ -445,7 +299,6 @@ module wd_mhu_mshr
         sc_fill_active_q <= 1'b1;
         sc_fill_taken_q  <= 1'b0;
         sc_fill_idx_q    <= fill_sc_pick;
-        fill_sc_rr_q     <= fill_sc_pick + 1'b1;
       end else if (sc_mhu_fill_done.valid) begin
         sc_fill_active_q <= 1'b0;
         sc_fill_taken_q  <= 1'b0;
@@ -595,7 +448,7 @@ module wd_mhu_mshr
         if (entry_q[idx].own_read == OWN_SENT) begin
           entry_d[idx].own_read = OWN_STALE;
         end
-        if (!(mshr_l2_get.valid && (request_idx == mshr_idx_t'(idx)))) begin
+        if (!(mshr_l2_get.valid && (mshr_l2_get.mshr == mshr_idx_t'(idx)))) begin
           entry_d[idx].hint = 1'b0;
         end
       end
@@ -606,7 +459,7 @@ module wd_mhu_mshr
     for (int port = 0; port < Ports; port++) begin
       if (port_merge[port] && cache_mshr_miss[port].want_m
           && (entry_q[port_match_idx[port]].phase inside {MS_LOOKUP, MS_PROBE, MS_REQUEST})
-          && !(mshr_l2_get.valid && (request_idx == port_match_idx[port]))) begin
+          && !(mshr_l2_get.valid && (mshr_l2_get.mshr == port_match_idx[port]))) begin
         entry_d[port_match_idx[port]].want_m = 1'b1;
       end
     end
@@ -631,16 +484,16 @@ module wd_mhu_mshr
     // only sets the hint, and a line that left since then gives none.
     if (mshr_coh_lookup_dc.valid && coh_mshr_lookup_dc_taken) begin
       if (mshr_coh_lookup_dc.own) begin
-        entry_d[lookup_dc_idx].own_read = OWN_SENT;
+        entry_d[mshr_coh_lookup_dc.mshr].own_read = OWN_SENT;
       end else begin
-        entry_d[lookup_dc_idx].phase = MS_PROBE;
+        entry_d[mshr_coh_lookup_dc.mshr].phase = MS_PROBE;
       end
     end
     if (mshr_coh_lookup_sc.valid && coh_mshr_lookup_sc_taken) begin
       if (mshr_coh_lookup_sc.own) begin
-        entry_d[lookup_sc_idx].own_read = OWN_SENT;
+        entry_d[mshr_coh_lookup_sc.mshr].own_read = OWN_SENT;
       end else begin
-        entry_d[lookup_sc_idx].phase = MS_PROBE;
+        entry_d[mshr_coh_lookup_sc.mshr].phase = MS_PROBE;
       end
     end
     if (coh_mshr_lookup_dc_rsp.valid) begin
@@ -672,7 +525,7 @@ module wd_mhu_mshr
 
     // request sent
     if (mshr_l2_get.valid && l2_mshr_get_taken) begin
-      entry_d[request_idx].phase = MS_WAIT;
+      entry_d[mshr_l2_get.mshr].phase = MS_WAIT;
     end
 
     // grant beats; an error grant installs nothing
@@ -721,10 +574,10 @@ module wd_mhu_mshr
 
     // wake and acknowledgement sent
     if (mshr_all_wake.valid) begin
-      entry_d[wake_idx].wake_due = 1'b0;
+      entry_d[mshr_all_wake.mshr].wake_due = 1'b0;
     end
     if (mshr_l2_ack.valid && l2_mshr_ack_taken) begin
-      entry_d[ack_idx].ack_due = 1'b0;
+      entry_d[mshr_l2_ack.mshr].ack_due = 1'b0;
     end
 
     // release once the first waiter is gone

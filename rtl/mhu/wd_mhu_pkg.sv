@@ -104,6 +104,18 @@ package wd_mhu_pkg;
     lq_idx_t     waiter_idx;
   } mshr_entry_t;
 
+  // Lowest set bit of an MSHR mask
+  function automatic mshr_idx_t first_set(logic [MSHR_ENTRIES-1:0] mask);
+    mshr_idx_t found;
+    found = '0;
+    for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
+      if (mask[idx]) begin
+        found = mshr_idx_t'(idx);
+      end
+    end
+    return found;
+  endfunction
+
   // Snoop hold kinds, in the order one line passes through them
   typedef enum logic [1:0] {
     HOLD_INSTALL = 2'd0,

@@ -22,7 +22,7 @@ smtbmc boolector
 [script]
 exec -expect-return 0 -- sed -E -f sizes.sed wd_pkg.sv > wd_pkg_reduced.sv
 exec -expect-return 0 -- sed -E -f sizes.sed wd_mhu_pkg.sv > wd_mhu_pkg_reduced.sv
-read_slang --top wd_mhu_formal wd_pkg_reduced.sv wd_mhu_pkg_reduced.sv wd_mhu_wb.sv wd_mhu_snoop.sv wd_mhu_hold.sv wd_mhu_mshr.sv wd_mhu_wrtrack.sv wd_mhu.sv wd_mhu_formal.sv
+read_slang --top wd_mhu_formal wd_pkg_reduced.sv wd_mhu_pkg_reduced.sv wd_mhu_wb.sv wd_mhu_snoop.sv wd_mhu_arb.sv wd_mhu_hold.sv wd_mhu_mshr.sv wd_mhu_wrtrack.sv wd_mhu.sv wd_mhu_formal.sv
 prep -top wd_mhu_formal
 
 [files]
@@ -30,6 +30,7 @@ prep -top wd_mhu_formal
 ../../../rtl/mhu/wd_mhu_pkg.sv
 ../../../rtl/mhu/wd_mhu_wb.sv
 ../../../rtl/mhu/wd_mhu_snoop.sv
+../../../rtl/mhu/wd_mhu_arb.sv
 ../../../rtl/mhu/wd_mhu_hold.sv
 ../../../rtl/mhu/wd_mhu_mshr.sv
 ../../../rtl/mhu/wd_mhu_wrtrack.sv

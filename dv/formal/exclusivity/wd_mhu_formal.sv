@@ -512,8 +512,8 @@ module wd_mhu_formal
       a_beat :
       assert (!beat_q || (entry[beat_id_q].phase == MS_BEAT));
       a_request_held :
-      assert (!u_mhu.u_mshr.get_held_q
-              || (entry[u_mhu.u_mshr.get_held_idx_q].phase == MS_REQUEST));
+      assert (!u_mhu.u_mshr.u_arb.get_held_q
+              || (entry[u_mhu.u_mshr.u_arb.get_held_idx_q].phase == MS_REQUEST));
 
       // stack-cache fill in the cache
       a_sc_fill_pending :
