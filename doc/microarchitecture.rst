@@ -325,12 +325,14 @@ of at most two beats.
 3.10 Snoop holds
 ----------------
 
-The snoop holds of the Interface Specification (section 7.1) are kept in the
-MSHR block. One register holds the line, the kind (install, LR lookup or
-reservation), a 6-bit count and a flag for the one restart of the count by
-the SC. A second register keeps the line of a snoop that was offered when a
-hold ended, until the L2 takes that snoop or withdraws it, and a hold of that
-line cannot start while it is kept. The snoop pipeline drops
+The snoop holds of the Interface Specification (section 7.1) are kept in
+``wd_mhu_hold``, which the MSHR table (``wd_mhu_mshr``) instantiates and
+which reads every MSHR entry and its next state. One register holds the
+line, the kind (install, LR lookup or reservation), a 6-bit count and a flag
+for the one restart of the count by the SC. A second register keeps the
+line of a snoop that was offered when a hold ended, until the L2 takes that
+snoop or withdraws it, and a hold of that line cannot start while it is
+kept. The snoop pipeline drops
 ``lsu_l2_snp_ready`` while the offered snoop is for the held line, as for
 any other hold. Starts and hand-overs are decided in one cycle from the
 fields below, which the data cache's atomic engine drives from flops, so
@@ -349,7 +351,7 @@ on its line. A start of the shared register is also refused while a set
 load flag's line is offered a snoop, so the start reads the load flags and
 not the MSHRs' next state, which depends on the snoop probe of the same
 cycle. Every MSHR's line is compared with the offered snoop and the
-result registered. The MSHR block drives ``mshr_snoop_load_hold`` from flops
+result registered. The hold block drives ``mshr_snoop_load_hold`` from flops
 only: high while any load hold is set and either the offer is in its first
 cycle or the registered compare finds a set flag on the offered line.
 
@@ -592,7 +594,9 @@ which stops refilling while the waiting access holds up commit.
 The picks are listed in the table below. A choice among free resources (a
 free MSHR, writeback entry, commit-buffer entry, TLB entry or cache way) and a
 pick among matches that are one-hot by construction (a line has one MSHR at
-most) are not arbitration and are left out.
+most) are not arbitration and are left out. The MSHR picks of the lookups,
+requests, fills, wakes and grant acknowledgements are made in ``wd_mhu_arb``,
+which the MSHR table instantiates.
 
 ========================  ===========  ============  ====================================================
 Pick                      Unit         Order         Why no requester waits without bound

@@ -2202,8 +2202,8 @@ coherence requests, the fills, the L2 snoop response and the L2 acknowledge.
 Only one flop changes at that clock edge (the L2 response ready), so the
 valids come from the unit leaving reset and not from new state. The RTL at
 the same sizes passes the same bench in Verilator, with zero and with random
-initial values. ``wd_mhu_mshr`` keeps its entry array, its pick vectors and
-its 4-bit indices at 16 MSHRs at every size, and writes only the first
+initial values. ``wd_mhu_mshr`` and its pick block ``wd_mhu_arb`` keep the
+entry array, the pick vectors and the 4-bit indices at 16 MSHRs at every size, and writes only the first
 ``ENTRIES`` entries after reset. The other entries are flops that are reset
 to 0 and then hold. Synthesis removed them (30 entry flops remain) and the
 logic that reads them takes them as other than 0, so the pick vectors see
