@@ -2807,7 +2807,16 @@ Unit         Build parameters                  Cells      Result
                                                           +34.2 ps, BC setup +678.7 ps, BC hold +29.5 ps.
                                                           3,405 s on 2 threads at commit 62f9629. Four
                                                           earlier runs were stopped for memory or time.
-``wd_mhu``   ``MSHR_DEPTH 1 WB_DEPTH 2``       33,009     not run
+``wd_mhu``   ``MSHR_DEPTH 1 WB_DEPTH 2``       33,009     meets every layout target: 54,690 cells placed,
+                                                          6,452.1 um2, 31.1 % utilization, 0 open nets,
+                                                          0 DRC violations, WC setup +68.7 ps, WC hold
+                                                          +45.5 ps, BC setup +663.3 ps, BC hold +31.8 ps.
+                                                          5,015 s on 4 threads with hold repaired to
+                                                          30 ps, on the RTL with the MSHR table split into
+                                                          its hold and pick blocks (commit 9efd06c on
+                                                          2724f77). Detailed routing took 54 minutes and
+                                                          peaked at 19.6 GB, 0 violations after its
+                                                          fourth pass.
 ``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8        30,516     meets every layout target: 32,230 cells placed,
              FED_DEPTH 8``                                4,123.2 um2, 31.5 % utilization, 0 open nets,
                                                           0 DRC violations, WC setup +54.6 ps, WC hold
@@ -2852,6 +2861,12 @@ Unit         Build parameters                  Cells      Result
                                                           1 h 20 min of it in detailed routing. Its routed
                                                           netlist passes the reset check from X.
 ===========  ================================  =========  ====================================================
+
+The data cache and the miss-handling unit were laid out one at a time, with
+build and test processes made the first choice of the kernel's out-of-memory
+killer, after a first data-cache run was stopped for memory. The hold repair
+margin was raised from 10 ps to 30 ps after the data-cache run, so the
+miss-handling unit is the first layout with the new margin.
 
 A layout of about 25,000 cells takes about 3 hours and 8 GB on the shared
 machine, most of it in detailed routing. The runs of ``wd_regs`` and

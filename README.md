@@ -141,7 +141,7 @@ last clean-clone run of `.ci/run` (commit 62f9629). The Verification document de
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup +132.5 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,343,540 cells, commit 62f9629) | `make synth`                              |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +102.4 ps (`wd_lq`), commit 62f9629                       | `make synth`, then `syn/sta.tcl` per unit |
-| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_dc` (reduced) misses BC hold by 2.2 ps, meets the rest; `wd_lq`, `wd_mhu` not finished | `make pnr`                                |
+| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_mhu` (reduced) meets every target, worst WC setup +68.7 ps; `wd_dc` (reduced) misses BC hold by 2.2 ps, meets the rest; `wd_lq` not finished | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size, valids low in reset and idle (Interface Specification, section 2.1); reduced `wd_rvt`, `wd_sc`, `wd_sq`, `wd_lq`, `wd_eau`, `wd_dtlb`, `wd_dc`, `wd_mhu` and routed `wd_regs`, `wd_sc` pass | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 8 of 9 units pass, `wd_sq` on its netlist with the rotation fix (it had failed `forward_bytes` before); `wd_rvt` not built | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.0 %, stack-cache lines 99.1 %      | `make coverage`                           |
@@ -166,7 +166,7 @@ reason.
 - A snoop of a held line, and every snoop behind it on the channel, can wait up to 145 cycles before it is accepted (Interface Specification, section 7.1), because the constrained LR/SC guarantee and load progress need the holds; the worst measured is 61 cycles from the offer (`random_system` on 000).
 - The testbench cannot see the holds, so it classes a snoop as held from the loads and atomics of its line at the core ports, and a snoop refused only in its first offer cycle by another line's load hold counts as not held.
 - The data cache's reduced layout misses BC hold by 2.2 ps on an output port (`make pnr`), because hold was repaired to 10 ps at the WC corner only; the repair margin is now 30 ps and the layout has not been run again.
-- The load queue has no layout, because its 8-entry run needs 11 to 14 GB in detailed routing and only one layout fits beside other work; the 4-entry size has not been tried.
+- The load queue has no layout, because detailed routing of a reduced unit peaks at 12 to 20 GB (19.6 GB for the miss-handling unit), so layouts run one at a time and its turn has not come; the 4-entry size has not been tried.
 - No `random_system` run evicted a line, so its judge's eviction rule is not reached.
 - A planted fault in either invalidation term of the data cache's reservation clear alone is not caught by `random_system`, because the other term clears the reservation on the same invalidations; both together are caught.
 - `random_system` takes 310 s at `OPT_FAST=-O0` on build 111, so it fits the 300 s `TEST_TIMEOUT` only at the suite's `-O1` build.
