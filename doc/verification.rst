@@ -2264,6 +2264,14 @@ cell. An undriven variable feeding a submodule input passed, because the slang
 frontend drives an undriven variable with a constant x. That fault is found by
 ``make lint`` instead, where Verilator ``-Wall`` stops on ``UNDRIVEN``.
 
+A clean-clone run of ``.ci/run`` at commit 054cb50 on the 8-core machine,
+beside a layout and a synthesis, took 1,177 s of wall time and about
+5,100 CPU s (lint 70, elab 127, test 4,411, coverage 28, formal 66, mutants
+436). The test stage counted 964 passed and the 16 known failures of the
+from-offer snoop judge. The elaboration of build 111 was stopped by the
+kernel's out-of-memory killer, so the run exited non-zero, and the same
+elaboration passed when run alone afterwards. Every other stage passed.
+
 A clean-clone run of ``.ci/run`` on the 8-core machine, with two layouts
 running beside it, passed with the CPU times below (user plus system, as
 ``make ci`` prints them). The whole run took 1,976 s of wall time.
@@ -2692,6 +2700,16 @@ of the recovery to a valid bit of ``lsu_core_result``, 11 levels with
 (+626.6 ps). Before the result kill bits were registered a cycle ahead, the
 recovery path had 25 levels and -56.1 ps, and the path from the snoop slot
 into the far search had 59 levels and -15.0 ps.
+
+A later run of ``make synth``, on RTL identical to that of commit 054cb50
+(the store queue with its completion block, and the MSHR table with its hold
+and pick blocks), gave 1,341,476 cells, WC setup +173.2 ps, BC setup
++648.8 ps, WC hold +16.1 ps and BC hold +16.6 ps. It ran with two unit jobs
+beside a layout, and the load queue's unit run was stopped once for memory
+and run again. Its worst setup path runs from the tracker's learn flops to
+``lsu_core_elim_t2`` (33 levels), and the next from the store queue's data
+ready flags into the load queue's near search (54 levels, +179.5 ps). The
+units alone were not timed again.
 
 Earlier runs of the same target gave +173.2 ps (before the LR reservation
 hold and the load install hold), -42.0 ps (after them, on a start condition

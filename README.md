@@ -118,7 +118,7 @@ simulator.
 The figures below were measured in this tree by the make target named, on
 the full build unless a row says otherwise, and `make test` prints each of
 its figures as a `MEASURE` line. The figures of the CI targets come from the
-last clean-clone run of `.ci/run` (commit 62f9629). The Verification document describes every run.
+last clean-clone run of `.ci/run` (commit 054cb50). The Verification document describes every run.
 
 | Figure                                              | Target                       | Measured                                                                                  | Make target                               |
 |-----------------------------------------------------|------------------------------|-------------------------------------------------------------------------------------------|-------------------------------------------|
@@ -139,7 +139,7 @@ last clean-clone run of `.ci/run` (commit 62f9629). The Verification document de
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
 | `random_system`, 1,200 calls                        | every seed, every build      | default seed on all 8 builds (43 to 71 s, 47 of 47 kinds of system uop); seeds 1 to 10 on 111 and 000 | `make test` (`random_system`), `dv/tb/run.sh` |
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
-| block clock, before placement                       | 2.5 ns                       | WC setup +132.5 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,343,540 cells, commit 62f9629) | `make synth`                              |
+| block clock, before placement                       | 2.5 ns                       | WC setup +173.2 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,341,476 cells, RTL of commit 054cb50) | `make synth`                              |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +102.4 ps (`wd_lq`), commit 62f9629                       | `make synth`, then `syn/sta.tcl` per unit |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_mhu` (reduced) meets every target, worst WC setup +68.7 ps; `wd_dc` (reduced) misses BC hold by 2.2 ps, meets the rest; `wd_lq` not finished | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size, valids low in reset and idle (Interface Specification, section 2.1); reduced `wd_rvt`, `wd_sc`, `wd_sq`, `wd_lq`, `wd_eau`, `wd_dtlb`, `wd_dc`, `wd_mhu` and routed `wd_regs`, `wd_sc` pass | `make synth`, then `syn/run.sh gate`      |
@@ -148,7 +148,7 @@ last clean-clone run of `.ci/run` (commit 62f9629). The Verification document de
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
 | mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived                                                           | `make mutants`                            |
 | protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 1,681,235 states                                                     | `make model`                              |
-| CI run time                                         | about 30 minutes             | 1,716 s wall, about 4,900 CPU s, one elaboration and two testbench builds at once beside a layout; every stage passed | `make ci`                                 |
+| CI run time                                         | about 30 minutes             | 1,177 s wall, about 5,100 CPU s, on 8 cores beside a layout and a synthesis; every stage passed except the elaboration of 111, stopped for memory and passed alone | `make ci`                                 |
 
 ## 5. Known issues
 
