@@ -2264,7 +2264,7 @@ cell. An undriven variable feeding a submodule input passed, because the slang
 frontend drives an undriven variable with a constant x. That fault is found by
 ``make lint`` instead, where Verilator ``-Wall`` stops on ``UNDRIVEN``.
 
-A clean-clone run of ``.ci/run`` at commit 054cb50 on the 8-core machine,
+A clean-clone run of ``.ci/run`` at commit d84a58c on the 8-core machine,
 beside a layout and a synthesis, took 1,177 s of wall time and about
 5,100 CPU s (lint 70, elab 127, test 4,411, coverage 28, formal 66, mutants
 436). The test stage counted 964 passed and the 16 known failures of the
@@ -2701,7 +2701,7 @@ of the recovery to a valid bit of ``lsu_core_result``, 11 levels with
 recovery path had 25 levels and -56.1 ps, and the path from the snoop slot
 into the far search had 59 levels and -15.0 ps.
 
-A later run of ``make synth``, on RTL identical to that of commit 054cb50
+A later run of ``make synth``, on RTL identical to that of commit d84a58c
 (the store queue with its completion block, and the MSHR table with its hold
 and pick blocks), gave 1,341,476 cells, WC setup +173.2 ps, BC setup
 +648.8 ps, WC hold +16.1 ps and BC hold +16.6 ps. It ran with two unit jobs

@@ -118,7 +118,7 @@ simulator.
 The figures below were measured in this tree by the make target named, on
 the full build unless a row says otherwise, and `make test` prints each of
 its figures as a `MEASURE` line. The figures of the CI targets come from the
-last clean-clone run of `.ci/run` (commit 054cb50). The Verification document describes every run.
+last clean-clone run of `.ci/run` (commit d84a58c). The Verification document describes every run.
 
 | Figure                                              | Target                       | Measured                                                                                  | Make target                               |
 |-----------------------------------------------------|------------------------------|-------------------------------------------------------------------------------------------|-------------------------------------------|
@@ -139,7 +139,7 @@ last clean-clone run of `.ci/run` (commit 054cb50). The Verification document de
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
 | `random_system`, 1,200 calls                        | every seed, every build      | default seed on all 8 builds (43 to 71 s, 47 of 47 kinds of system uop); seeds 1 to 10 on 111 and 000 | `make test` (`random_system`), `dv/tb/run.sh` |
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
-| block clock, before placement                       | 2.5 ns                       | WC setup +173.2 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,341,476 cells, RTL of commit 054cb50) | `make synth`                              |
+| block clock, before placement                       | 2.5 ns                       | WC setup +173.2 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,341,476 cells, RTL of commit d84a58c) | `make synth`                              |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +102.4 ps (`wd_lq`), commit 62f9629                       | `make synth`, then `syn/sta.tcl` per unit |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_mhu` (reduced) meets every target, worst WC setup +68.7 ps; `wd_dc` (reduced) misses BC hold by 2.2 ps, meets the rest; `wd_lq` not finished | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size, valids low in reset and idle (Interface Specification, section 2.1); reduced `wd_rvt`, `wd_sc`, `wd_sq`, `wd_lq`, `wd_eau`, `wd_dtlb`, `wd_dc`, `wd_mhu` and routed `wd_regs`, `wd_sc` pass | `make synth`, then `syn/run.sh gate`      |
@@ -163,6 +163,7 @@ reason.
 - No test reaches a fill whose set has every way held, so that wait rests on reasoning; in the data cache a fill sees at most five held ways of eight (one shared hold and four load holds, found by reading the RTL), so the wait is not reachable there.
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
 - `snoop_burst_offer` and `snoop_stress_offer` fail on all eight builds: a snoop of a line that is not held waits up to 45 cycles from its offer, because snoop ready is low while a fill is offered or in flight (Interface Specification, section 7), so back-to-back grants keep an offered snoop out.
+- A trial rule under which no fill starts while a snoop is offered cut the worst wait from the offer to 9 to 11 cycles on 111, but `kill_sc_fill_snoops@110` then reached 12 of its 16 stack-cache victims, so the rule was not taken.
 - A snoop of a held line, and every snoop behind it on the channel, can wait up to 145 cycles before it is accepted (Interface Specification, section 7.1), because the constrained LR/SC guarantee and load progress need the holds; the worst measured is 61 cycles from the offer (`random_system` on 000).
 - The testbench cannot see the holds, so it classes a snoop as held from the loads and atomics of its line at the core ports, and a snoop refused only in its first offer cycle by another line's load hold counts as not held.
 - The data cache's reduced layout misses BC hold by 2.2 ps on an output port (`make pnr`), because hold was repaired to 10 ps at the WC corner only; the repair margin is now 30 ps and the layout has not been run again.
