@@ -2,14 +2,7 @@
 # ============================================================================
 # mutants.py  Draw and run one-line RTL mutants
 # ============================================================================
-import difflib
-import json
-import os
-import re
-import shutil
-import subprocess
-import sys
-import time
+import difflib, json, os, re, shutil, subprocess, sys, time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -35,12 +28,30 @@ DECL = re.compile(r"^\s*[A-Za-z_][\w:]*(\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(\s*\[[^\]
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|typedef|input|output|logic\s|`)")
 
 # Runner output
-VERDICT = re.compile(r"^TEST (\S+) (PASS|FAIL)(.*)$", re.M)
 TIMEOUT = re.compile(r"no verdict, exit (124|137)\b")
 BUILD_FAILED = re.compile(r"^BUILD ERROR|^build \d+ failed|FAIL build of \d+ failed", re.M)
 FRONT_END = re.compile(r"^%Error(-[A-Z]+)?: (rtl|dv|\S*/rtl)/\S+:\d+", re.M)
 UNIT_ERROR = re.compile(r"^(?:\[\d+\] )?(%Error: .*|ERROR .*)$", re.M)
 TOP_RUN = "bash dv/tb/run.sh "
+
+# Schema select and Verible node tags
+SELECT = "wd_mutant_pkg::mutant_sel"
+SELECT_PACKAGE = """package wd_mutant_pkg;
+  function automatic int unsigned plusarg_select();
+    int unsigned value = 0;
+    void'($value$plusargs("MUTANT=%d", value));
+    return value;
+  endfunction
+  int unsigned mutant_sel = plusarg_select();
+endpackage
+"""
+EXPRESSION = set("""kExpression kBinaryExpression kUnaryPrefixExpression kConditionExpression kNumber
+    kFunctionCall kReference kParenGroup kConcatenationExpression""".split())
+CONSTANT = set("""kLoopGenerateConstruct kGenerateIf kConditionalGenerateConstruct kCaseGenerateConstruct
+    kParamDeclaration kPackedDimensions kUnpackedDimensions kDeclarationDimensions kDimensionRange
+    kDimensionSlice kDimensionScalar kTypeDeclaration kGenvarDeclaration""".split())
+STATEMENT = set("""kBlockItemStatementList kGenerateItemList kModuleItemList kContinuousAssignmentStatement
+    kAlwaysStatement kFunctionItemList""".split())
 
 def read_rows(name):
     lines = (folder / name).read_text().splitlines()
@@ -52,23 +63,18 @@ def run_shell(command, cwd, env=None):
     return res.returncode, res.stdout
 
 # ----------------------------------------------------------------------------
-# Drawing rows
+# Drawing and applying rows
 # ----------------------------------------------------------------------------
 
 def eligible(path):
-    """(line, old, new, operator, control) of every line an operator fits."""
-    rows = []
     for num, text in enumerate(path.read_text().splitlines(), 1):
         code = text.split("//")[0]
         if not code.strip() or SKIP.match(code) or DECL.match(code) or "assert" in code or "$" in code:
             continue
         for name, pattern, replacement in OPERATORS:
-            match = re.search(pattern, code)
-            if match:
-                new = text[:match.start()] + replacement + text[match.end():]
-                rows.append((num, text, new, name, bool(CONTROL.search(code))))
+            if match := re.search(pattern, code):
+                yield num, text, text[:match.start()] + replacement + text[match.end():], name, CONTROL.search(code)
                 break
-    return rows
 
 def draw(unit, count, test, files, only):
     rows = read_rows("table.tsv")
@@ -78,7 +84,7 @@ def draw(unit, count, test, files, only):
         rel = str(Path(name).resolve().relative_to(root))
         for num, old, new, op, ctrl in eligible(root / rel):
             if (rel, str(num)) not in taken:
-                pool[ctrl][f"{rel}\t{num}\t{op}"] = [rel, str(num), "control" if ctrl else "data", op, old, new]
+                pool[bool(ctrl)][f"{rel}\t{num}\t{op}"] = [rel, str(num), "control" if ctrl else "data", op, old, new]
 
     # Seeded as in the shuf manual, from the unit and the table length
     control = (count + 1) // 2 if only is None else count * (only == "control")
@@ -94,10 +100,6 @@ def draw(unit, count, test, files, only):
     (folder / "table.tsv").write_text(text)
     print(f"{number - len(rows)} rows added for {unit}")
 
-# ----------------------------------------------------------------------------
-# Finding and applying a row
-# ----------------------------------------------------------------------------
-
 def locate(row, lines):
     num, old = int(row[3]), row[6]
     if num <= len(lines) and lines[num - 1] == old:
@@ -107,23 +109,22 @@ def locate(row, lines):
     if len(found) < 2:
         return found[0] if found else None
 
-    # Several lines carry the text, so follow the drawn line through a diff
-    # from the file as it was when the row entered the table
+    # Several lines carry the text, so the drawn line is followed through a
+    # diff from the file as it was when the row entered the table
     status, commits = run_shell(f"git log --reverse --format=%H -S '{row[0]}\t' -- dv/mutants/table.tsv", root)
     status, before = run_shell(f"git show {commits.split()[0]}:{row[2]}", root) if commits.strip() else (1, "")
     before = before.splitlines() if status == 0 else []
     if num <= len(before) and before[num - 1].strip() == old.strip():
-        matcher = difflib.SequenceMatcher(None, before, lines, autojunk=False)
-        for tag, a0, a1, b0, _ in matcher.get_opcodes():
-            if tag == "equal" and a0 <= num - 1 < a1 and b0 + num - 1 - a0 in found:
-                return b0 + num - 1 - a0
+        for a, b, size in difflib.SequenceMatcher(None, before, lines, autojunk=False).get_matching_blocks():
+            if a <= num - 1 < a + size and b + num - 1 - a in found:
+                return b + num - 1 - a
     return min(found, key=lambda i: abs(i - (num - 1)))
 
 def mutate(row, line):
     return row[7] if line == row[6] else line.replace(row[6].strip(), row[7].strip(), 1)
 
 def copy_tree(tree):
-    """A copy of the sources without the coverage counters, which no verdict reads."""
+    # Coverage counters are left out, because no verdict reads them
     for name in ("rtl", "dv", "include"):
         shutil.copytree(root / name, tree / name, ignore=shutil.ignore_patterns("build", "obj_dir"))
     listing = tree / "dv/checkers/wd_checkers.f"
@@ -133,29 +134,7 @@ def copy_tree(tree):
 # Mutant schema
 # ----------------------------------------------------------------------------
 
-SELECT = "wd_mutant_pkg::mutant_sel"
-SELECT_PACKAGE = """package wd_mutant_pkg;
-  function automatic int unsigned plusarg_select();
-    int unsigned value = 0;
-    void'($value$plusargs("MUTANT=%d", value));
-    return value;
-  endfunction
-  int unsigned mutant_sel = plusarg_select();
-endpackage
-"""
-
-# Verible node tags: whole expressions, constant contexts, statement bounds
-EXPRESSION = set("""kExpression kBinaryExpression kUnaryPrefixExpression kConditionExpression kNumber
-    kFunctionCall kReference kParenGroup kConcatenationExpression""".split())
-CONSTANT = set("""kLoopGenerateConstruct kGenerateIf kConditionalGenerateConstruct kCaseGenerateConstruct
-    kParamDeclaration kPackedDimensions kUnpackedDimensions kDeclarationDimensions kDimensionRange
-    kDimensionSlice kDimensionScalar kTypeDeclaration kGenvarDeclaration""".split())
-STATEMENT = set("""kBlockItemStatementList kGenerateItemList kModuleItemList kContinuousAssignmentStatement
-    kAlwaysStatement kFunctionItemList""".split())
-
 def syntax_nodes(text):
-    """(start, end, tag, ancestor tags) of every node of Verible's parse."""
-    sys.setrecursionlimit(max(sys.getrecursionlimit(), 20000))
     res = subprocess.run(["verible-verilog-syntax", "--export_json", "--printtree", "-"],
                          input=text, capture_output=True, text=True)
     try:
@@ -174,7 +153,7 @@ def syntax_nodes(text):
     return nodes
 
 def guard(row, text, index):
-    """Span and text of the smallest expression around the fault in both parses, or why none."""
+    # Smallest expression around the fault that parses whole in both files
     lines = text.split("\n")
     old, new = lines[index], mutate(row, lines[index])
     head = len(os.path.commonprefix([old, new]))
@@ -182,7 +161,6 @@ def guard(row, text, index):
     base = sum(len(line) + 1 for line in lines[:index])
     first, last, shift = base + head, base + len(old) - tail, len(new) - len(old)
     mutant = "\n".join(lines[:index] + [new] + lines[index + 1:])
-
     before, after = syntax_nodes(text), syntax_nodes(mutant)
     if before is None or after is None:
         return "Verible does not parse the file"
@@ -190,21 +168,17 @@ def guard(row, text, index):
     for start, end, tag, above in sorted(before, key=lambda n: n[1] - n[0]):
         if tag not in EXPRESSION or start > first or end < last or end == start:
             continue
-        for outer in reversed(above):
-            if outer in CONSTANT:
-                return "the fault is in a constant expression"
-            if outer in STATEMENT:
-                break
+        if next((outer for outer in reversed(above) if outer in CONSTANT | STATEMENT), None) in CONSTANT:
+            return "the fault is in a constant expression"
         if (start, end + shift) in after_spans:
             return start, end, text[start:end], mutant[start:end + shift]
     return "no whole expression holds the fault"
 
 def build_schema(rows, tree):
-    """Guarded rows of the schema copy, and why each other row gets a copy of its own."""
     copy_tree(tree)
     home = tree / "rtl/common/wd_pkg.sv"
     home.write_text(SELECT_PACKAGE + "\n" + home.read_text())
-    own, by_file, guarded, listing = {}, {}, set(), []
+    own, by_file, listing = {}, {}, []
     for row in rows:
         text = (tree / row[2]).read_text() if (tree / row[2]).exists() else ""
         index = locate(row, text.split("\n")) if text else None
@@ -215,8 +189,8 @@ def build_schema(rows, tree):
             by_file.setdefault(row[2], []).append((row, index) + found)
 
     for rel, entries in sorted(by_file.items()):
-        original = (tree / rel).read_text()
-        text, placed = original, []
+        original = text = (tree / rel).read_text()
+        placed = []
         for row, index, start, end, old, new in sorted(entries, key=lambda e: -e[2]):
             if any(start < e and s < end for s, e, *_ in placed):
                 own[row[0]] = "its expression holds another guarded row"
@@ -235,9 +209,16 @@ def build_schema(rows, tree):
             if resolved != "\n".join(lines):
                 raise RuntimeError(f"{rel}: guard of {selected[0] if selected else 'no row'} does not resolve")
         (tree / rel).write_text(text)
-        guarded |= {p[2][0] for p in placed}
     (tree.parent / "guards.txt").write_text("".join(sorted(listing)))
-    return guarded, own
+    return {row[0] for row in rows} - own.keys(), own
+
+def link_schema(schema, mid):
+    # Each guarded row runs the shared models from a build folder of its own
+    for path in (schema / "build/mutant").rglob("*"):
+        if path.is_file() and path.name in ("tb", "wd_rvt_tb", "rtl_dir", "stamp"):
+            link = schema / "build" / mid / path.relative_to(schema / "build/mutant")
+            link.parent.mkdir(parents=True, exist_ok=True)
+            (os.link if path.name in ("tb", "wd_rvt_tb") else shutil.copy2)(path, link)
 
 # ----------------------------------------------------------------------------
 # Running
@@ -249,7 +230,6 @@ def steps(test, build="build/mutant"):
     return [f"{prefix}{TOP_RUN}{build} {name}" for name in names.split()] if names.strip() else [command]
 
 def execute(commands, tree, build, env):
-    """Verdict, detail and log of a row's commands, run until one kills or cannot run."""
     log, timed_out = "", []
     for command in commands:
         status, output = run_shell(command, tree, env)
@@ -280,7 +260,7 @@ def execute(commands, tree, build, env):
     return ("time-out", "wall-clock time-out in " + " ".join(timed_out)) if timed_out else ("survived", ""), log
 
 def baseline(rows, tree, env):
-    """Commands that fail on the schema models with no row selected."""
+    # Row commands that fail on the schema models with no row selected
     commands = list(dict.fromkeys(step for row in rows for step in steps(row[8])))
     top = [c for c in commands if c.startswith(TOP_RUN)]
     failing, log = set(), ""
@@ -290,16 +270,15 @@ def baseline(rows, tree, env):
         failing |= {command} if status else set()
     if top:
         status, output = run_shell(" ".join(top[:1] + [c.split()[-1] for c in top[1:]]), tree, env)
-        failed = {name for name, verdict, _ in VERDICT.findall(output) if verdict == "FAIL"}
+        failed = set(re.findall(r"^TEST (\S+) FAIL", output, re.M))
         failing |= {c for c in top if c.split()[-1] in failed or (status and not failed)}
         log += output
     (work / "baseline.txt").write_text(log)
     return failing
 
-# Verdict, detail and line of one row, from a copy of the sources with that row alone
 def run_row(row, env, guarded, failing, schema):
     mid, rel, dest = row[0], row[2], work / row[0]
-    tree, build, commands = dest / "tree", dest / "tree/build/mutant", steps(row[8])
+    tree, commands = dest / "tree", steps(row[8])
     shutil.rmtree(dest, ignore_errors=True)
     copy_tree(tree)
     lines = (tree / rel).read_text().splitlines() if (tree / rel).exists() else []
@@ -315,24 +294,17 @@ def run_row(row, env, guarded, failing, schema):
     errors = [line for line in output.splitlines() if " error: " in line] + [f"exit {status}"]
     if status or len(errors) > 1:
         return "no-build", f"slang: {errors[0]}"[:160], index + 1
-    bad = [c.split()[-1] for c in commands if c in failing]
-    if bad:
+    if bad := [c.split()[-1] for c in commands if c in failing]:
         return "cannot-run", "fails unmodified: " + " ".join(bad), index + 1
 
-    # A guarded row runs the schema models with its own select, linked into a
-    # build folder of its own
     if mid in guarded:
-        tree, build = schema, schema / "build" / mid
-        for path in (schema / "build/mutant").rglob("*"):
-            if path.is_file() and path.name in ("tb", "wd_rvt_tb", "rtl_dir", "stamp"):
-                link = build / path.relative_to(schema / "build/mutant")
-                link.parent.mkdir(parents=True, exist_ok=True)
-                (os.link if path.name in ("tb", "wd_rvt_tb") else shutil.copy2)(path, link)
-        commands = steps(row[8], f"build/{mid}")
-        env = dict(env, PLUSARGS=f"+MUTANT={int(mid[1:])}")
-    (verdict, detail), log = execute(commands, tree, build, env)
+        link_schema(schema, mid)
+        verdict, log = execute(steps(row[8], f"build/{mid}"), schema, schema / "build" / mid,
+                               dict(env, PLUSARGS=f"+MUTANT={int(mid[1:])}"))
+    else:
+        verdict, log = execute(commands, tree, tree / "build/mutant", env)
     (dest / "log.txt").write_text(log)
-    return verdict, detail, index + 1
+    return verdict + (index + 1,)
 
 def run(selection):
     begin = time.time()
@@ -364,7 +336,6 @@ def run(selection):
         verdict = run_row(row, env, guarded, failing, schema)
         shutil.rmtree(work / row[0] / "tree", ignore_errors=True)
         return verdict + (time.time() - start,)
-
     with ThreadPoolExecutor(max_workers=max(1, (os.cpu_count() or 2) // int(env["JOBS"]))) as pool:
         verdicts = list(pool.map(timed, rows))
 
@@ -385,8 +356,8 @@ def run(selection):
           + f", of {len(rows)} rows in {time.time() - begin:.0f} s: {'FAIL' if failed else 'PASS'}")
     return int(failed)
 
-
 if __name__ == "__main__":
+    sys.setrecursionlimit(max(sys.getrecursionlimit(), 20000))
     args = sys.argv[1:]
     only = args[2] if args[:2] == ["draw", "--class"] and args[2:3] in (["control"], ["data"]) else None
     args = args[:1] + args[3:] if only else args
