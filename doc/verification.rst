@@ -1716,10 +1716,10 @@ runs reports an error.
 
 The test builds are compiled with Verilator line coverage and user coverage,
 so ``make test`` and ``make coverage`` share one build of each combination,
-and every test run writes its own coverage file. ``make coverage`` takes the
-62 tests of the ``full_tests``, ``closure_tests`` and ``kill_tests`` lists of
-the top-level runner on all eight builds (or on the builds
-named on its command line or in ``COVERAGE_COMBOS``), reuses the file of each
+and every test run writes its own coverage file. ``make coverage`` takes
+every test of the runner's default suite, the list that ``make test`` runs,
+with its seed tests (or only the tests of the builds named on its command line
+or in ``COVERAGE_COMBOS``), reuses the file of each
 test that ``make test`` left behind when it is newer than an up-to-date test
 binary, runs the other tests, and merges the files of all tests and builds. A
 line is a source line of ``rtl/`` that holds a statement, and it is covered
@@ -1740,10 +1740,7 @@ the reason. All but one are default arms of a ``case`` whose listed items
 cover every value the selector can take. The other is the commit buffer's
 handling of a drain response that names an MSHR woken in the same or the
 previous cycle, which the MHU never gives (section 4.2). The tracker unit
-testbench is not instrumented, so its runs do not count. The recovery,
-atomic, ``killmeet``, rule and review tests (17 of the 79 top-level tests)
-and the seed tests are not in the three lists, so their runs do not count
-either.
+testbench is not instrumented, so its runs do not count.
 
 Every test run of the target has the limit ``TEST_TIMEOUT`` of the runner,
 300 s by default. On a loaded machine the limit must be raised, because

@@ -135,7 +135,8 @@ def ranges(numbers):
 def main():
     started = time.time()
     args = sys.argv[1:]
-    tb_dir = Path(args.pop(0)).resolve() if args and not re.fullmatch(r"[01]{3}", args[0]) else build / "test/top"
+    # A first argument that is no build name must be an existing build folder
+    tb_dir = Path(args.pop(0)).resolve() if args and Path(args[0]).is_dir() else build / "test/top"
     combos = args or os.environ.get("COVERAGE_COMBOS", " ".join(ALL_COMBOS)).split()
     for combo in combos:
         if combo not in ALL_COMBOS:
