@@ -17,6 +17,7 @@ class wd_tb_spec extends wd_tb_snoopgap;
   longint      spec_done[$];
   longint      spec_walk_accept[$];
   longint      spec_walk_response[$];
+  logic [35:0] spec_walk_vpn[$];
   bit          spec_oldest_valid;
   logic [7:0]  spec_oldest_tag;
   int          spec_wb_at_commit;
@@ -40,6 +41,7 @@ class wd_tb_spec extends wd_tb_snoopgap;
       "spec_bare_high":         test_bare_high();
       "flush_commit_same_cycle": test_flush_commit_same_cycle();
       "holdoff_same_group":     test_holdoff_same_group();
+      "spec_squashed_walk":     test_squashed_walk();
       default:                  super.dispatch(name);
     endcase
   endtask
@@ -51,7 +53,10 @@ class wd_tb_spec extends wd_tb_snoopgap;
   virtual function void observe();
     super.observe();
     if (vif.lsu_core_sfence_done) spec_done.push_back(cycle);
-    if (vif.lsu_ptw_req.valid && vif.ptw_lsu_req_ready) spec_walk_accept.push_back(cycle);
+    if (vif.lsu_ptw_req.valid && vif.ptw_lsu_req_ready) begin
+      spec_walk_accept.push_back(cycle);
+      spec_walk_vpn.push_back(vif.lsu_ptw_req.vpn);
+    end
     if (vif.ptw_lsu_rsp.valid) spec_walk_response.push_back(cycle);
 
     // A writeback of the uop that was oldest and is gone after this cycle's
@@ -533,6 +538,81 @@ class wd_tb_spec extends wd_tb_snoopgap;
     expect_at_least("walks", spec_walk_accept.size(), 18);
     expect_at_least("exceptions checked", core.exceptions_checked, 8);
     expect_at_least("uops committed", core.committed, gen.trace.insns.size() - 8);
+    finish_counters();
+  endtask
+
+  // ==========================================================================
+  // Walk of a squashed load
+  // ==========================================================================
+
+  // A wrong-path load misses the DTLB on a page never walked and starts a
+  // walk, and a slow source holds its branch, so the walk ends before the
+  // recovery. The walk installs its entry as for a live load (Interface
+  // Specification, section 6.2), so the load of that page on the correct
+  // path, decoded after the recovery, starts no second walk of it.
+  task test_squashed_walk();
+    wd_tb_gen    gen = new("spec_squashed_walk");
+    logic [63:0] pages[$];
+    int          later[$];
+    int          reached = 0;
+    watchdog = 400000;
+    gen.setup();
+    data_registers(gen);
+
+    for (int round = 0; round < 12; round++) begin
+      wd_tb_gen    wrong = new("wrong");
+      logic [63:0] page = cold_page(round);
+      int          branch;
+      seed_page(gen, page);
+      pages.push_back(page);
+
+      pause(gen);
+      void'(gen.load_address(20, page));
+      void'(slow_copy(gen, 10, 10, 60));
+      branch = gen.branch();
+      wrong.regs = gen.regs;
+      wrong.pc = gen.pc;
+      void'(wrong.load(18, 20, 8 * (round % 8)));
+      void'(wrong.alu("add", 19, 18, 18));
+      gen.trace.wrong_path[branch] = wrong.trace.insns;
+      gen.trace.mispredict[branch] = 0;
+
+      pause(gen);
+      later.push_back(gen.load(16, 20, 64 + 8 * (round % 8)));
+      void'(gen.alu("add", 17, 16, 16));
+    end
+    void'(gen.load(12, 2, -8));
+
+    begin_rules(gen);
+    ptw.min_latency = 4;
+    ptw.max_latency = 12;
+    run_program(300000);
+
+    foreach (pages[round]) begin
+      logic [35:0] vpn = 36'(pages[round] >> 12);
+      wd_tb_uop    load = first_decode(later[round]);
+      longint      first = -1;
+      int          walks = 0;
+      foreach (spec_walk_vpn[i])
+        if (spec_walk_vpn[i] == vpn) begin
+          if (first < 0) first = spec_walk_accept[i];
+          walks++;
+        end
+      if (load == null) begin
+        log.error("stimulus", $sformatf("round %0d: correct-path load never decoded", round));
+        continue;
+      end
+      // Reached when the squashed load walked the page before the later load
+      if (first < 0 || first >= load.d_cycle) continue;
+      reached++;
+      if (walks != 1)
+        log.error("ptw", $sformatf("round %0d: page %h walked %0d times, first in %0d by a squashed load, so its entry was not installed: %s",
+                                   round, pages[round], walks, first, load.describe()));
+    end
+    $display("measure: spec_squashed_walk: %0d of %0d rounds walked by a squashed load, %0d walks, %0d recoveries",
+             reached, pages.size(), spec_walk_accept.size(), core.recoveries);
+    expect_at_least("rounds walked by a squashed load", reached, 8);
+    expect_at_least("uops committed", core.committed, gen.trace.insns.size() - 4);
     finish_counters();
   endtask
 
