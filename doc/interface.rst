@@ -45,8 +45,9 @@ a transfer. This includes the ``valid`` field of every output struct,
 ``lsu_core_sfence_done`` and ``lsu_core_buserr_irq``. Inputs that no ready
 guards (writeback, commit, flush, recovery, start grant, system state, sfence
 request, register requests and walk responses) are ignored. The value of each
-port in reset is given in section 3. Reset has the following effect on each
-unit.
+port in reset and in idle cycles after reset is given in section 3, together
+with the classes of output, and the class of every unit output in section 10.
+Reset has the following effect on each unit.
 
 ===================  ==========================================================
 Unit                 State after reset
@@ -95,55 +96,82 @@ FED              1         no disambiguator, an early load is claimed only
 ========
 
 All ports are synchronous to ``clk_i``. Port types are the packed structs of
-``wd_pkg``. A valid/ready transfer happens in a cycle in which both are high.
-A valid, once raised, must be held with stable content until the transfer.
-Ports without a ready are always accepted.
+``wd_pkg``, and widths are in bits, given as elements times bits for an array.
+A valid/ready transfer happens in a cycle in which both are high. A valid,
+once raised, must be held with stable content until the transfer. Ports
+without a ready are always accepted.
 
-The handshake of each port and its value while ``rst_ni`` is low are listed
-below. Data fields not named in the last column carry no meaning in reset.
+Every output bit of the block and of its units belongs to one of the classes
+below. The class of each top-level field is given in section 3.10 and that of
+each unit output in section 10.
 
-===============================================  ======================================  ============================
-Ports                                            Handshake                               In reset
-===============================================  ======================================  ============================
-core_lsu_dec_valid_d, lsu_core_dec_ready_d       valid and ready                         ready low
-core_lsu_dec_uop_d                               qualified by the decode transfer        ignored
-lsu_core_alloc_d                                 meaningful only in a decode transfer    no meaning, ready is low
-lsu_core_elim_t2, lsu_core_claim_d4              ``valid`` field, no ready               ``valid`` low
-core_lsu_ld_issue, lsu_core_ld_issue_ready       ``valid`` field and ready, per pipe     ready low
-core_lsu_st_issue, lsu_core_st_issue_ready       ``valid`` field and ready               ready low
-lsu_core_result, lsu_core_st_done                ``valid`` field, no ready               ``valid`` low
-core_lsu_wb, core_lsu_recover, core_lsu_flush    ``valid`` field, no ready               ignored
-core_lsu_commit                                  counts sampled every cycle              ignored
-lsu_core_replay                                  level, shown every cycle                ``valid`` low
-lsu_core_start_req, core_lsu_start_grant         request held until a one-cycle grant    request low, grant ignored
-core_lsu_sys                                     level, sampled every cycle              ignored
-core_lsu_sfence, lsu_core_sfence_done            request held until the cycle after      done low, request ignored
+=======  ===============================================  =====================================
+Class    Outputs                                          Value in and after reset
+=======  ===============================================  =====================================
+ready    a ready, named ``*_ready`` with or without a     low in every reset cycle, then any
+         cycle suffix
+valid    a valid, request, kill, pulse or event count     low in every reset cycle and in every
+                                                          idle cycle after reset
+level    state, or the answer to a request given in the   known (0 or 1) from the last reset
+         request's own cycle                              cycle on
+payload  an index, address, data or flag that a valid     no meaning while its qualifier is low,
+         qualifies (its qualifier)                        and may be unknown in reset
+=======  ===============================================  =====================================
+
+Unless a table names another qualifier, the payload fields of a struct are
+qualified by its ``valid`` field. An idle cycle is one in which no input
+presents a transfer. The handshake of each port, its value while ``rst_ni`` is
+low and its value in idle cycles after reset are listed below. Data fields not
+named in the last two columns carry no meaning in reset.
+
+===============================================  ======================================  ============================  ===========================
+Ports                                            Handshake                               In reset                      Idle, after reset
+===============================================  ======================================  ============================  ===========================
+core_lsu_dec_valid_d, lsu_core_dec_ready_d       valid and ready                         ready low                     ready high
+core_lsu_dec_uop_d                               qualified by the decode transfer        ignored                       ignored
+lsu_core_alloc_d                                 meaningful only in a decode transfer    no meaning, ready is low      no meaning, no transfer
+lsu_core_elim_t2, lsu_core_claim_d4              ``valid`` field, no ready               ``valid`` low                 ``valid`` low
+core_lsu_ld_issue, lsu_core_ld_issue_ready       ``valid`` field and ready, per pipe     ready low                     ready high
+core_lsu_st_issue, lsu_core_st_issue_ready       ``valid`` field and ready               ready low                     ready high
+lsu_core_result, lsu_core_st_done                ``valid`` field, no ready               ``valid`` low                 ``valid`` low
+core_lsu_wb, core_lsu_recover, core_lsu_flush    ``valid`` field, no ready               ignored                       taken
+core_lsu_commit                                  counts sampled every cycle              ignored                       taken
+lsu_core_replay                                  level, shown every cycle                ``valid`` low                 ``valid`` low
+lsu_core_start_req, core_lsu_start_grant         request held until a one-cycle grant    request low, grant ignored    request low
+core_lsu_sys                                     level, sampled every cycle              ignored                       taken
+core_lsu_sfence, lsu_core_sfence_done            request held until the cycle after      done low, request ignored     done low
                                                  a one-cycle done
-core_lsu_reg_req                                 ``valid`` field, no ready               ignored
-lsu_core_reg_rsp                                 ``valid`` the cycle after a read        ``valid`` low
-lsu_core_buserr_irq                              level                                   low
-lsu_ptw_req, ptw_lsu_req_ready                   ``valid`` field and ready               ``valid`` low, ready ignored
-ptw_lsu_rsp                                      ``valid`` for one cycle, no ready       ignored
-lsu_l2_req, l2_lsu_req_ready                     ``valid`` field and ready               ``valid`` low, ready ignored
-l2_lsu_snp, lsu_l2_snp_ready                     ``valid`` field and ready               ready low
-lsu_l2_srsp, l2_lsu_srsp_ready                   ``valid`` field and ready               ``valid`` low, ready ignored
-l2_lsu_rsp, lsu_l2_rsp_ready                     ``valid`` field and ready               ready low
-lsu_l2_ack, l2_lsu_ack_ready                     ``valid`` field and ready               ``valid`` low, ready ignored
-===============================================  ======================================  ============================
+core_lsu_reg_req                                 ``valid`` field, no ready               ignored                       taken
+lsu_core_reg_rsp                                 ``valid`` the cycle after a read        ``valid`` low                 ``valid`` low
+lsu_core_buserr_irq                              level                                   low                           low
+lsu_ptw_req, ptw_lsu_req_ready                   ``valid`` field and ready               ``valid`` low, ready ignored  ``valid`` low
+ptw_lsu_rsp                                      ``valid`` for one cycle, no ready       ignored                       taken
+lsu_l2_req, l2_lsu_req_ready                     ``valid`` field and ready               ``valid`` low, ready ignored  ``valid`` low
+l2_lsu_snp, lsu_l2_snp_ready                     ``valid`` field and ready               ready low                     ready high
+lsu_l2_srsp, l2_lsu_srsp_ready                   ``valid`` field and ready               ``valid`` low, ready ignored  ``valid`` low
+l2_lsu_rsp, lsu_l2_rsp_ready                     ``valid`` field and ready               ready low                     ready high
+lsu_l2_ack, l2_lsu_ack_ready                     ``valid`` field and ready               ``valid`` low, ready ignored  ``valid`` low
+===============================================  ======================================  ============================  ===========================
+
+A ready that is high in idle cycles rises in the first cycle after ``rst_ni``
+rises (section 2.1). An idle cycle after reset shows no eliminations, claims,
+results, replays, requests or walks, because none of them arises without a
+transfer, and ``lsu_core_buserr_irq`` stays low until a committed store is
+dropped (section 9).
 
 3.1 Decode and allocation
 -------------------------
 
 The core presents a group of up to four uops in program order.
 
-=======================  ===  ============  ================================================
-Signal                   Dir  Type          Meaning
-=======================  ===  ============  ================================================
-core_lsu_dec_valid_d     in   logic         a group is presented
-lsu_core_dec_ready_d     out  logic         the group is accepted (cycle D)
-core_lsu_dec_uop_d[4]    in   wd_dec_uop_t  slots in program order, slot 0 oldest
-lsu_core_alloc_d[4]      out  wd_alloc_t    LQ and SQ index of each slot, valid in D
-=======================  ===  ============  ================================================
+=======================  ===  ============  ========  ================================================
+Signal                   Dir  Type          Width     Meaning
+=======================  ===  ============  ========  ================================================
+core_lsu_dec_valid_d     in   logic         1         a group is presented
+lsu_core_dec_ready_d     out  logic         1         the group is accepted (cycle D)
+core_lsu_dec_uop_d[4]    in   wd_dec_uop_t  4 x 141   slots in program order, slot 0 oldest
+lsu_core_alloc_d[4]      out  wd_alloc_t    4 x 14    LQ and SQ index of each slot, valid in D
+=======================  ===  ============  ========  ================================================
 
 The fields of ``wd_dec_uop_t`` are listed below, in the order of the struct
 (section 3.10).
@@ -190,12 +218,12 @@ which carry ``fp``.
 
 The block reports eliminations and claims on the two ports below.
 
-====================  ===  ==========  ===========================================================
-Signal                Dir  Type        Meaning
-====================  ===  ==========  ===========================================================
-lsu_core_elim_t2[4]   out  wd_elim_t   cycle D+2: result of a trackable ALU uop whose result is known
-lsu_core_claim_d4[4]  out  wd_claim_t  cycle D+4: for each load of the group, whether the LSU owns it
-====================  ===  ==========  ===========================================================
+====================  ===  ==========  ========  ===========================================================
+Signal                Dir  Type        Width     Meaning
+====================  ===  ==========  ========  ===========================================================
+lsu_core_elim_t2[4]   out  wd_elim_t   4 x 78    cycle D+2: result of a trackable ALU uop whose result is known
+lsu_core_claim_d4[4]  out  wd_claim_t  4 x 16    cycle D+4: for each load of the group, whether the LSU owns it
+====================  ===  ==========  ========  ===========================================================
 
 An eliminated uop is written by the core with the given value and is never
 executed. No uop is eliminated while ``CTRL.ELIM_EN`` is clear, and a uop
@@ -212,14 +240,14 @@ the core on a load issue port.
 The core issues unclaimed loads and every store-queue uop with an address on
 the ports below.
 
-========================  ===  =============  ====================================
-Signal                    Dir  Type           Meaning
-========================  ===  =============  ====================================
-core_lsu_ld_issue[2]      in   wd_ld_issue_t  LQ index, base value, immediate
-lsu_core_ld_issue_ready   out  logic[2]       load port accepts
-core_lsu_st_issue         in   wd_st_issue_t  SQ index, base, immediate, data
-lsu_core_st_issue_ready   out  logic          store port accepts
-========================  ===  =============  ====================================
+========================  ===  =============  ========  ====================================
+Signal                    Dir  Type           Width     Meaning
+========================  ===  =============  ========  ====================================
+core_lsu_ld_issue[2]      in   wd_ld_issue_t  2 x 103   LQ index, base value, immediate
+lsu_core_ld_issue_ready   out  logic[2]       2 x 1     load port accepts
+core_lsu_st_issue         in   wd_st_issue_t  167       SQ index, base, immediate, data
+lsu_core_st_issue_ready   out  logic          1         store port accepts
+========================  ===  =============  ========  ====================================
 
 The store port carries every store-queue uop that has an address (stores,
 AMOs, LR, SC), each once, with rs2 data (zero for LR). Fences are never issued.
@@ -238,13 +266,13 @@ squashed path.
 
 Load results and store completions leave on the ports below.
 
-========================  ===  ============  =====================================
-Signal                    Dir  Type          Meaning
-========================  ===  ============  =====================================
-lsu_core_result[0:1]      out  wd_result_t   early result ports
-lsu_core_result[2:3]      out  wd_result_t   back-end result ports
-lsu_core_st_done          out  wd_st_done_t  store completion, AMO, LR and SC data
-========================  ===  ============  =====================================
+========================  ===  ============  ========  =====================================
+Signal                    Dir  Type          Width     Meaning
+========================  ===  ============  ========  =====================================
+lsu_core_result[0:1]      out  wd_result_t   2 x 148   early result ports
+lsu_core_result[2:3]      out  wd_result_t   2 x 148   back-end result ports
+lsu_core_st_done          out  wd_st_done_t  149       store completion, AMO, LR and SC data
+========================  ===  ============  ========  =====================================
 
 Result ports 0 and 1 carry early stack-cache hits only, port p in D+6 for the
 load that read stack-cache port p in D+4. Ports 2 and 3 carry every other
@@ -271,15 +299,15 @@ never given for a uop in or after the cycle in which it is squashed.
 The core reports execution, commit and squashes on the ports below, and the
 block asks for replays on ``lsu_core_replay``.
 
-=====================  ===  ============  ============================================================
-Signal                 Dir  Type          Meaning
-=====================  ===  ============  ============================================================
-core_lsu_wb[4]         in   wd_learn_t    integer-pipe results (ROB tag, rd, value) for learning
-core_lsu_commit        in   wd_commit_t   loads and store-queue uops committed this cycle, oldest tag
-core_lsu_recover       in   wd_recover_t  branch recovery: checkpoint id and branch ROB tag
-core_lsu_flush         in   wd_flush_t    full flush with the architectural sp, s0, gp and tp
-lsu_core_replay        out  wd_replay_t   request to flush from a load's ROB tag, load included
-=====================  ===  ============  ============================================================
+=====================  ===  ============  ========  ============================================================
+Signal                 Dir  Type          Width     Meaning
+=====================  ===  ============  ========  ============================================================
+core_lsu_wb[4]         in   wd_learn_t    4 x 78    integer-pipe results (ROB tag, rd, value) for learning
+core_lsu_commit        in   wd_commit_t   15        loads and store-queue uops committed this cycle, oldest tag
+core_lsu_recover       in   wd_recover_t  14        branch recovery: checkpoint id and branch ROB tag
+core_lsu_flush         in   wd_flush_t    257       full flush with the architectural sp, s0, gp and tp
+lsu_core_replay        out  wd_replay_t   9         request to flush from a load's ROB tag, load included
+=====================  ===  ============  ========  ============================================================
 
 ``core_lsu_commit`` counts loads (``ld_count``) and store-queue uops
 (``st_count``, fences included) committed in the cycle, in order, and gives the
@@ -364,12 +392,12 @@ replay younger than one it is already handling.
 AMOs, LR, SC and non-cacheable loads and stores have side effects that must
 not be repeated, so they start only after a handshake.
 
-=====================  ===  ==============  ===========================================
-Signal                 Dir  Type            Meaning
-=====================  ===  ==============  ===========================================
-lsu_core_start_req     out  wd_start_req_t  the uop with this ROB tag asks to start
-core_lsu_start_grant   in   logic           one-cycle grant of the pending request
-=====================  ===  ==============  ===========================================
+=====================  ===  ==============  ========  ===========================================
+Signal                 Dir  Type            Width     Meaning
+=====================  ===  ==============  ========  ===========================================
+lsu_core_start_req     out  wd_start_req_t  9         the uop with this ROB tag asks to start
+core_lsu_start_grant   in   logic           1         one-cycle grant of the pending request
+=====================  ===  ==============  ========  ===========================================
 
 The LSU raises the request only for the oldest uncommitted uop and holds it
 until the grant or until the uop is squashed. The request rises no earlier
@@ -390,16 +418,16 @@ instead of granting.
 
 The system state, TLB maintenance and register access use the ports below.
 
-======================  ===  ============  ==========================================================
-Signal                  Dir  Type          Meaning
-======================  ===  ============  ==========================================================
-core_lsu_sys            in   wd_sys_t      effective data privilege, satp, SUM, MXR
-core_lsu_sfence         in   wd_sfence_t   sfence.vma or satp write, held until done
-lsu_core_sfence_done    out  logic         one-cycle completion of the request
-core_lsu_reg_req        in   wd_reg_req_t  register read or write
-lsu_core_reg_rsp        out  wd_reg_rsp_t  read data, the cycle after a read
-lsu_core_buserr_irq     out  logic         bus-error interrupt, level
-======================  ===  ============  ==========================================================
+======================  ===  ============  ========  ==========================================================
+Signal                  Dir  Type          Width     Meaning
+======================  ===  ============  ========  ==========================================================
+core_lsu_sys            in   wd_sys_t      68        effective data privilege, satp, SUM, MXR
+core_lsu_sfence         in   wd_sfence_t   84        sfence.vma or satp write, held until done
+lsu_core_sfence_done    out  logic         1         one-cycle completion of the request
+core_lsu_reg_req        in   wd_reg_req_t  74        register read or write
+lsu_core_reg_rsp        out  wd_reg_rsp_t  65        read data, the cycle after a read
+lsu_core_buserr_irq     out  logic         1         bus-error interrupt, level
+======================  ===  ============  ========  ==========================================================
 
 The core raises ``core_lsu_sfence`` when the sfence.vma or the satp write is
 the oldest uncommitted uop, with the new satp already on ``core_lsu_sys``, and
@@ -450,13 +478,13 @@ translates afterwards belongs to a uop decoded with the new value in place.
 
 DTLB misses are walked through the ports below.
 
-==================  ===  ============  ====================================================
-Signal              Dir  Type          Meaning
-==================  ===  ============  ====================================================
-lsu_ptw_req         out  wd_ptw_req_t  walk request: VPN and ASID
-ptw_lsu_req_ready   in   logic         walker accepts
-ptw_lsu_rsp         in   wd_ptw_rsp_t  leaf PTE and level, or page or access fault
-==================  ===  ============  ====================================================
+==================  ===  ============  ========  ====================================================
+Signal              Dir  Type          Width     Meaning
+==================  ===  ============  ========  ====================================================
+lsu_ptw_req         out  wd_ptw_req_t  53        walk request: VPN and ASID
+ptw_lsu_req_ready   in   logic         1         walker accepts
+ptw_lsu_rsp         in   wd_ptw_rsp_t  69        leaf PTE and level, or page or access fault
+==================  ===  ============  ========  ====================================================
 
 At most one walk is outstanding, and the walker gives exactly one response for
 each request it accepts, at the earliest in the cycle after it accepts the
@@ -471,20 +499,20 @@ sfence.vma wait for both.
 
 The L2 port has five valid/ready channels, shown below.
 
-=====================  ===  ============  =====================================================
-Signal                 Dir  Type          Meaning
-=====================  ===  ============  =====================================================
-lsu_l2_req             out  wd_l2_req_t   GetS, GetM (S hint), non-cacheable read and write
-l2_lsu_req_ready       in   logic         the L2 takes the request
-l2_lsu_snp             in   wd_l2_snp_t   invalidate or downgrade to S
-lsu_l2_snp_ready       out  logic         the L1 takes the snoop (section 7)
-lsu_l2_srsp            out  wd_l2_srsp_t  snoop ack (with data if M), PutM, clean eviction
-l2_lsu_srsp_ready      in   logic         the L2 takes the beat
-l2_lsu_rsp             in   wd_l2_rsp_t   grant S, E or M, eviction ack, NC data or ack
-lsu_l2_rsp_ready       out  logic         high whenever not in reset
-lsu_l2_ack             out  wd_l2_ack_t   grant acknowledgement
-l2_lsu_ack_ready       in   logic         the L2 takes the acknowledgement
-=====================  ===  ============  =====================================================
+=====================  ===  ============  ========  =====================================================
+Signal                 Dir  Type          Width     Meaning
+=====================  ===  ============  ========  =====================================================
+lsu_l2_req             out  wd_l2_req_t   119       GetS, GetM (S hint), non-cacheable read and write
+l2_lsu_req_ready       in   logic         1         the L2 takes the request
+l2_lsu_snp             in   wd_l2_snp_t   40        invalidate or downgrade to S
+lsu_l2_snp_ready       out  logic         1         the L1 takes the snoop (section 7)
+lsu_l2_srsp            out  wd_l2_srsp_t  304       snoop ack (with data if M), PutM, clean eviction
+l2_lsu_srsp_ready      in   logic         1         the L2 takes the beat
+l2_lsu_rsp             in   wd_l2_rsp_t   268       grant S, E or M, eviction ack, NC data or ack
+lsu_l2_rsp_ready       out  logic         1         high whenever not in reset
+lsu_l2_ack             out  wd_l2_ack_t   6         grant acknowledgement
+l2_lsu_ack_ready       in   logic         1         the L2 takes the acknowledgement
+=====================  ===  ============  ========  =====================================================
 
 A line moves as two 256-bit beats, beat 0 holding bytes 0 to 31. Non-cacheable
 data, in either direction, is right-aligned in bits 63:0 of a single beat.
@@ -498,145 +526,148 @@ are in section 7.
 
 Every port struct is a packed struct of ``wd_pkg`` whose first field is the
 most significant. Where a struct has a ``valid`` field, its other fields carry
-no meaning while ``valid`` is low. Widths are in bits. The fields of the
-decode, claim and issue structs are listed below.
+no meaning while ``valid`` is low. The Class column gives the class of each
+field (section 3), and a payload field qualified by another field names it.
+Of the plain outputs, the five readies are of class ready, and
+``lsu_core_sfence_done`` and ``lsu_core_buserr_irq`` are of class valid. The
+fields of the decode, claim and issue structs are listed below.
 
-=============  ============  =====  ==========================================================
-Struct         Field         Width  Meaning
-=============  ============  =====  ==========================================================
-wd_alloc_t     ld_valid      1      the slot holds a load and ``lq_idx`` is its LQ entry
-wd_alloc_t     lq_idx        6      LQ index
-wd_alloc_t     st_valid      1      the slot holds a store-queue uop and ``sq_idx`` is its entry
-wd_alloc_t     sq_idx        6      SQ index (0 to 47)
-wd_elim_t      valid         1      the uop is eliminated
-wd_elim_t      rob_tag       8      ROB tag of the eliminated uop
-wd_elim_t      rd            5      its destination register
-wd_elim_t      value         64     its result, written to rd by the core
-wd_claim_t     valid         1      a claim decision for one load decoded at D-4
-wd_claim_t     claimed       1      the LSU owns the load and returns its result
-wd_claim_t     lq_idx        6      LQ index of the load
-wd_claim_t     rob_tag       8      ROB tag of the load
-wd_ld_issue_t  valid         1      a load is offered on this pipe
-wd_ld_issue_t  lq_idx        6      LQ index given at allocation
-wd_ld_issue_t  base          64     value of rs1
-wd_ld_issue_t  imm           32     sign-extended immediate, added to ``base``
-wd_st_issue_t  valid         1      a store-queue uop with an address is offered
-wd_st_issue_t  sq_idx        6      SQ index given at allocation
-wd_st_issue_t  base          64     value of rs1
-wd_st_issue_t  imm           32     sign-extended immediate (zero for AMO, LR and SC)
-wd_st_issue_t  data          64     rs2 value, or the FP source of an FP store, zero for LR
-=============  ============  =====  ==========================================================
+=============  ============  =====  =======================  ==========================================================
+Struct         Field         Width  Class                    Meaning
+=============  ============  =====  =======================  ==========================================================
+wd_alloc_t     ld_valid      1      level                    the slot holds a load and ``lq_idx`` is its LQ entry
+wd_alloc_t     lq_idx        6      payload of ld_valid      LQ index
+wd_alloc_t     st_valid      1      level                    the slot holds a store-queue uop and ``sq_idx`` is its entry
+wd_alloc_t     sq_idx        6      payload of st_valid      SQ index (0 to 47)
+wd_elim_t      valid         1      valid                    the uop is eliminated
+wd_elim_t      rob_tag       8      payload                  ROB tag of the eliminated uop
+wd_elim_t      rd            5      payload                  its destination register
+wd_elim_t      value         64     payload                  its result, written to rd by the core
+wd_claim_t     valid         1      valid                    a claim decision for one load decoded at D-4
+wd_claim_t     claimed       1      payload                  the LSU owns the load and returns its result
+wd_claim_t     lq_idx        6      payload                  LQ index of the load
+wd_claim_t     rob_tag       8      payload                  ROB tag of the load
+wd_ld_issue_t  valid         1      valid                    a load is offered on this pipe
+wd_ld_issue_t  lq_idx        6      payload                  LQ index given at allocation
+wd_ld_issue_t  base          64     payload                  value of rs1
+wd_ld_issue_t  imm           32     payload                  sign-extended immediate, added to ``base``
+wd_st_issue_t  valid         1      valid                    a store-queue uop with an address is offered
+wd_st_issue_t  sq_idx        6      payload                  SQ index given at allocation
+wd_st_issue_t  base          64     payload                  value of rs1
+wd_st_issue_t  imm           32     payload                  sign-extended immediate (zero for AMO, LR and SC)
+wd_st_issue_t  data          64     payload                  rs2 value, or the FP source of an FP store, zero for LR
+=============  ============  =====  =======================  ==========================================================
 
 The claim port gives exactly one decision for every load of the group accepted
 at D that is not squashed by D+4. The decisions may sit in any of the four
 entries, and the core matches them by ROB tag. The fields of the result,
 writeback, commit and kill structs are listed below.
 
-===============  ============  =====  ========================================================
-Struct           Field         Width  Meaning
-===============  ============  =====  ========================================================
-wd_result_t      valid         1      a load result
-wd_result_t      rob_tag       8      ROB tag of the load
-wd_result_t      lq_idx        6      LQ index of the load
-wd_result_t      data          64     loaded value, extended by ``size`` and ``mem_unsigned``
-wd_result_t      exc           1      the load raised an exception and ``data`` is not written
-wd_result_t      cause         4      exception code, table below
-wd_result_t      tval          64     virtual address of the access (base plus immediate)
-wd_st_done_t     valid         1      a store-queue uop completes
-wd_st_done_t     rob_tag       8      ROB tag of the uop
-wd_st_done_t     sq_idx        6      SQ index of the uop
-wd_st_done_t     has_data      1      ``data`` is an rd value (AMO, LR, SC)
-wd_st_done_t     data          64     rd value
-wd_st_done_t     exc           1      the uop raised an exception
-wd_st_done_t     cause         4      exception code
-wd_st_done_t     tval          64     virtual address of the access
-wd_learn_t       valid         1      an integer result is written back
-wd_learn_t       rob_tag       8      ROB tag of the producer
-wd_learn_t       rd            5      destination register
-wd_learn_t       value         64     result
-wd_commit_t      ld_count      3      loads committed this cycle (0 to 4)
-wd_commit_t      st_count      3      store-queue uops committed this cycle, fences included (0 to 4)
-wd_commit_t      oldest_valid  1      an uncommitted uop remains after this cycle's commits
-wd_commit_t      oldest_tag    8      ROB tag of that uop
-wd_recover_t     valid         1      a branch recovery
-wd_recover_t     ckpt_id       5      checkpoint of the mispredicted branch (0 to 23)
-wd_recover_t     rob_tag       8      ROB tag of the branch, which survives
-wd_flush_t       valid         1      a full flush
-wd_flush_t       sp s0 gp tp   64     architectural values of the four bases after the flush
-wd_replay_t      valid         1      a load owes a replay
-wd_replay_t      rob_tag       8      ROB tag of the oldest such load (section 3.5)
-wd_start_req_t   valid         1      the uop asks for an ordered start
-wd_start_req_t   rob_tag       8      its ROB tag
-===============  ============  =====  ========================================================
+===============  ============  =====  =======================  ========================================================
+Struct           Field         Width  Class                    Meaning
+===============  ============  =====  =======================  ========================================================
+wd_result_t      valid         1      valid                    a load result
+wd_result_t      rob_tag       8      payload                  ROB tag of the load
+wd_result_t      lq_idx        6      payload                  LQ index of the load
+wd_result_t      data          64     payload                  loaded value, extended by ``size`` and ``mem_unsigned``
+wd_result_t      exc           1      payload                  the load raised an exception and ``data`` is not written
+wd_result_t      cause         4      payload                  exception code, table below
+wd_result_t      tval          64     payload                  virtual address of the access (base plus immediate)
+wd_st_done_t     valid         1      valid                    a store-queue uop completes
+wd_st_done_t     rob_tag       8      payload                  ROB tag of the uop
+wd_st_done_t     sq_idx        6      payload                  SQ index of the uop
+wd_st_done_t     has_data      1      payload                  ``data`` is an rd value (AMO, LR, SC)
+wd_st_done_t     data          64     payload                  rd value
+wd_st_done_t     exc           1      payload                  the uop raised an exception
+wd_st_done_t     cause         4      payload                  exception code
+wd_st_done_t     tval          64     payload                  virtual address of the access
+wd_learn_t       valid         1      valid                    an integer result is written back
+wd_learn_t       rob_tag       8      payload                  ROB tag of the producer
+wd_learn_t       rd            5      payload                  destination register
+wd_learn_t       value         64     payload                  result
+wd_commit_t      ld_count      3      valid                    loads committed this cycle (0 to 4)
+wd_commit_t      st_count      3      valid                    store-queue uops committed this cycle, fences included (0 to 4)
+wd_commit_t      oldest_valid  1      level                    an uncommitted uop remains after this cycle's commits
+wd_commit_t      oldest_tag    8      payload of oldest_valid  ROB tag of that uop
+wd_recover_t     valid         1      valid                    a branch recovery
+wd_recover_t     ckpt_id       5      payload                  checkpoint of the mispredicted branch (0 to 23)
+wd_recover_t     rob_tag       8      payload                  ROB tag of the branch, which survives
+wd_flush_t       valid         1      valid                    a full flush
+wd_flush_t       sp s0 gp tp   64     payload                  architectural values of the four bases after the flush
+wd_replay_t      valid         1      valid                    a load owes a replay
+wd_replay_t      rob_tag       8      payload                  ROB tag of the oldest such load (section 3.5)
+wd_start_req_t   valid         1      valid                    the uop asks for an ordered start
+wd_start_req_t   rob_tag       8      payload                  its ROB tag
+===============  ============  =====  =======================  ========================================================
 
 The fields of the system, register and page-walk structs are listed below.
 
-===============  ============  =====  ========================================================
-Struct           Field         Width  Meaning
-===============  ============  =====  ========================================================
-wd_sys_t         priv          2      effective privilege of data accesses, MPRV applied,
-                                      U, S or M only
-wd_sys_t         satp          64     current satp (mode, ASID, root PPN)
-wd_sys_t         sum mxr       1      mstatus.SUM and mstatus.MXR
-wd_sfence_t      valid         1      an sfence.vma or satp write waits for completion
-wd_sfence_t      satp_write    1      a satp write, which flushes every entry
-wd_sfence_t      addr_valid    1      rs1 is not x0, so only ``vaddr`` is flushed
-wd_sfence_t      vaddr         64     virtual address to flush
-wd_sfence_t      asid_valid    1      rs2 is not x0, so only ``asid`` is flushed (global
-                                      entries are kept)
-wd_sfence_t      asid          16     address space to flush
-wd_reg_req_t     valid         1      a register access
-wd_reg_req_t     write         1      write, otherwise read
-wd_reg_req_t     addr          8      byte offset of the register (section 9)
-wd_reg_req_t     wdata         64     write data
-wd_reg_rsp_t     valid         1      read data, the cycle after a read
-wd_reg_rsp_t     rdata         64     register value
-wd_ptw_req_t     valid         1      a walk is requested
-wd_ptw_req_t     vpn           36     virtual page number (VA bits 47:12)
-wd_ptw_req_t     asid          16     ASID of the walk
-wd_ptw_rsp_t     valid         1      the walk is finished, one cycle per walk
-wd_ptw_rsp_t     pte           64     leaf PTE
-wd_ptw_rsp_t     level         2      page size of the leaf, table below
-wd_ptw_rsp_t     page_fault    1      the walk ended in a page fault, ``pte`` is ignored
-wd_ptw_rsp_t     access_fault  1      the walk's memory access failed, ``pte`` is ignored
-===============  ============  =====  ========================================================
+===============  ============  =====  =======================  ========================================================
+Struct           Field         Width  Class                    Meaning
+===============  ============  =====  =======================  ========================================================
+wd_sys_t         priv          2      level                    effective privilege of data accesses, MPRV applied,
+                                                               U, S or M only
+wd_sys_t         satp          64     level                    current satp (mode, ASID, root PPN)
+wd_sys_t         sum mxr       1      level                    mstatus.SUM and mstatus.MXR
+wd_sfence_t      valid         1      valid                    an sfence.vma or satp write waits for completion
+wd_sfence_t      satp_write    1      payload                  a satp write, which flushes every entry
+wd_sfence_t      addr_valid    1      payload                  rs1 is not x0, so only ``vaddr`` is flushed
+wd_sfence_t      vaddr         64     payload of addr_valid    virtual address to flush
+wd_sfence_t      asid_valid    1      payload                  rs2 is not x0, so only ``asid`` is flushed (global
+                                                               entries are kept)
+wd_sfence_t      asid          16     payload of asid_valid    address space to flush
+wd_reg_req_t     valid         1      valid                    a register access
+wd_reg_req_t     write         1      payload                  write, otherwise read
+wd_reg_req_t     addr          8      payload                  byte offset of the register (section 9)
+wd_reg_req_t     wdata         64     payload                  write data
+wd_reg_rsp_t     valid         1      valid                    read data, the cycle after a read
+wd_reg_rsp_t     rdata         64     payload                  register value
+wd_ptw_req_t     valid         1      valid                    a walk is requested
+wd_ptw_req_t     vpn           36     payload                  virtual page number (VA bits 47:12)
+wd_ptw_req_t     asid          16     payload                  ASID of the walk
+wd_ptw_rsp_t     valid         1      valid                    the walk is finished, one cycle per walk
+wd_ptw_rsp_t     pte           64     payload                  leaf PTE
+wd_ptw_rsp_t     level         2      payload                  page size of the leaf, table below
+wd_ptw_rsp_t     page_fault    1      payload                  the walk ended in a page fault, ``pte`` is ignored
+wd_ptw_rsp_t     access_fault  1      payload                  the walk's memory access failed, ``pte`` is ignored
+===============  ============  =====  =======================  ========================================================
 
 The fields of the L2 channel structs are listed below. Requests outstanding at
 the L2 at one time never share an identifier. Evictions number theirs
 separately, and the L2 tells an eviction acknowledgement apart by its code.
 
-===============  ============  =====  ========================================================
-Struct           Field         Width  Meaning
-===============  ============  =====  ========================================================
-wd_l2_req_t      valid         1      a request is offered
-wd_l2_req_t      op            2      request code, table below
-wd_l2_req_t      shared_hint   1      GetM only, section 7
-wd_l2_req_t      addr          44     physical address; bits 43:6 name the line of a GetS or
-                                      GetM, and a non-cacheable access is naturally aligned
-wd_l2_req_t      id            5      identifier returned in the response
-wd_l2_req_t      size          2      non-cacheable access size
-wd_l2_req_t      wdata         64     non-cacheable write data, right-aligned
-wd_l2_snp_t      valid         1      a snoop is offered
-wd_l2_snp_t      op            1      0 invalidate, 1 downgrade to S
-wd_l2_snp_t      line          38     line address (PA bits 43:6)
-wd_l2_srsp_t     valid         1      a snoop answer or eviction beat is offered
-wd_l2_srsp_t     op            2      answer code, table below
-wd_l2_srsp_t     line          38     line address
-wd_l2_srsp_t     id            5      writeback-buffer index of a PutM or eviction notice,
-                                      no meaning in a snoop acknowledgement
-wd_l2_srsp_t     beat          1      beat number of a two-beat message, 0 otherwise
-wd_l2_srsp_t     last          1      last beat of the message
-wd_l2_srsp_t     data          256    line data of the beat
-wd_l2_rsp_t      valid         1      a response beat is offered
-wd_l2_rsp_t      op            3      response code, table below
-wd_l2_rsp_t      id            5      identifier of the request or eviction answered
-wd_l2_rsp_t      beat          1      beat number of a grant, 0 otherwise
-wd_l2_rsp_t      last          1      last beat of the response
-wd_l2_rsp_t      error         1      the request failed, set on both beats of a grant
-wd_l2_rsp_t      data          256    line data, or non-cacheable read data in bits 63:0
-wd_l2_ack_t      valid         1      a grant acknowledgement is offered
-wd_l2_ack_t      id            5      identifier of the acknowledged grant
-===============  ============  =====  ========================================================
+===============  ============  =====  =======================  ========================================================
+Struct           Field         Width  Class                    Meaning
+===============  ============  =====  =======================  ========================================================
+wd_l2_req_t      valid         1      valid                    a request is offered
+wd_l2_req_t      op            2      payload                  request code, table below
+wd_l2_req_t      shared_hint   1      payload                  GetM only, section 7
+wd_l2_req_t      addr          44     payload                  physical address; bits 43:6 name the line of a GetS or
+                                                               GetM, and a non-cacheable access is naturally aligned
+wd_l2_req_t      id            5      payload                  identifier returned in the response
+wd_l2_req_t      size          2      payload                  non-cacheable access size
+wd_l2_req_t      wdata         64     payload                  non-cacheable write data, right-aligned
+wd_l2_snp_t      valid         1      valid                    a snoop is offered
+wd_l2_snp_t      op            1      payload                  0 invalidate, 1 downgrade to S
+wd_l2_snp_t      line          38     payload                  line address (PA bits 43:6)
+wd_l2_srsp_t     valid         1      valid                    a snoop answer or eviction beat is offered
+wd_l2_srsp_t     op            2      payload                  answer code, table below
+wd_l2_srsp_t     line          38     payload                  line address
+wd_l2_srsp_t     id            5      payload                  writeback-buffer index of a PutM or eviction notice,
+                                                               no meaning in a snoop acknowledgement
+wd_l2_srsp_t     beat          1      payload                  beat number of a two-beat message, 0 otherwise
+wd_l2_srsp_t     last          1      payload                  last beat of the message
+wd_l2_srsp_t     data          256    payload                  line data of the beat
+wd_l2_rsp_t      valid         1      valid                    a response beat is offered
+wd_l2_rsp_t      op            3      payload                  response code, table below
+wd_l2_rsp_t      id            5      payload                  identifier of the request or eviction answered
+wd_l2_rsp_t      beat          1      payload                  beat number of a grant, 0 otherwise
+wd_l2_rsp_t      last          1      payload                  last beat of the response
+wd_l2_rsp_t      error         1      payload                  the request failed, set on both beats of a grant
+wd_l2_rsp_t      data          256    payload                  line data, or non-cacheable read data in bits 63:0
+wd_l2_ack_t      valid         1      valid                    a grant acknowledgement is offered
+wd_l2_ack_t      id            5      payload                  identifier of the acknowledged grant
+===============  ============  =====  =======================  ========================================================
 
 Grants, snoop acknowledgements with data and PutM messages have two beats,
 beat 0 first and ``last`` set on beat 1. Every other message has one beat with
@@ -1415,3 +1446,251 @@ instance. ``lsu_core_buserr_irq`` is high while ``BUSERR_STATUS.PENDING`` and
 claims decided from the next cycle on, and a write of ``CTRL.ELIM_EN`` to
 groups whose T2 is in the next cycle or later. Section 6.2 gives the outcome
 of a register write that meets a counter event or a bus error.
+
+10. Unit outputs
+================
+
+The block is built from the nine units below, and each is synthesized and
+checked from reset on its own. The class of every unit output is therefore
+given here, in the terms of section 3. A struct output of class "valid,
+payload" follows the rule of section 3.10: its ``valid`` field is of class
+valid and every other field is payload qualified by it. Outputs marked "see
+below" are classed field by field in section 10.10. Widths are those of the
+structs of ``wd_pkg``. Every unit input is driven by an output of another
+unit or by a port of the block, and has no class of its own.
+
+10.1 Tracker and checkpoints (``wd_rvt``)
+-----------------------------------------
+
+The outputs of the tracker are listed below.
+
+======================  =======  ==============  ============================================================
+Output                  Width    Class           Meaning
+======================  =======  ==============  ============================================================
+rvt_all_kill            30       see below       recovery or flush, combinational from ``core_lsu_recover``
+                                                 and ``core_lsu_flush``
+rvt_lq_ckpt_tails_next  24 x 7   payload         load-queue tail of each checkpoint row in the next cycle,
+                                                 qualified by a recovery (``core_lsu_recover.valid``) to a
+                                                 row that a branch has taken
+rvt_sq_ckpt_tails_next  24 x 7   payload         store-queue tail of each checkpoint row in the next cycle,
+                                                 qualified as ``rvt_lq_ckpt_tails_next``
+rvt_core_elim_t2        4 x 78   valid, payload  eliminations of the group in T2 (section 3.2)
+rvt_eau_mem_t2          4 x 112  valid, payload  memory uops leaving T2, one per slot, valid in D+3
+rvt_regs_evt            27       valid           load counts of the cycle by cause of resolution
+======================  =======  ==============  ============================================================
+
+10.2 Early address unit with the disambiguator (``wd_eau``)
+-----------------------------------------------------------
+
+The outputs of the early address unit are listed below.
+
+===================  =======  ==============  ============================================================
+Output               Width    Class           Meaning
+===================  =======  ==============  ============================================================
+eau_top_fed_tail_d   4 x 6    level           disambiguator tail after each slot
+eau_dtlb_refill_req  41       valid, payload  micro-TLB refill lookup
+eau_core_claim_d4    4 x 16   valid, payload  claim decisions (section 3.2)
+eau_lq_claim_d4      4 x 116  valid, payload  claimed loads, to the load queue
+eau_sc_rd_req        2 x 54   valid, payload  early stack-cache reads
+eau_sc_rd_kill       2 x 1    valid           cancels the early read of the previous cycle on the port
+eau_lq_dc_req        51       valid, payload  claimed data-cache load from the EIQ
+eau_cb_probe_d4      4 x 47   valid, payload  commit-buffer overlap probe of each claimable load
+eau_regs_evt         33       valid           claim and drop counts of the cycle
+===================  =======  ==============  ============================================================
+
+10.3 Load queue (``wd_lq``)
+---------------------------
+
+The outputs of the load queue are listed below.
+
+======================  =======  ==============  ============================================================
+Output                  Width    Class           Meaning
+======================  =======  ==============  ============================================================
+lq_top_dec_ready_d      1        ready           the group's loads fit
+lq_top_alloc_d          4 x 14   see below       LQ index of each slot
+lq_top_tail_d           4 x 7    level           load-queue tail after each slot
+lq_core_ld_issue_ready  2 x 1    ready           load port accepts
+lq_eau_dc_ready         1        ready           a pipe takes the claimed data-cache load
+lq_eau_sc_busy          2 x 1    level           stack-cache ports the load queue takes in the next cycle
+lq_dtlb_req             2 x 66   valid, payload  DTLB lookup, E2
+lq_dc_index_e2          2 x 15   valid, payload  data-cache index, E2
+lq_dc_req_e3            2 x 54   valid, payload  data-cache tag compare and read, E3
+lq_sc_rd_req            2 x 54   valid, payload  back-end stack-cache reads
+lq_sq_fwd_req_e3        2 x 54   valid, payload  forwarding search, E3
+lq_mhu_nc_req           113      valid, payload  non-cacheable load
+lq_mhu_miss_idx         4 x 6    payload         load-queue index behind load miss ports 0, 1, 3 and 4, in
+                                                 the cycle of the miss. Element p is qualified by the valid
+                                                 of the caches' miss request on the same port
+                                                 (``dc_mhu_miss[0]``, ``dc_mhu_miss[1]``, ``sc_mhu_miss[0]``,
+                                                 ``sc_mhu_miss[1]``)
+lq_mhu_settled          64 x 1   level           entry has its data or fault, waits for store data, or is
+                                                 free
+lq_core_result          4 x 148  valid, payload  results (section 3.4)
+lq_rvt_learn            4 x 78   valid, payload  load results for learning
+lq_core_replay          9        valid, payload  replay request (section 3.5)
+lq_core_start_req       9        valid, payload  ordered-start request of a non-cacheable load
+======================  =======  ==============  ============================================================
+
+10.4 Store queue and commit buffer (``wd_sq``)
+----------------------------------------------
+
+The outputs of the store queue are listed below.
+
+======================  =======  ==============  ============================================================
+Output                  Width    Class           Meaning
+======================  =======  ==============  ============================================================
+sq_top_dec_ready_d      1        ready           the group's store-queue uops fit
+sq_top_alloc_d          4 x 14   see below       SQ index of each slot
+sq_top_tail_d           4 x 7    level           store-queue tail after each slot
+sq_core_st_issue_ready  1        ready           store port accepts
+sq_core_st_done         149      valid, payload  store completion (section 3.4)
+sq_rvt_learn            78       valid, payload  rd values of AMO, LR and SC for learning
+sq_dtlb_req             66       valid, payload  DTLB lookup of the store pipe
+sq_dtlb_drained         1        level           no store older than the sfence.vma or satp write is left in
+                                                 the store queue or the commit buffer (section 3.7)
+sq_lq_fwd_rsp_e4        2 x 152  valid, payload  forwarding answer, E4
+sq_all_resolve          63       see below       store address resolved
+sq_lq_data              7        valid, payload  data of an AMO or SC store-queue entry has arrived
+sq_eau_to_cb            2        valid           store-queue entries freed at the head in the cycle
+sq_eau_inflight         7        level           store-queue occupancy
+sq_eau_empty            1        level           store queue and commit buffer empty
+cb_eau_probe_hit_d4     4 x 1    level           answer to ``eau_cb_probe_d4`` in its cycle
+cb_dc_wr_req            117      valid, payload  commit-buffer write to the data cache
+cb_sc_wr_req            117      valid, payload  commit-buffer write to the stack cache
+sq_dc_amo_req           117      valid, payload  AMO, LR or SC to the data cache
+sq_dc_resv_clear        1        valid           clears the reservation after an atomic's L2 error
+sq_mhu_nc_req           113      valid, payload  non-cacheable store
+sq_core_start_req       9        valid, payload  ordered-start request (section 3.6)
+sq_regs_buserr          45       valid, payload  dropped commit-buffer entry and its address
+======================  =======  ==============  ============================================================
+
+10.5 Stack cache (``wd_sc``)
+----------------------------
+
+The outputs of the stack cache are listed below.
+
+=================  =======  ==============  ============================================================
+Output             Width    Class           Meaning
+=================  =======  ==============  ============================================================
+sc_lq_rd_rsp       2 x 143  valid, payload  read answers
+sc_cb_wr_ready     1        ready           write port accepts
+sc_cb_wr_rsp       7        valid, payload  write answer
+sc_mhu_miss        3 x 41   valid, payload  misses of read ports 0 and 1 and of the write port
+sc_mhu_coh_ready   1        ready           coherence port accepts
+sc_mhu_coh_rsp     516      valid, payload  coherence answer
+sc_mhu_fill_ready  1        ready           fill port accepts
+sc_mhu_fill_done   8        valid, payload  fill installed, with its MSHR and way
+sc_mhu_victim      553      valid, payload  victim of a fill
+=================  =======  ==============  ============================================================
+
+10.6 Data cache (``wd_dc``)
+---------------------------
+
+The outputs of the data cache are listed below.
+
+=================  =======  ==============  ============================================================
+Output             Width    Class           Meaning
+=================  =======  ==============  ============================================================
+dc_lq_rsp_e4       2 x 143  valid, payload  load answers, E4
+dc_cb_wr_ready     1        ready           write port accepts
+dc_cb_wr_rsp       7        valid, payload  write answer
+dc_sq_amo_ready    1        ready           atomic port accepts
+dc_sq_amo_rsp      72       valid, payload  atomic answer
+dc_mhu_miss        3 x 41   valid, payload  misses of load pipes 0 and 1 and of the store and atomic
+                                            port
+dc_mhu_coh_ready   1        ready           coherence port accepts
+dc_mhu_coh_rsp     516      valid, payload  coherence answer
+dc_mhu_fill_ready  1        ready           fill port accepts
+dc_mhu_fill_done   8        valid, payload  fill installed, with its MSHR and way
+dc_mhu_victim      553      valid, payload  victim of a fill
+dc_mhu_resv        81       see below       reservation and atomic-engine events for the snoop holds
+=================  =======  ==============  ============================================================
+
+10.7 DTLB (``wd_dtlb``)
+-----------------------
+
+The outputs of the DTLB are listed below.
+
+=====================  ======  ==============  ============================================================
+Output                 Width   Class           Meaning
+=====================  ======  ==============  ============================================================
+dtlb_lq_rsp            2 x 49  valid, payload  lookup answers of the load pipes, E3
+dtlb_sq_rsp            49      valid, payload  lookup answer of the store pipe
+dtlb_eau_refill_rsp    99      valid, payload  micro-TLB refill answer
+dtlb_all_wake          1       valid           pulse two cycles after a walk response
+dtlb_eau_flush         56      valid, payload  micro-TLB entries to drop
+dtlb_eau_gen           4       level           current TLB generation
+dtlb_core_sfence_done  1       valid           completion of the sfence.vma or satp write
+dtlb_ptw_req           53      valid, payload  walk request (section 3.8)
+=====================  ======  ==============  ============================================================
+
+10.8 Miss handling (``wd_mhu``)
+-------------------------------
+
+The outputs of the miss-handling unit are listed below.
+
+==================  =======  ==============  ============================================================
+Output              Width    Class           Meaning
+==================  =======  ==============  ============================================================
+mhu_cache_miss_rsp  6 x 5    see below       answer to the miss request of each miss port, in its cycle
+mhu_all_wake        6        valid, payload  MSHR ended, line installed or failed
+mhu_all_mshr_free   1        valid           an MSHR was freed
+mhu_all_inval       2 x 39   valid, payload  line invalidated by a snoop or evicted
+mhu_lq_nc_ready     1        ready           non-cacheable port of the load queue accepts
+mhu_sq_nc_ready     1        ready           non-cacheable port of the store queue accepts
+mhu_all_nc_rsp      67       valid, payload  non-cacheable answer
+mhu_dc_coh_req      43       valid, payload  coherence request to the data cache
+mhu_dc_fill         557      valid, payload  fill of the data cache
+mhu_dc_hold         39       valid, payload  line of the shared hold register
+mhu_dc_load_hold    16 x 10  valid, payload  set and way of each MSHR's load install hold in the data
+                                             cache
+mhu_sc_coh_req      43       valid, payload  coherence request to the stack cache
+mhu_sc_fill         557      valid, payload  fill of the stack cache
+mhu_sc_load_hold    16 x 10  valid, payload  set and way of each MSHR's load install hold in the stack
+                                             cache
+mhu_l2_req          119      valid, payload  L2 request channel (section 3.9)
+mhu_l2_snp_ready    1        ready           snoop accepted (section 7)
+mhu_l2_srsp         304      valid, payload  snoop-response channel
+mhu_l2_rsp_ready    1        ready           response channel, high outside reset
+mhu_l2_ack          6        valid, payload  grant acknowledgement
+==================  =======  ==============  ============================================================
+
+10.9 Register block (``wd_regs``)
+---------------------------------
+
+The outputs of the register block are listed below.
+
+====================  =====  ==============  ============================================================
+Output                Width  Class           Meaning
+====================  =====  ==============  ============================================================
+regs_core_rsp         65     valid, payload  read data (section 9)
+regs_all_ctrl         2      level           ``CTRL.EARLY_EN`` and ``CTRL.ELIM_EN``, both 1 after reset
+regs_core_buserr_irq  1      valid           bus-error interrupt (section 9)
+====================  =====  ==============  ============================================================
+
+10.10 Outputs classed by field
+------------------------------
+
+In the struct outputs below a one-bit field other than ``valid`` is a valid
+or a level, or a payload field has another qualifier. Their fields are listed
+below. ``order_valid`` is the resolution pulse without the squash of its cycle,
+and ``valid`` implies it. The fields of ``dc_mhu_resv`` are events and state of
+the atomic engine, all low while no LR or SC is in flight and no reservation
+is set.
+
+============  ==============================  ======================================  ==========================
+Unit          Output                          Fields                                  Class
+============  ==============================  ======================================  ==========================
+wd_rvt        rvt_all_kill                    recover, flush                          valid
+                                              rob_tag, tails                          payload of ``recover``
+wd_lq, wd_sq  lq_top_alloc_d, sq_top_alloc_d  ld_valid, st_valid                      level
+                                              lq_idx                                  payload of ``ld_valid``
+                                              sq_idx                                  payload of ``st_valid``
+wd_sq         sq_all_resolve                  valid, order_valid                      valid
+                                              sq_idx, sq_ptr, paddr, bytes            payload of ``order_valid``
+wd_dc         dc_mhu_resv                     look_start, look, set, sc_start, valid  valid
+                                              look_line                               payload of ``look``
+                                              line                                    payload of ``valid``
+wd_mhu        mhu_cache_miss_rsp              accepted                                level
+                                              mshr                                    payload of ``accepted``
+============  ==============================  ======================================  ==========================
