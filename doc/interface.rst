@@ -290,8 +290,10 @@ not naturally aligned, and an AMO or SC to non-cacheable memory, raise a store
 access fault, and an LR to non-cacheable memory a load access fault. A load
 from non-cacheable memory that is not naturally aligned raises a load access
 fault, whether it stays inside a line or crosses one, because device memory is
-read only by single, naturally aligned accesses. Results have no ready. A result is
-never given for a uop in or after the cycle in which it is squashed.
+read only by single, naturally aligned accesses. Results have no ready. A result
+or store completion is never given for a uop in or after the cycle in which it
+is squashed. A store-queue uop can commit in the cycle of its completion, and
+a flush in that cycle keeps that completion.
 
 3.5 Writeback, commit, recovery and flush
 -----------------------------------------
@@ -490,7 +492,8 @@ At most one walk is outstanding, and the walker gives exactly one response for
 each request it accepts, at the earliest in the cycle after it accepts the
 request. A walk is never cancelled. When the load that needed
 it is squashed, or the DTLB is flushed while it is in flight, the response is
-still taken. The walker reads memory through its own path,
+still taken. The walk of a squashed load installs its entry as for a live
+load, and a walk that started before a DTLB flush installs nothing. The walker reads memory through its own path,
 so it never sees the store queue or the commit buffer, and section 3.7 makes the
 sfence.vma wait for both.
 
@@ -1034,6 +1037,9 @@ recoveries in consecutive cycles             each is applied in its own cycle; t
 recovery or flush and a claim decision at    the core ignores the decision (section 3.2), and the load
 D+4 of a squashed load                       gets no result
 LSU result in a recovery or flush cycle      cancelled when its load is squashed
+store completion in a recovery or flush      cancelled when its uop is squashed; a store-queue uop
+cycle                                        committed in a flush cycle keeps a completion of that
+                                             cycle (section 3.4)
 two early loads and a back-end load on one   the back-end load takes the port (announced a cycle
 stack-cache port                             ahead); early loads take the other port or wait in the EIQ
 claimed data-cache load in the EIQ and an    the issued or reissued load takes the pipe, and the
@@ -1048,6 +1054,13 @@ recovery or flush and committed stores       committed stores in the store queue
                                              removed
 store resolution and a younger performed     the load owes a replay (section 3.5); a load in E3 or E4 in
 load that overlaps it                        that cycle owes it if it performs
+store resolution and a younger load in E1    the load's forwarding search in E3 finds the resolved
+or E2 that overlaps it                       store, so the load takes its bytes or waits for its data
+                                             and owes no replay (section 5.3)
+two loads of one address, the younger one    allowed; a snoop invalidation or an eviction of the line
+performed first                              between the two reads replays the younger load, so it
+                                             never returns an older value than the older load
+                                             (section 6.1)
 back-end resolution of an older store and a  order free: the store counts as resolved or unresolved, and
 claim decision at D+4 in one cycle           the load is claimed only if the store does not overlap it
 store data arrival and the forwarding        order free: the load gets the store's bytes at once or
@@ -1108,6 +1121,9 @@ started by a squashed load                   load, and no result is given for th
 DTLB miss and a walk in flight               one walk at a time (section 3.8); the miss waits for the
                                              walk's end, is looked up again and walks only if it still
                                              misses
+recovery or flush and a walk for a squashed  the request stays offered until the walker takes it, the
+load                                         response is taken, and the entry is installed as for a
+                                             live load (section 3.8)
 snoop invalidation or eviction of a line     the load owes a replay, shown as in section 3.5
 and a performed, uncommitted load of it
 snoop downgrade and a performed,             no replay is owed, because the line stays readable
@@ -1150,6 +1166,10 @@ atomic and snoop or eviction between its     the atomic's write is dropped and t
 read and its write                           again (a snoop or an eviction can meet it only after
                                              the hold of section 7 has run out)
 LR and a reservation already set             the LR's line replaces the reservation
+snoop downgrade and the reserved line        the reservation stays, and an SC of the line upgrades it
+                                             to M before it performs (section 7)
+store or AMO of this core and the reserved   the reservation stays, so a later SC of the line succeeds
+line                                         (section 6.1)
 sfence.vma or satp write and a walk in       the walk's response is taken and its entry is not
 flight                                       installed (sections 3.7 and 3.8)
 issue transfer and squash of its uop in one  the uop is discarded with the squashed path (section 3.3)
@@ -1165,6 +1185,10 @@ sfence.vma or satp write and older stores    done is given only after every olde
                                              to a cache (section 3.7)
 register request and a recovery or flush in  the request is performed, because the block squashes no
 one cycle                                    register request
+change of ``core_lsu_sys`` in a full-flush   the flush squashes every uop decoded with the old value,
+cycle and accesses in flight                 committed stores keep the physical addresses they were
+                                             given, and every later access uses the new value
+                                             (section 3.7)
 ===========================================  ===========================================================
 
 7. L2 protocol
