@@ -70,7 +70,8 @@ full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests
 spec_tests="spec_lr_claim spec_lr_alias spec_link_elim spec_holdoff_bounds spec_nc_cross
   spec_nc_misaligned spec_walk_first spec_wb_commit spec_cross_store_snoop spec_overflow_cycle
   spec_bare_high flush_commit_same_cycle holdoff_same_group"
-spec_tests="$spec_tests spec_fault_reservation spec_amo_acquire spec_tlbsys_rd spec_squashed_walk"
+spec_tests="$spec_tests spec_fault_reservation spec_amo_acquire spec_tlbsys_rd spec_squashed_walk
+  spec_squash_reservation"
 full_tests="$full_tests $spec_tests"
 full_tests="$full_tests $offer_tests $amospin_tests $lrsc_tests $evict_tests $loadhold_tests $victim_tests
   $system_tests"

@@ -42,6 +42,7 @@ class wd_tb_spec extends wd_tb_snoopgap;
       "flush_commit_same_cycle": test_flush_commit_same_cycle();
       "holdoff_same_group":     test_holdoff_same_group();
       "spec_squashed_walk":     test_squashed_walk();
+      "spec_squash_reservation": test_squash_reservation();
       default:                  super.dispatch(name);
     endcase
   endtask
@@ -876,6 +877,61 @@ class wd_tb_spec extends wd_tb_snoopgap;
     expect_at_least("loads committed in their result cycle", core.result_commit_loads, 20);
     expect_at_least("flushes in the cycle of such a commit", core.result_commit_flushes, 20);
     expect_at_least("younger results on a port in such a flush", core.result_flush_dropped, 10);
+    finish_counters();
+  endtask
+
+  // ==========================================================================
+  // Reservation across a full flush or a recovery
+  // ==========================================================================
+
+  // The reservation is cleared only by the events of section 6.1 of the
+  // Interface Specification. A full flush after the LR, or a recovery whose
+  // wrong path holds an SC and a store of the reserved line, leaves it set,
+  // so the SC that follows succeeds. No second agent runs.
+  task test_squash_reservation();
+    wd_tb_gen gen = new("spec_squash_reservation");
+    int       flushes = 0;
+    int       wrong_paths = 0;
+    watchdog = 400000;
+    gen.setup();
+    data_registers(gen);
+
+    for (int round = 0; round < 16; round++) begin
+      logic [63:0] target = wd_tb_gen::HEAP + 64'h3000 + 64'(64 * round) + 64'(8 * (round % 4));
+      int          size = round % 4 == 1 ? 2 : 3;
+      pause(gen);
+      void'(gen.load_address(20, target));
+      void'(gen.load(21, 20, 0, size));
+      void'(gen.lr(21, 20, size));
+      if (round % 2 == 0) begin
+        gen.trace.flush_at_commit[gen.addi(16, 16, 1)] = 1;
+        flushes++;
+      end else begin
+        wd_tb_gen wrong = new("wrong");
+        int       branch;
+        void'(slow_copy(gen, 10, 10, 20));
+        branch = gen.branch();
+        wrong.regs = gen.regs;
+        wrong.pc = gen.pc;
+        void'(wrong.store(22, 20, 0, size));
+        void'(wrong.sc(24, 20, 23, size));
+        gen.trace.wrong_path[branch] = wrong.trace.insns;
+        gen.trace.mispredict[branch] = 0;
+        wrong_paths++;
+      end
+      void'(gen.addi(22, 22, 1));
+      void'(gen.sc(25, 20, 22, size));
+      void'(gen.load(26, 20, 0, size));
+    end
+    void'(gen.load(12, 2, -8));
+
+    begin_rules(gen);
+    run_program(300000);
+    $display("measure: spec_squash_reservation: %0d SC after a full flush, %0d after a recovery, %0d flushes, %0d recoveries",
+             flushes, wrong_paths, core.flushes, core.recoveries);
+    expect_at_least("full flushes", core.flushes, flushes);
+    expect_at_least("recoveries", core.recoveries, wrong_paths);
+    expect_at_least("uops committed", core.committed, gen.trace.insns.size() - 4);
     finish_counters();
   endtask
 
