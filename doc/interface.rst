@@ -292,8 +292,8 @@ from non-cacheable memory that is not naturally aligned raises a load access
 fault, whether it stays inside a line or crosses one, because device memory is
 read only by single, naturally aligned accesses. Results have no ready. A result
 or store completion is never given for a uop in or after the cycle in which it
-is squashed. A store-queue uop can commit in the cycle of its completion, and
-a flush in that cycle keeps that completion.
+is squashed. A store-queue uop commits no earlier than the cycle after its
+completion.
 
 3.5 Writeback, commit, recovery and flush
 -----------------------------------------
@@ -314,10 +314,11 @@ lsu_core_replay        out  wd_replay_t   9         request to flush from a load
 ``core_lsu_commit`` counts loads (``ld_count``) and store-queue uops
 (``st_count``, fences included) committed in the cycle, in order, and gives the
 ROB tag of the oldest uop still uncommitted after those commits. The core
-commits at most four uops a cycle, so the two counts add up to at most 4. A uop can
-complete and commit in one cycle, and a recovering branch can commit in its own
-recovery cycle, so ages inside the block are taken relative to the tag given in
-the previous cycle, which names the oldest uop at the start of the cycle. A
+commits at most four uops a cycle, so the two counts add up to at most 4. A
+uop other than a store-queue uop can complete and commit in one cycle, and a
+recovering branch can commit in its own recovery cycle, so ages inside the
+block are taken relative to the tag given in the previous cycle, which names
+the oldest uop at the start of the cycle. A
 recovery squashes every uop younger than the branch. A full flush
 squashes every uncommitted uop and is raised only when the flushing uop is the
 oldest uncommitted one. At most 4 loads are committed in a cycle. The core
@@ -1037,9 +1038,8 @@ recoveries in consecutive cycles             each is applied in its own cycle; t
 recovery or flush and a claim decision at    the core ignores the decision (section 3.2), and the load
 D+4 of a squashed load                       gets no result
 LSU result in a recovery or flush cycle      cancelled when its load is squashed
-store completion in a recovery or flush      cancelled when its uop is squashed; a store-queue uop
-cycle                                        committed in a flush cycle keeps a completion of that
-                                             cycle (section 3.4)
+store completion in a recovery or flush      cancelled when its uop is squashed, as no store-queue
+cycle                                        uop commits in the cycle of its completion (section 3.4)
 two early loads and a back-end load on one   the back-end load takes the port (announced a cycle
 stack-cache port                             ahead); early loads take the other port or wait in the EIQ
 claimed data-cache load in the EIQ and an    the issued or reissued load takes the pipe, and the
@@ -1170,6 +1170,8 @@ snoop downgrade and the reserved line        the reservation stays, and an SC of
                                              to M before it performs (section 7)
 store or AMO of this core and the reserved   the reservation stays, so a later SC of the line succeeds
 line                                         (section 6.1)
+recovery or full flush and the reservation   the reservation stays, because a squashed LR, SC, AMO or
+                                             store never reaches the data cache (section 3.6)
 sfence.vma or satp write and a walk in       the walk's response is taken and its entry is not
 flight                                       installed (sections 3.7 and 3.8)
 issue transfer and squash of its uop in one  the uop is discarded with the squashed path (section 3.3)
