@@ -1056,7 +1056,7 @@ store resolution and a younger performed     the load owes a replay (section 3.5
 load that overlaps it                        that cycle owes it if it performs
 store resolution and a younger load in E1    the load's forwarding search in E3 finds the resolved
 or E2 that overlaps it                       store, so the load takes its bytes or waits for its data
-                                             and owes no replay (section 5.3)
+                                             (section 5.3)
 two loads of one address, the younger one    allowed; a snoop invalidation or an eviction of the line
 performed first                              between the two reads replays the younger load, so it
                                              never returns an older value than the older load
@@ -1549,8 +1549,8 @@ lq_mhu_miss_idx         4 x 6    payload         load-queue index behind load mi
                                                  of the caches' miss request on the same port
                                                  (``dc_mhu_miss[0]``, ``dc_mhu_miss[1]``, ``sc_mhu_miss[0]``,
                                                  ``sc_mhu_miss[1]``)
-lq_mhu_settled          64 x 1   level           entry has its data or fault, waits for store data, or is
-                                                 free
+lq_mhu_settled          64 x 1   level           entry has its data, its fault or the first part of a
+                                                 line-crossing load, waits for store data, or is free
 lq_core_result          4 x 148  valid, payload  results (section 3.4)
 lq_rvt_learn            4 x 78   valid, payload  load results for learning
 lq_core_replay          9        valid, payload  replay request (section 3.5)
@@ -1572,8 +1572,8 @@ sq_core_st_issue_ready  1        ready           store port accepts
 sq_core_st_done         149      valid, payload  store completion (section 3.4)
 sq_rvt_learn            78       valid, payload  rd values of AMO, LR and SC for learning
 sq_dtlb_req             66       valid, payload  DTLB lookup of the store pipe
-sq_dtlb_drained         1        level           no store older than the sfence.vma or satp write is left in
-                                                 the store queue or the commit buffer (section 3.7)
+sq_dtlb_drained         1        level           no store in flight, for the wait of an sfence.vma or satp
+                                                 write (section 3.7)
 sq_lq_fwd_rsp_e4        2 x 152  valid, payload  forwarding answer, E4
 sq_all_resolve          63       see below       store address resolved
 sq_lq_data              7        valid, payload  data of an AMO or SC store-queue entry has arrived
