@@ -23,7 +23,8 @@ RTL="$SRC/common/wd_pkg.sv
 TB="$ROOT/dv/checkers/wd_rvt_checker.sv
     $ROOT/dv/unit/rvt/wd_rvt_tb_if.sv
     $ROOT/dv/unit/rvt/wd_rvt_env.sv
-    $ROOT/dv/unit/rvt/wd_rvt_tb.sv"
+    $ROOT/dv/unit/rvt/wd_rvt_tb.sv
+    $ROOT/dv/unit/rvt/wd_rvt_stop.cpp"
 
 status=0
 for build in ${BUILDS:-full reduced}; do

@@ -10,7 +10,15 @@ module wd_rvt_tb;
   parameter bit TRACK_ALL = 1'b1;
   parameter int SEED = 1;
 
+  // A failed assertion or the global watchdog ends the run through the
+  // final block instead of aborting, so that the test it stopped still
+  // prints a failing verdict
+  import "DPI-C" function void wd_rvt_stop_fatal(bit fatal);
+
   wd_rvt_tb_if tb_if ();
+  wd_rvt_env   env;
+  bit          completed;
+  bit          watchdog_fired;
 
   initial tb_if.clk = 1'b0;
   always #5 tb_if.clk = ~tb_if.clk;
@@ -44,15 +52,17 @@ module wd_rvt_tb;
   assign tb_if.lvt_ver   = u_dut.lvt_rvt_ver;
 
   initial begin
-    wd_rvt_env env;
-    string     name;
-    int        seed;
+    string name;
+    int    seed;
+    wd_rvt_stop_fatal(1'b0);
     seed = SEED;
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
     env = new(tb_if, TRACK_ALL);
     if (!$value$plusargs("TEST=%s", name)) name = "all";
     env.run_tests(name);
+    completed = 1'b1;
+    wd_rvt_stop_fatal(1'b1);
     $display("SUMMARY %0d errors", env.errors);
     if (env.errors != 0) $fatal(1, "unit testbench failed");
     $finish;
@@ -72,10 +82,28 @@ module wd_rvt_tb;
 
   final $display("checker soundness comparisons: %0d", shadow_compares);
 
+  // Verdict of a run stopped inside a test
+  final begin
+    if (!completed) begin
+      string name  = "startup";
+      string cause = "a failed assertion";
+      int    cycle = 0;
+      if (env != null && env.running != "") begin
+        name  = env.running;
+        cycle = env.cycle;
+      end
+      if (watchdog_fired) cause = "the global watchdog";
+      $display("TEST %s FAIL stopped in cycle %0d by %s", name, cycle, cause);
+      wd_rvt_stop_fatal(1'b1);
+      $fatal(1, "unit testbench stopped");
+    end
+  end
+
   // Global limit on top of the per-test cycle watchdog
   initial begin
     #(10 * 20000 * 40);
     $display("ERROR global watchdog");
+    watchdog_fired = 1'b1;
     $fatal(1, "watchdog");
   end
 
