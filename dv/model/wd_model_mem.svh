@@ -99,23 +99,35 @@ class wd_model_mem;
   // the cycle after that answer was first offered, so both may be legal in
   // one cycle. Without an answer it ends when write k+1 is performed. A load
   // still uncommitted after that must have been replayed. Returns 0 when no
-  // value is legal.
+  // value is legal. Each value also gives the span of L2 order in which the
+  // doubleword held it, from its write's perform up to the next one, so that
+  // values of two doublewords can be checked for one snapshot of the line.
   function bit agent_value_at_commit(logic [63:0] address, longint commit,
-                                     output logic [63:0] values[$]);
+                                     output logic [63:0] values[$], output longint held_from[$],
+                                     output longint held_until[$]);
     logic [63:0] key = {address[63:3], 3'b000};
     values.delete();
+    held_from.delete();
+    held_until.delete();
     if (!agent_writes.exists(key)) begin
       values.push_back(read_word(key));
+      held_from.push_back(-1);
+      held_until.push_back(64'h7fff_ffff_ffff_ffff);
       return 1;
     end
     for (int k = agent_writes[key].size() - 1; k >= -1; k--) begin
       longint seen_from = k < 0 ? -1 : agent_writes[key][k].performed;
       longint seen_until = 64'h7fff_ffff_ffff_ffff;
-      if (k + 1 < agent_writes[key].size())
-        seen_until = agent_writes[key][k+1].offered < 0 ? agent_writes[key][k+1].performed :
-                     agent_writes[key][k+1].offered + 1;
-      if (commit > seen_from && commit <= seen_until)
+      longint next = 64'h7fff_ffff_ffff_ffff;
+      if (k + 1 < agent_writes[key].size()) begin
+        next = agent_writes[key][k+1].performed;
+        seen_until = agent_writes[key][k+1].offered < 0 ? next : agent_writes[key][k+1].offered + 1;
+      end
+      if (commit > seen_from && commit <= seen_until) begin
         values.push_back(k < 0 ? initial_words[key] : agent_writes[key][k].value);
+        held_from.push_back(seen_from);
+        held_until.push_back(next);
+      end
     end
     return values.size() > 0;
   endfunction

@@ -946,44 +946,69 @@ class wd_tb_core;
   endfunction
 
   // Raw load bytes: the trace, with each doubleword the second agent wrote
-  // taken as the value legal in the commit cycle
+  // taken as a value legal in the commit cycle. A load reads each line once,
+  // so doublewords of one line must come from one snapshot of it.
   function bit agent_expected(wd_tb_uop uop, output logic [63:0] raw);
-    bit written = 0;
+    logic [43:0] words[$];
+    logic [63:0] values[2][$];
+    longint      held_from[2][$];
+    longint      held_until[2][$];
+    int          choice[2] = '{0, 0};
+    bit          found = 0;
     raw = uop.insn.memory_value;
     if (l2 == null) return 1;
+
+    // Legal values of each doubleword read
     for (int b = 0; b < (1 << uop.insn.size); b++) begin
       logic [43:0] paddr;
-      logic [63:0] value;
-      logic [63:0] values[$];
       if (!wd_tb_l2::physical(uop.insn.address + 64'(b), paddr)) continue;
       if (!l2.memory.agent_written(64'(paddr))) continue;
-      if (!l2.memory.agent_value_at_commit(64'(paddr), cycle, values)) begin
+      if (words.size() > 0 && words[$] == {paddr[43:3], 3'b000}) continue;
+      words.push_back({paddr[43:3], 3'b000});
+      if (!l2.memory.agent_value_at_commit(64'(paddr), cycle, values[words.size()-1],
+                                           held_from[words.size()-1], held_until[words.size()-1])) begin
         log.error("order", $sformatf("load committed in %0d while its line was given up for a second-agent write (%s); it must have been replayed: %s",
                                      cycle, l2.memory.agent_history(64'(paddr)), uop.describe()));
         return 0;
       end
-      value = pick_agent_value(uop, paddr, values);
-      raw[8*b+:8] = value[8*paddr[2:0]+:8];
-      written = 1;
     end
-    if (written) agent_loads++;
+    if (words.size() == 0) return 1;
+    agent_loads++;
+
+    // The first consistent choice that gives every byte delivered, else the
+    // newest values, which are always consistent
+    if (words.size() == 1) values[1].push_back('0);
+    for (int i = 0; i < values[0].size() && !found; i++)
+      for (int j = 0; j < values[1].size() && !found; j++) begin
+        if (words.size() == 2 && words[0][43:6] == words[1][43:6] &&
+            (held_from[0][i] > held_from[1][j] ? held_from[0][i] : held_from[1][j]) >=
+            (held_until[0][i] < held_until[1][j] ? held_until[0][i] : held_until[1][j]))
+          continue;
+        if (agent_bytes_agree(uop, words[0], values[0][i]) &&
+            (words.size() == 1 || agent_bytes_agree(uop, words[1], values[1][j]))) begin
+          choice = '{i, j};
+          found = 1;
+        end
+      end
+
+    for (int b = 0; b < (1 << uop.insn.size); b++) begin
+      logic [43:0] paddr;
+      if (!wd_tb_l2::physical(uop.insn.address + 64'(b), paddr)) continue;
+      foreach (words[w])
+        if (words[w] == {paddr[43:3], 3'b000}) raw[8*b+:8] = values[w][choice[w]][8*paddr[2:0]+:8];
+    end
     return 1;
   endfunction
 
-  // Where two second-agent values are legal, the one that matches every
-  // byte the load read from this doubleword; else the newest
-  function logic [63:0] pick_agent_value(wd_tb_uop uop, logic [43:0] paddr, logic [63:0] values[$]);
-    foreach (values[i]) begin
-      bit agrees = 1;
-      for (int b = 0; b < (1 << uop.insn.size); b++) begin
-        logic [43:0] other;
-        if (!wd_tb_l2::physical(uop.insn.address + 64'(b), other)) continue;
-        if (other[43:3] != paddr[43:3]) continue;
-        if (uop.value[8*b+:8] !== values[i][8*other[2:0]+:8]) agrees = 0;
-      end
-      if (agrees) return values[i];
+  // Whether every byte the load delivered from this doubleword matches value
+  function bit agent_bytes_agree(wd_tb_uop uop, logic [43:0] word, logic [63:0] value);
+    for (int b = 0; b < (1 << uop.insn.size); b++) begin
+      logic [43:0] paddr;
+      if (!wd_tb_l2::physical(uop.insn.address + 64'(b), paddr)) continue;
+      if (paddr[43:3] != word[43:3]) continue;
+      if (uop.value[8*b+:8] !== value[8*paddr[2:0]+:8]) return 0;
     end
-    return values[0];
+    return 1;
   endfunction
 
   // A load whose every byte an older store in the store queue or the commit
