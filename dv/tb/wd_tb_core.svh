@@ -945,6 +945,25 @@ class wd_tb_core;
     end else loads_checked++;
   endfunction
 
+  // A judge that saw an outcome the trace did not assume sets the value a
+  // later load of the trace must return, in the trace and in every live uop
+  function void expect_load(int index, logic [63:0] raw);
+    wd_tb_insn_t insn = trace.insns[index];
+    logic [63:0] value = insn.fp ? raw : extend(raw, insn.size, insn.is_signed);
+    trace.insns[index].memory_value = raw;
+    trace.insns[index].rd_value = value;
+    foreach (rob[i])
+      if (rob[i].index == index && !rob[i].wrong_path) begin
+        rob[i].insn.memory_value = raw;
+        rob[i].insn.rd_value = value;
+      end
+    foreach (presented[i])
+      if (presented[i].index == index && !presented[i].wrong_path) begin
+        presented[i].insn.memory_value = raw;
+        presented[i].insn.rd_value = value;
+      end
+  endfunction
+
   // Raw load bytes: the trace, with each doubleword the second agent wrote
   // taken as a value legal in the commit cycle. A load reads each line once,
   // so doublewords of one line must come from one snapshot of it.

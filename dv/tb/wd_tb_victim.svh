@@ -51,6 +51,37 @@ class wd_tb_load_held_round;
 
 endclass
 
+// The SC of a round may fail when it starts outside condition 1 of the
+// Interface Specification, section 7.1. A failed SC stores nothing, so the
+// load that reads its word back must then return what the LR read.
+class wd_tb_victim_judge extends wd_tb_judge;
+
+  wd_tb_log    log;
+  wd_tb_core   core;
+  int          read_back[int];
+  logic [63:0] lr_value[int];
+  int          failed;
+
+  function new(wd_tb_log log);
+    this.log = log;
+  endfunction
+
+  virtual function bit store_done(wd_tb_uop uop, wd_st_done_t done, longint cycle);
+    if (!read_back.exists(uop.index) || done.exc) return 0;
+    if (!done.has_data || done.data > 1) begin
+      log.error("victim", $sformatf("SC data %h: %s", done.data, uop.describe()));
+      return 1;
+    end
+    if (done.data == 1) begin
+      failed++;
+      core.expect_load(read_back[uop.index], lr_value[uop.index]);
+    end
+    uop.insn.rd_value = done.data;
+    return 1;
+  endfunction
+
+endclass
+
 class wd_tb_victim extends wd_tb_loadhold;
 
   // Round shape and the bound of the Interface Specification, section 7.1,
@@ -202,6 +233,9 @@ class wd_tb_victim extends wd_tb_loadhold;
     int       earliest_fill = -1;
     int       latest_fill = -1;
     int       worst_start = -1;
+    int       late_succeeded = 0;
+    int       late_failed = 0;
+    wd_tb_victim_judge judge = new(log);
     watchdog = 800000;
     gen.setup();
     for (int page = 0; page < 16; page++) seed_page(gen, EVICT_AREA + 64'(4096 * page));
@@ -274,7 +308,8 @@ class wd_tb_victim extends wd_tb_loadhold;
 
       // SC to line R, then its word read back
       r.sc_entry = gen.sc(25, 20, 24, size);
-      void'(gen.load(17, 20, 0, size));
+      judge.read_back[r.sc_entry] = gen.load(17, 20, 0, size);
+      judge.lr_value[r.sc_entry] = gen.trace.insns[r.lr_entry].memory_value;
       pause(gen);
 
       victim_rounds.push_back(r);
@@ -288,6 +323,8 @@ class wd_tb_victim extends wd_tb_loadhold;
     l2.min_latency = MISS_L2_LATENCY;
     l2.max_latency = MISS_L2_LATENCY;
     load_program(gen.trace);
+    judge.core = core;
+    core.judge = judge;
     core.issue_delay_pct = 0;
     victim_watch = 1;
     run_program(600000);
@@ -306,13 +343,16 @@ class wd_tb_victim extends wd_tb_loadhold;
       start = int'(r.sc_start - r.lr_done);
       if (start > worst_start) worst_start = start;
 
-      // The SC must succeed when it starts within the bound of condition 1
+      // The SC must succeed when it starts within the bound of condition 1.
+      // Later it may fail, and the read-back load checks that it then
+      // stored nothing.
       if (start <= HOLD_SURE) begin
         in_bound++;
         if (r.sc_failed)
           log.error("victim", $sformatf("round %0d: SC failed, its start granted %0d cycles after the LR completed",
                                         r.number, start));
-      end
+      end else if (r.sc_failed) late_failed++;
+      else late_succeeded++;
       if (!r.sc_failed) succeeded++;
 
       // A fill installed while the line is reserved and after every hit
@@ -347,6 +387,8 @@ class wd_tb_victim extends wd_tb_loadhold;
     measure("evict_reserved_line", $sformatf("%0d of %0d rounds filled the reserved line's set during its hold, %0d of them after the last hit, %0d with another line evicted, fills %0d to %0d cycles after the LR, %0d SCs succeeded, %0d started within the bound, latest SC start %0d cycles after the LR",
                                              during_hold, VICTIM_ROUNDS, reached, other_victims, earliest_fill,
                                              latest_fill, succeeded, in_bound, worst_start));
+    $display("measure: SCs started outside the bound %0d, succeeded %0d, failed %0d (judge saw %0d failures)",
+             late_succeeded + late_failed, late_succeeded, late_failed, judge.failed);
     expect_at_least("rounds with the fill during the hold after the last hit", reached, VICTIM_ROUNDS / 2);
     expect_at_least("SCs started within the bound", in_bound, VICTIM_ROUNDS / 2);
     expect_at_least("uops committed", core.committed, gen.trace.insns.size());
