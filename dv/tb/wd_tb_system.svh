@@ -51,6 +51,8 @@ class wd_tb_sys_judge extends wd_tb_judge;
   int              late_ready[$];
   string           late_text[$];
   int              sc_failed_evicted;
+  int              res_evicted;
+  int              sc_either_evicted;
 
   // Reservation as the ports show it
   int              res_state;
@@ -90,9 +92,12 @@ class wd_tb_sys_judge extends wd_tb_judge;
     return found;
   endfunction
 
+  function bit line_evicted(logic [37:0] line, longint low, longint high);
+    return evict_at.exists(line) && any_in(evict_at[line], low, high);
+  endfunction
+
   function bit line_events(logic [37:0] line, longint low, longint high);
-    return inval_at.exists(line) && any_in(inval_at[line], low, high) ||
-           evict_at.exists(line) && any_in(evict_at[line], low, high);
+    return inval_at.exists(line) && any_in(inval_at[line], low, high) || line_evicted(line, low, high);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -243,11 +248,15 @@ class wd_tb_sys_judge extends wd_tb_judge;
 
     // Events up to the SC's own fill, or up to its grant, come before it
     // performs; later ones may come after
-    if (res_state != RES_NONE && line_events(res_line, res_set_at + 1, fill >= 0 ? fill - 1 : start))
+    if (res_state != RES_NONE && line_events(res_line, res_set_at + 1, fill >= 0 ? fill - 1 : start)) begin
+      if (line_evicted(res_line, res_set_at + 1, fill >= 0 ? fill - 1 : start)) res_evicted++;
       res_state = RES_NONE;
+    end
     may_succeed = res_state != RES_NONE && res_line == line;
     may_fail = !(res_state == RES_SET && res_line == line) ||
                line_events(line, fill >= 0 ? fill : start + 1, cycle);
+    if (may_succeed && may_fail && line_evicted(line, fill >= 0 ? fill : start + 1, cycle))
+      sc_either_evicted++;
     if (may_succeed && may_fail) sc_either++;
     else if (may_succeed) sc_must_succeed++;
     else sc_must_fail++;
@@ -280,7 +289,8 @@ class wd_tb_sys_judge extends wd_tb_judge;
   endfunction
 
   function void report();
-    $display("measure: SC failures explained by a later eviction notice %0d", sc_failed_evicted);
+    $display("measure: reservations cleared by an eviction of their line %0d, SCs either way after an eviction in their window %0d, SC failures explained by a later eviction notice %0d",
+             res_evicted, sc_either_evicted, sc_failed_evicted);
     $display("measure: LR checked %0d, LR faults %0d; SC success %0d, failed %0d, faulted %0d; SC must succeed %0d, must fail %0d, either %0d",
              lr_checked, lr_faults, sc_success, sc_failed, sc_faults, sc_must_succeed, sc_must_fail,
              sc_either);
@@ -300,6 +310,7 @@ class wd_tb_system extends wd_tb_victim;
   localparam logic [63:0] LOCK_AREA   = wd_tb_ptw::RAM_VA + 64'h0009_2000;
   localparam logic [63:0] ERROR_AREA  = wd_tb_ptw::RAM_VA + 64'h0009_4000;
   localparam logic [63:0] LOST_AREA   = wd_tb_ptw::RAM_VA + 64'h0009_6000;
+  localparam logic [63:0] SWEEP_AREA  = wd_tb_ptw::RAM_VA + 64'h000b_0000;
   localparam logic [63:0] IO_AREA     = wd_tb_ptw::IO_VA + 64'h2000;
   localparam logic [63:0] IO_ERROR    = wd_tb_ptw::IO_VA + 64'h3000;
   localparam logic [63:0] IO_SINK     = wd_tb_ptw::IO_VA + 64'h3800;
@@ -309,6 +320,10 @@ class wd_tb_system extends wd_tb_victim;
   localparam int          ERROR_LINES  = 4;
   localparam int          LOST_LINES   = 2;
   localparam int          IO_LINES     = 8;
+  localparam int          SWEEP_PAGES  = 12;
+  localparam int          SWEEP_LINES  = 10;
+  localparam int          STACK_WAYS   = 4;
+  localparam int          STACK_STRIDE = 2048;
   localparam int          SYSTEM_CALLS = 1200;
   localparam int          CALL_CYCLES  = 2000;
   localparam int          ALWAYS       = 1 << 30;
@@ -332,6 +347,12 @@ class wd_tb_system extends wd_tb_victim;
   int             nc_stores;
   int             satp_choice;
 
+  // Evictions at the snoop-response port, by message and by the cache side
+  // that the last access of the line was steered to
+  int             putm_seen;
+  int             notices_seen;
+  int             stack_side_evictions;
+
   function new(virtual wd_tb_if vif, bit track_all, bit stack_cache, bit fed);
     super.new(vif, track_all, stack_cache, fed);
   endfunction
@@ -344,6 +365,12 @@ class wd_tb_system extends wd_tb_victim;
   endtask
 
   virtual function void observe();
+    logic [37:0] line;
+    if (sys_judge != null && eviction_start(line)) begin
+      if (vif.lsu_l2_srsp.op == SRSP_PUTM) putm_seen++;
+      else notices_seen++;
+      if (port_side.exists(line) && port_side[line]) stack_side_evictions++;
+    end
     super.observe();
     if (sys_judge != null) sys_judge.observe(cycle);
   endfunction
@@ -427,19 +454,21 @@ class wd_tb_system extends wd_tb_victim;
     logic [63:0] word = lock_word(size);
     int          pick = $urandom_range(99);
     base(gen, word);
-    if (pick < 40) begin
+    if (pick < 36) begin
       void'(owned_lr(gen, size));
       for (int k = $urandom_range(6); k > 0; k--)
         void'(gen.alu(k % 2 ? "xor" : "add", REG_SCRATCH, REG_SCRATCH, 22 + k % 4));
       void'(owned_sc(gen, REG_BASE, size));
       void'(gen.branch());
       count("lrsc_pair");
-    end else if (pick < 52) begin
+    end else if (pick < 48) begin
       void'(owned_lr(gen, size));
       count("lr_alone");
-    end else if (pick < 62) begin
+    end else if (pick < 58) begin
       void'(owned_sc(gen, REG_BASE, size));
       count("sc_alone");
+    end else if (pick < 64) begin
+      random_lr_sweep_sc(gen);
     end else if (pick < 72) begin
       // Same line, other word, or another line
       logic [63:0] other = $urandom_range(1) ? {word[63:6], 6'(8 * $urandom_range(7))} : lock_word(size);
@@ -529,6 +558,71 @@ class wd_tb_system extends wd_tb_victim;
     end
   endfunction
 
+  // Line k of the sweep area in the data-cache set of lock line set
+  function logic [63:0] sweep_line(int set, int k);
+    return SWEEP_AREA + 64'(4096 * (k % SWEEP_PAGES)) + 64'(64 * set);
+  endfunction
+
+  // More lines of a lock line's data-cache set than it has ways, loaded and
+  // stored back to back, so that the set's fills evict lock, atomic and
+  // sweep lines, clean and dirty. The first two doublewords of each line
+  // are stored and read again, so that data lost by an eviction reaches a
+  // load.
+  function void random_sweep(wd_tb_gen gen);
+    int set = $urandom_range(LOCK_LINES - 1);
+    int first = $urandom_range(SWEEP_PAGES - 1);
+    operand(gen);
+    for (int k = 0; k < SWEEP_LINES; k++) begin
+      int offset = 8 * $urandom_range(1);
+      base(gen, sweep_line(set, first + k));
+      if ($urandom_range(2) == 0) void'(gen.store(REG_VALUE, REG_BASE, offset));
+      else void'(gen.load(REG_SCRATCH, REG_BASE, offset));
+    end
+    count("set_sweep");
+  endfunction
+
+  // An LR, then a sweep of its set in which each load waits for the one
+  // before, so that the sweep outlasts the reservation hold and its fills
+  // can take the reserved line before the SC
+  function void random_lr_sweep_sc(wd_tb_gen gen);
+    int          size = 2 + $urandom_range(1);
+    logic [63:0] word = lock_word(size);
+    int          set = int'(word[7:6]);
+    int          first = $urandom_range(SWEEP_PAGES - 1);
+    base(gen, word);
+    void'(owned_lr(gen, size));
+    void'(gen.alu("sub", REG_SCRATCH, REG_LR, REG_LR));
+    for (int k = 0; k < SWEEP_LINES; k++) begin
+      void'(gen.load_address(REG_OTHER, sweep_line(set, first + k)));
+      void'(gen.alu("add", REG_OTHER, REG_OTHER, REG_SCRATCH));
+      void'(gen.load(REG_SCRATCH, REG_OTHER, 8 * $urandom_range(1)));
+      void'(gen.alu("sub", REG_SCRATCH, REG_SCRATCH, REG_SCRATCH));
+    end
+    void'(owned_sc(gen, REG_BASE, size));
+    count("lr_sweep_sc");
+  endfunction
+
+  // Lines 2 KB apart through s0, more than a stack-cache set has ways, half
+  // of them stored. One of them is read through another base on the way, so
+  // it moves to the data cache and back. s0 is a copy of sp between calls.
+  function void random_stack_sweep(wd_tb_gen gen);
+    int offset = 64 * $urandom_range(31) + 8 * $urandom_range(7);
+    int moved = $urandom_range(STACK_WAYS + 2);
+    void'(gen.addi(8, 2, offset - STACK_STRIDE));
+    for (int k = 0; k < STACK_WAYS + 3; k++) begin
+      if (k > 0) void'(gen.addi(8, 8, -STACK_STRIDE));
+      if ($urandom_range(1)) void'(gen.store(REG_SCRATCH, 8, 0));
+      else void'(gen.load(REG_SCRATCH, 8, 0));
+      if (k == moved) begin
+        void'(gen.addi(REG_OTHER, 8, 0));
+        void'(gen.load(REG_SCRATCH, REG_OTHER, 0));
+        void'(gen.load(REG_SCRATCH, 8, 0));
+      end
+    end
+    void'(gen.addi(8, 2, 0));
+    count("stack_sweep");
+  endfunction
+
   // Fills that the L2 always fails: loads and AMOs trap, stores are dropped
   function void random_l2_error(wd_tb_gen gen);
     int pick = $urandom_range(9);
@@ -568,12 +662,14 @@ class wd_tb_system extends wd_tb_victim;
 
   function void system_op(wd_tb_gen gen);
     int pick = $urandom_range(99);
-    if (pick < 22) random_amo(gen);
-    else if (pick < 44) random_lrsc(gen);
-    else if (pick < 60) random_nc(gen);
-    else if (pick < 72) random_fault(gen);
-    else if (pick < 84) random_l2_error(gen);
-    else if (pick < 90) random_tlbsys(gen);
+    if (pick < 20) random_amo(gen);
+    else if (pick < 41) random_lrsc(gen);
+    else if (pick < 56) random_nc(gen);
+    else if (pick < 67) random_fault(gen);
+    else if (pick < 78) random_l2_error(gen);
+    else if (pick < 84) random_tlbsys(gen);
+    else if (pick < 89) random_sweep(gen);
+    else if (pick < 93) random_stack_sweep(gen);
     else begin
       base(gen, ATOMIC_AREA + 64'(64 * $urandom_range(ATOMIC_LINES - 1)));
       void'(gen.load(REG_SCRATCH, REG_BASE, 8 * $urandom_range(7)));
@@ -596,6 +692,10 @@ class wd_tb_system extends wd_tb_victim;
       seed_word(gen, LOCK_AREA + 64'(8 * i), value);
       sys_judge.lock_value[44'(LOCK_AREA + RAM_OFFSET + 64'(8 * i))] = value;
     end
+    for (int set = 0; set < LOCK_LINES; set++)
+      for (int k = 0; k < SWEEP_PAGES; k++)
+        for (int i = 0; i < 8; i++)
+          seed_word(gen, sweep_line(set, k) + 64'(8 * i), {32'($urandom()), 32'($urandom())});
     for (int i = 0; i < IO_LINES * 8; i++)
       seed_word(gen, IO_AREA + 64'(8 * i), {32'($urandom()), 32'($urandom())});
     for (int i = 0; i < 16; i++) seed_word(gen, IO_ERROR + 64'(8 * i), {32'($urandom()), 32'($urandom())});
@@ -637,7 +737,8 @@ class wd_tb_system extends wd_tb_victim;
                         "access_fault_load", "page_fault_load", "fault_page_load_ok",
                         "access_fault_store", "page_fault_store", "access_fault_amo",
                         "page_fault_amo", "load_l2_error", "store_l2_error", "satp_write",
-                        "sfence_vma", "atomic_line_load"};
+                        "sfence_vma", "atomic_line_load", "set_sweep", "lr_sweep_sc",
+                        "stack_sweep"};
     string counts = "";
     string missing = "";
     int    reached = 0;
@@ -658,6 +759,28 @@ class wd_tb_system extends wd_tb_victim;
     if (required && reached < kinds.size())
       log.error("test", $sformatf("default seed drew %0d of %0d system uop kinds, missing:%s", reached,
                                   kinds.size(), missing));
+  endfunction
+
+  // Evictions seen, and the SC outcomes that an eviction of the reserved
+  // line decided. The default seed must reach the judge's eviction rule, and
+  // with the stack cache built must evict and move stack-side lines.
+  function void report_evictions(bit required);
+    int lock_evictions = 0;
+    int decided = sys_judge.res_evicted + sys_judge.sc_either_evicted + sys_judge.sc_failed_evicted;
+    for (int i = 0; i < LOCK_LINES; i++) begin
+      logic [37:0] line = line_of(LOCK_AREA + 64'(64 * i));
+      if (l2.line_evictions.exists(line)) lock_evictions += l2.line_evictions[line];
+    end
+    measure("random_system_evictions",
+            $sformatf("%0d (PutM %0d, notices %0d), lock lines %0d, SC outcomes decided by an eviction %0d, stack side %0d, moves %0d",
+                      putm_seen + notices_seen, putm_seen, notices_seen, lock_evictions, decided,
+                      stack_side_evictions, port_migrations));
+    if (!required) return;
+    expect_at_least("SC outcomes decided by an eviction of the reserved line", decided, 1);
+    if (stack_cache) begin
+      expect_at_least("evictions of stack-side lines", stack_side_evictions, 1);
+      expect_at_least("moves between the caches", port_migrations, 1);
+    end
   endfunction
 
   task test_random_system();
@@ -685,13 +808,17 @@ class wd_tb_system extends wd_tb_victim;
     end
     load_program(gen.trace);
     plan_errors();
+    clear_port_counts();
+    port_watch = 1;
     run_program(longint'(CALL_CYCLES) * system_calls + 500000);
     repeat (2 * sys_judge.EVICT_BOUND) step();
+    port_watch = 0;
     sys_judge.finish();
     $display("measure: commit in the result cycle %0d", core.commit_on_result);
 
     report_reach(!$value$plusargs("SEED=%d", seed));
     sys_judge.report();
+    report_evictions(!$value$plusargs("SEED=%d", seed));
     l2.report_offer("random_system");
     $display("measure: L2 errors sent %0d, upgrade races %0d, snoops before a grant %0d (%0d of them upgrades), traps %0d, exceptions checked %0d",
              l2.errors_sent, l2.races, l2.pregrant_snoops, l2.pregrant_upgrades, core.traps,
