@@ -19,6 +19,41 @@ model. The tracker also has a unit testbench of its own. Checker modules are
 bound into every unit by ``wd_binds``. They carry the concurrent assertions of
 handshakes, queues and invariants, and the cover points of section 2.2.
 
+Loads of doublewords that the second agent writes are checked against the
+values legal in their commit cycle. Around a write that took the line
+through an answer of this L1, the old and the new value are both legal for a
+cycle or two. A load reads each line once, so a load that reads two
+doublewords of one line must return values that the line held together in
+the L2's order of writes, and the reference model checks the whole load
+against one such choice. The two parts of a load that crosses a line are
+read apart and judged apart.
+
+The 25 tests whose runs on build 111 had the second agent write doublewords
+were run with this check on builds 111 and 000: ``kill_sc_fill_snoops``,
+``killmeet_claim_snoop``, ``lq_order_eight``, ``lq_order_four``,
+``lrsc_progress``, ``p3_store_victim``, ``programs``, ``random_squash``,
+``random_stream``, ``random_system``, ``recovery_full_queues``,
+``reset_traffic``, ``review_ninth_cross``, ``review_squash_pregrant``,
+``snoop_burst``, ``snoop_burst_offer``, ``snoop_migrating_claimed``,
+``snoop_migrating_early``, ``snoop_replay``, ``snoop_stress``,
+``snoop_stress_offer``, ``spec_cross_store_snoop``, ``upgrade_race``,
+``wb_snoops`` and ``wrong_side_snoops``. All passed except the two
+``_offer`` tests, which fail on their snoop wait as listed in the known
+issues. How many of the checked loads read two doublewords of one line while
+two values were legal was not counted.
+
+A run of the tracker unit testbench that a failed assertion or its global
+watchdog stops ends through its final block, which prints a failing verdict
+line for the test that was running (``TEST full:<test> FAIL stopped in cycle
+<n> by a failed assertion``) and exits non-zero. Such a run can therefore be
+listed by name like any other failing test.
+This was checked on a copy of the tracker checker in the build folder, a
+deliberate test bug, in which ``assert_kill_one_kind`` was changed to fail on
+every recovery. In both tracking builds the run printed five passing tests,
+then ``TEST r1_wrong_path_result FAIL stopped in cycle 12 by a failed
+assertion``, and exited with status 1, so ``dv/unit/rvt/run.sh`` reported the
+test by name and failed.
+
 The make targets below make up the verification. Each target fails when any
 check in it fails or cannot run. CI runs ``lint``, ``elab``, ``test``,
 ``coverage``, ``formal`` and ``mutants``.
@@ -71,7 +106,8 @@ Test                               Stimulus
                                    offered for issue in their squash cycle
 ``random_system``                  random programs, busy ports, mixed with
                                    AMOs, LR and SC, device accesses, faults,
-                                   L2 errors, satp writes and sfence.vma,
+                                   L2 errors, satp writes, sfence.vma and
+                                   set sweeps that evict and move lines,
                                    with upgrade races and snoops before a
                                    grant (below)
 ``csrrw_sp_trap``                  csrrw sp, addi sp and an sp load in one
@@ -378,8 +414,12 @@ reaches the case when the ninth line is acknowledged inside that window and
 at least 6 cycles after the last hit's result, so that its victim was chosen
 after the hits. In such a round the reserved line must never be evicted and
 another line of the set must be. An SC whose start is granted within 59
-cycles of the LR's completion must succeed. Values are checked at commit
-against the reference model. The test fails when fewer than 24 rounds reach
+cycles of the LR's completion must succeed. An SC that starts later is
+outside condition 1 and may fail. Its outcome is then taken from its
+completion: a failed SC must return 1 and the load that reads its word back
+must return what the LR read, and a successful SC must return 0 and the load
+must return the stored value. Values are checked at commit against the
+reference model. The test fails when fewer than 24 rounds reach
 the case or fewer than 24 SCs start within the bound. With the held-way term
 taken out of the data cache's victim choice in a copy of the RTL, and the
 checker's ``a_held_not_dc_victim`` disabled there, the test failed at its
@@ -393,8 +433,15 @@ In one round of that seed the ninth fill came before the last hits, a hit
 line was fetched again after the reservation hold had ended, its fill
 evicted the reserved line, and the SC, whose start was granted 100 cycles
 after the LR's completion and so outside condition 1, failed, while the
-trace expects every SC to succeed. Builds 110, 011, 010 and 001 were not
-run.
+trace then expected every SC to succeed. Builds 110, 011, 010 and 001 were
+not run.
+
+The test now takes the outcome of an SC outside condition 1 from its
+completion, as described above. With that change seed 2 of build 000 passed:
+41 SCs started within the bound and succeeded, and of the 7 that started
+later one failed, returned 1 and left its word as the LR had read it. The
+default seed passed on builds 111 and 000, and seed 2 on build 111, with
+every SC succeeding.
 
 ``evict_load_held_line`` checks the victim rule for load install holds. Each
 of its 48 rounds sets up a fresh data-cache set as ``evict_reserved_line``
@@ -780,15 +827,27 @@ are listed below.
   ``BUSERR_STATUS`` pending at one of their addresses.
 - satp writes that change the ASID or the mode but no mapping, and
   sfence.vma with and without rs1 and rs2.
+- Sweeps of ten lines, loaded or stored back to back, in the data-cache set
+  of a lock line (which also holds atomic lines), taken from twelve lines
+  4 KB apart, so that the set's fills evict lock, atomic and sweep lines,
+  clean and dirty. Only the first two doublewords of a sweep line are used,
+  so that a later sweep reads what an earlier one stored.
+- An LR, then a sweep of its set in which each load waits for the result of
+  the one before, then the SC. The sweep outlasts the reservation hold of
+  the Interface Specification, section 7.1, so its fills can evict the
+  reserved line before the SC.
+- Seven lines 2 KB apart in one stack-cache set, loaded or stored through
+  s0, one of them also read through another base, which moves it to the
+  data cache and back.
 
 A run has 1,200 calls, each followed by up to three system uops, and the
 plusarg ``SYSTEM_CALLS`` sets another count. The program limit is 2,000
 cycles a call plus 500,000, and the test watchdog 100,000 cycles more. The
-log lists how often each of 47 kinds was drawn: the 29 kinds of the list
+log lists how often each of 50 kinds was drawn: the 32 kinds of the list
 above (with the loads of the AMO lines and the fault-window loads that do
 not fault) and the nine AMO functions at both widths. The line ``MEASURE
 random_system_kinds`` gives the number of kinds drawn at least once. The
-default seed must draw all 47, so a shorter default fails the test. A run
+default seed must draw all 50, so a shorter default fails the test. A run
 with a seed only prints its count, because the rarest kinds make up less
 than one system uop in a hundred (11 of about 1,800 for the default seed)
 and a seed can miss one.
@@ -820,6 +879,18 @@ its translation leaves the reservation as it was (Interface Specification,
 section 6.1), so it changes neither outcome. An LR or SC may take an access
 fault only after an L2 error on its line inside its window, and must take
 it then.
+
+The line ``MEASURE random_system_evictions`` gives the PutM messages and
+eviction notices seen, the evictions of lock lines, the SC outcomes that an
+eviction of the reserved line decided, the evictions of lines whose last
+access was steered to the stack cache, and the moves between the caches that
+steering implies (counted as in ``programs``). An SC outcome counts as
+decided by an eviction when an eviction notice of the reserved line cleared
+the reservation before the SC, fell inside the SC's window so that either
+outcome was legal, or explained a failed SC within the 80 ready cycles. The
+default seed must decide at least one SC outcome this way, and on builds
+with the stack cache it must evict at least one stack-side line and move at
+least one line. Other seeds only print the figures.
 
 2.2 Cover points
 ----------------
@@ -1139,8 +1210,9 @@ default length of 1,200 calls (section 2.1), and in ``make regress`` with
 the other random tests. The length was set from run time alone, so that
 one run takes about 60 s of the 300 s ``TEST_TIMEOUT`` of ``run.sh``, from
 runs of the default seed on build 111 at 500 and 1,000 calls (26 s and 50 s
-of wall time, both passed). Its default seed was run with
-``dv/tb/run.sh`` on each build, one build at a time, with the binaries built
+of wall time, both passed). Before the sweeps of section 2.1, its default
+seed was run with ``dv/tb/run.sh`` on each build, one build at a time, with
+the binaries built
 at the suite's options (``OPT_FAST=-O1``) on a machine at a load average of 8
 to 16. It passed on every build, drew all 47 kinds of system uop, and took
 the times below. The eight runs add about 450 CPU seconds to ``make test``. A
@@ -1182,9 +1254,60 @@ Run                Build  Seeds  Passed  Failed  Wall time   CPU time
 ``random_system``  000    1-10   10      0       63-95 s     43-49 s, 458 s
 =================  =====  =====  ======  ======  ==========  ===============
 
-No run of the present length evicted a line, so the eviction rule of the
-judge was not reached. The other six builds have run only their default
-seed at this length.
+The runs above were made before the sweeps of section 2.1 were added. None
+of them evicted a line, so the eviction rule of the judge was not reached.
+
+With the sweeps, the default seed was run on each build with
+``dv/tb/run.sh``, one build at a time, at ``OPT_FAST=-O1`` on a machine
+that also ran a layout (load average 7 to 20). Builds 111 and 000 ran three
+tests at once with the suite of section 2.1, and the other builds ran alone.
+Every run passed and drew all 50 kinds, with the figures below. The
+evictions are the PutM messages and eviction notices seen, and the SC
+outcomes are those an eviction of the reserved line decided (section 2.1).
+Moves and stack-side evictions are 0 on builds without the stack cache.
+
+=====  =========  ========  =========  ==========  ==========  ==========  ==========
+Build  Wall time  CPU time  Evictions  PutM        Lock lines  SC decided  Stack side
+=====  =========  ========  =========  ==========  ==========  ==========  ==========
+111    95.8 s     79.4 s    1,421      208         92          24          263
+110    85.2 s     84.4 s    1,457      204         87          22          283
+101    63.6 s     63.0 s    1,226      175         88          24          0
+100    59.0 s     58.4 s    1,262      185         99          26          0
+011    74.1 s     73.4 s    1,405      169         85          22          281
+010    72.8 s     72.3 s    1,404      202         89          24          262
+001    52.7 s     52.2 s    1,277      172         98          26          0
+000    68.8 s     52.6 s    1,227      160         92          27          0
+=====  =========  ========  =========  ==========  ==========  ==========  ==========
+
+On the four builds with the stack cache the default seed moved lines
+between the caches 11,978 to 12,357 times, as steering implies. Alone on the machine beside one
+testbench build, the default seed of build 111 took 68.6 s and 73.0 s, and
+the copy with PB7 below, whose run takes the same course, 70.7 s,
+against 59.7 s for the run without the sweeps in the same session. The sweeps and the port monitor
+therefore add about 15 to 25 % to a run. The 95.8 s of build 111 and the
+85.2 s of build 110 were taken under load and exceed or approach the 90 s
+that the run may take.
+
+Seeds 1 to 10 were then run on builds 111 and 000, three at a time, with the
+results below. Every run drew all 50 kinds.
+
+=================  =====  =====  ======  ======  =========  =========  ===========  ==========
+Run                Build  Seeds  Passed  Failed  Wall time  CPU time   Evictions    SC decided
+=================  =====  =====  ======  ======  =========  =========  ===========  ==========
+``random_system``  111    1-10   9       1       76-94 s    70-85 s    1,096-1,362  12-22
+``random_system``  000    1-10   10      0       53-76 s    49-56 s    833-1,120    11-26
+=================  =====  =====  ======  ======  =========  =========  ===========  ==========
+
+Seed 9 of build 111 stops in cycle 6047 on ``a_atomic_done_in_hold`` of
+``wd_mhu_checker``, in the first call of the program, before any sweep. An
+amoadd.d to heap address 0x80020fb0 (trace record 1805) sends GetM for its
+line, which is granted in M in cycle 6007 and installed, and 32 cycles after
+the install the atomic has not completed (Interface Specification, section
+7.1, install hold). Meanwhile two younger loads are replayed in every cycle,
+an ld of gp + 16 (record 1853) from cycle 6012 and an ld through a heap
+pointer (record 1819) from cycle 6029. The seed is listed in
+``dv/tests/seeds.txt`` and ``dv/tests/known_failures.txt``. The cause was not
+isolated, because that needs a reading of the RTL.
 
 The runs below used the earlier length of 100 calls. They used
 ``dv/tb/run.sh`` with the binaries built at ``OPT_FAST=-O0``, one build at a
@@ -1266,6 +1389,53 @@ cleared its reservation, and the reference model fails a wrong AMO result.
 Either term of the clear alone was enough for every SC of these runs, so
 PB1 and PB2 survive them. Whether the two terms are ever apart was not
 checked, because it needs a reading of the RTL.
+
+After the sweeps of section 2.1 were added, four more faults were planted
+in the same way, again as deliberate test bugs on copies of ``rtl/`` in the
+build folder, and the default seed of build 111 was run on each. The changes
+are listed below.
+
+====  =====================  =====  ==================================================================  ======================================
+ID    File                   Line   Old text                                                            New text
+====  =====================  =====  ==================================================================  ======================================
+PB5   ``mhu/wd_mhu_wb.sv``   343    ``data_q[idx] <= dc_wb_victim.data;``                               ``data_q[idx] <= data_q[idx];``
+PB6   ``mhu/wd_mhu_wb.sv``   297    ``entry_d[dc_slot_q].dirty = (dc_wb_victim.state == MESI_M);``      ``entry_d[dc_slot_q].dirty = 1'b0;``
+PB7   ``dc/wd_dc_amo.sv``    228    ``|| (sh_amo_evict.valid && (sh_amo_evict.line == res_line));``     ``|| 1'b0;``
+PB8   ``dc/wd_dc_amo.sv``    228,   as PB7 and PB2                                                      as PB7 and PB2
+                             230
+====  =====================  =====  ==================================================================  ======================================
+
+PB5 leaves the data of a data-cache victim out of its writeback entry, so a
+PutM carries the stale data of the entry's previous victim. PB6 sends every
+data-cache victim as an eviction notice, dirty or not. PB7 keeps the
+reservation across an eviction of its line, and PB8 also across the
+invalidations that the miss-handling unit reports. The results are listed
+below.
+
+====  =====  ======  =============================================================================
+ID    Seed   Result  First failure
+====  =====  ======  =============================================================================
+PB5   dflt   failed  cycle 7238, ``l2: PutM of line 00fe002c41: 64 bytes hold no legal value``,
+                     a sweep line, then a load of a sweep line in cycle 11006 returning 0 where
+                     the reference model expects the stored value (618 errors)
+PB6   dflt   failed  cycle 7237, ``l2: clean eviction notice for line 00fe002c41 held in M``,
+                     then the same for lock line 00fe002482 (346 errors)
+PB7   dflt   passed  none, and every figure of the run, evictions and SC outcomes included,
+                     equals that of the unmodified RTL
+PB8   dflt   failed  cycle 26167, ``judge: SC succeeded without a reservation of its line``,
+                     an sc.w of an LR, sweep and SC round on lock line 00fe002480, whose
+                     line left by a PutM in cycle 25965 after the SC's upgrade grant and
+                     before the grant it performed on (22 errors)
+====  =====  ======  =============================================================================
+
+So ``random_system`` now fails a PutM with stale data and a dirty line sent
+as a notice, neither of which its runs could reach before the sweeps, since
+they evicted nothing. The eviction term of the reservation clear alone is not
+caught: the run takes the same course without it, so on the evictions of these
+runs the reservation is also cleared another way. With the invalidation
+report of the miss-handling unit gone as well (PB8) the run fails on an
+eviction, so that report is the other way, and the judge's eviction rule
+catches a reservation kept across an eviction.
 
 2.4 Measured targets
 --------------------
@@ -1525,8 +1695,6 @@ The testbench has the limits below.
   first replay of a load of that line, skipping loads that an older
   overlapping store could replay. A store-load replay that the model cannot
   attribute to a store could still date an invalidation too early.
-- The tracker unit testbench gives no verdict line for a run stopped by an
-  assertion, so a seed that fails that way cannot be listed in the suite.
 - The second agent of the L2 model writes data only into doublewords the
   programs never store, and reads only into registers that are dead, so that
   the traces stay valid.
