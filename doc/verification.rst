@@ -1281,7 +1281,8 @@ Build  Wall time  CPU time  Evictions  PutM        Lock lines  SC decided  Stack
 
 On the four builds with the stack cache the default seed moved lines
 between the caches 11,978 to 12,357 times, as steering implies. Alone on the machine beside one
-testbench build, the default seed of build 111 took 68.6 s and 73.0 s, and
+testbench build, the default seed of build 111 took 68.6 s and 73.0 s, at
+a load average of 5 it took 70.9 s (70.4 CPU s), and
 the copy with PB7 below, whose run takes the same course, 70.7 s,
 against 59.7 s for the run without the sweeps in the same session. The sweeps and the port monitor
 therefore add about 15 to 25 % to a run. The 95.8 s of build 111 and the
