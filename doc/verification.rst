@@ -443,6 +443,14 @@ later one failed, returned 1 and left its word as the LR had read it. The
 default seed passed on builds 111 and 000, and seed 2 on build 111, with
 every SC succeeding.
 
+The new check was run on a copy of the RTL in the build folder with a
+deliberate test bug that reports every SC as failed while still performing
+its store (``dc/wd_dc_shared.sv``, line 474, ``&& !s2_sc_ok`` removed from
+``s3_q.sc_fail``). On build 111 the default seed and seed 2 both failed with
+82 errors: the 48 read-back loads returned the stored value where a failed
+SC must leave the word as the LR read it, and the 34 SCs started within the
+bound failed.
+
 ``evict_load_held_line`` checks the victim rule for load install holds. Each
 of its 48 rounds sets up a fresh data-cache set as ``evict_reserved_line``
 does, so that the reserved line is held and is the pseudo-LRU way, but its
