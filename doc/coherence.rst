@@ -275,11 +275,17 @@ MHU keeps the ordering of the model with the rules below.
   snoop slots busy (Interface Specification, section 7). The models send a
   waiting eviction at the first boundary without an answer and do not model
   this count.
-* Fills and snoops never overlap. No snoop is accepted while a fill is
-  offered or in flight at either cache, and no fill starts while a snoop is
-  between acceptance and its probe. The stack cache latches a fill's state
-  when it takes the fill, so a snoop could not change the state of a line
-  in flight.
+* A snoop of a line on a fill port is not accepted until the fill has
+  installed the line, because the stack cache latches a fill's state when it
+  takes the fill and neither cache nor probed buffer holds the line in
+  flight. Snoops of other lines are accepted while fills are offered or in
+  flight, and their lookups run between the fill's steps. No fill starts
+  while a snoop is between acceptance and its probe.
+* A victim that reaches the writeback buffer while a snoop of its line is
+  unanswered is sent after that answer, so that the L2 sees a downgrade
+  before the notice of the S copy it left. The model runs of section 3
+  predate this rule and the overlap of snoops with fills, and have not been
+  repeated since.
 
 A snoop answer leaves the MHU five or six cycles after acceptance when the
 channel is free: the data-cache lookup answers three cycles after

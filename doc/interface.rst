@@ -1172,11 +1172,23 @@ The L1 answers every snoop within 8 cycles of accepting it, not counting cycles
 in which the L2 holds ``l2_lsu_srsp_ready`` low. To keep this bound,
 ``lsu_l2_snp_ready`` is low while two accepted snoops are unanswered, and snoop
 answers take the snoop-response channel ahead of PutM and eviction notices at
-message boundaries. Snoop ready is also low while a fill is offered to a cache
-or in flight, and for a cycle in which a cache's coherence port is busy. The
-detailed rules of the protocol, and the model runs behind them, are in the
-Coherence Protocol document. ``lsu_l2_rsp_ready`` is always high outside reset, because
-every MSHR owns a fill buffer.
+message boundaries. Snoop ready is also low for a cycle in which a cache's
+coherence port is busy, and while the offered snoop's line is on a fill port,
+from the cycle after its fill starts to the cycle of its install. The line is
+then in neither its cache nor a line buffer that a snoop probes. Only a line
+that migrates between the two caches can be snooped there, because the L2
+sends no snoop for a line between its grant and the acknowledgement. A snoop
+of any other line is accepted while fills are offered or in flight. Its
+lookups take each cache's tag, state and data arrays between the steps of the
+fill, which pauses for them. The detailed rules of the protocol, and the
+model runs behind them, are in the Coherence Protocol document.
+``lsu_l2_rsp_ready`` is always high outside reset, because every MSHR owns a
+fill buffer.
+
+A snoop of a migrating line waits for the install of its fill, which takes
+the cycles given below, and then for any hold of section 7.1 that the
+install starts. The first waiter of a migration is the access that missed on
+the wrong side (a load, a commit-buffer write or an atomic).
 
 Evictions have a bound of their own on the snoop-response channel. The L1
 counts the snoop answers that start while a PutM or eviction notice waits, and
@@ -1191,6 +1203,14 @@ its victim. The victim is reported before its fill installs the new line, so
 the bound also holds when counted from the grant acknowledgement of that line.
 A fill that waits for a writeback entry therefore waits for this bound and the
 L2's eviction acknowledgement, and no longer.
+
+A snoop accepted during a fill can take the fill's future victim to S before
+the victim is chosen. A victim reported while a snoop of its line is
+unanswered is therefore sent only after that answer, and its bound above
+counts from the cycle after the answer is taken. The answer comes within 8
+cycles of the snoop's acceptance, which precedes the victim report. A victim
+reported before the snoop was accepted keeps its turn, and its notice shows
+the state that the L2 snooped.
 
 A line waits in its MSHR's fill buffer from the cycle after the last beat of
 its grant (or after its migration read) until its fill to the cache starts.
@@ -1207,6 +1227,15 @@ coherence lookups and commit-buffer writes use the cache and while every way
 of its set is held (below), so the bound counts free cycles and not clock
 cycles. A snoop invalidation that cancels a migration ends the wait of its
 line.
+
+Alone, a data-cache fill takes at least 5 cycles, 7 with a dirty victim,
+and a stack-cache fill installs 2 cycles after it is taken. Each snoop
+accepted while a fill is in flight delays its install by at most 3 cycles in
+the data cache (the snoop's tag cycle and its two bank reads) and by 1 cycle
+in the stack cache (its lookup cycle). At most two snoops are unanswered and
+a snoop keeps its slot for at least 6 cycles, so at most two snoops are
+accepted in any 6 consecutive cycles, and a stream of snoops leaves a
+data-cache fill at least two of every 6 cycles for its bank steps.
 
 Grant acknowledgements are offered in the same round-robin order, starting
 from the MSHR after the last one acknowledged. An acknowledgement becomes due
