@@ -109,8 +109,8 @@ module wd_mhu
   logic                             wb_mshr_fill_sc_ok;
   logic                             mshr_wb_fill_dc_start;
   logic                             mshr_wb_fill_sc_start;
-  logic                             mshr_all_fill_dc_busy;
-  logic                             mshr_all_fill_sc_busy;
+  wd_line_inval_t                   mshr_snoop_fill_dc;
+  wd_line_inval_t                   mshr_snoop_fill_sc;
   logic                             mshr_wb_dc_victim_silent;
   logic                             mshr_wb_sc_victim_silent;
   logic                             snoop_all_busy;
@@ -228,8 +228,8 @@ module wd_mhu
       .wb_mshr_fill_sc_ok      (wb_mshr_fill_sc_ok && !snoop_all_busy && !snoop_all_accept),
       .mshr_wb_fill_dc_start   (mshr_wb_fill_dc_start),
       .mshr_wb_fill_sc_start   (mshr_wb_fill_sc_start),
-      .mshr_all_fill_dc_busy   (mshr_all_fill_dc_busy),
-      .mshr_all_fill_sc_busy   (mshr_all_fill_sc_busy),
+      .mshr_snoop_fill_dc      (mshr_snoop_fill_dc),
+      .mshr_snoop_fill_sc      (mshr_snoop_fill_sc),
       .mhu_dc_fill             (mhu_dc_fill),
       .dc_mhu_fill_ready       (dc_mhu_fill_ready),
       .dc_mhu_fill_done        (dc_mhu_fill_done),
@@ -271,7 +271,9 @@ module wd_mhu
       .coh_mshr_lookup_sc_taken(coh_mshr_lookup_sc_taken),
       .coh_mshr_lookup_dc_rsp  (coh_mshr_lookup_dc_rsp),
       .coh_mshr_lookup_sc_rsp  (coh_mshr_lookup_sc_rsp),
-      .mshr_snoop_fill_busy    (mshr_all_fill_dc_busy || mshr_all_fill_sc_busy),
+      .mshr_snoop_fill_dc      (mshr_snoop_fill_dc),
+      .mshr_snoop_fill_sc      (mshr_snoop_fill_sc),
+      .sc_snoop_victim         (sc_victim.valid),
       .mshr_snoop_hold         (mshr_snoop_hold),
       .mshr_snoop_hold_line    (mshr_snoop_hold_line),
       .mshr_snoop_load_hold    (mshr_snoop_load_hold),
@@ -311,6 +313,8 @@ module wd_mhu
       .mshr_wb_sc_victim_silent(mshr_wb_sc_victim_silent),
       .wb_mshr_busy            (wb_mshr_busy),
       .wb_mshr_line            (wb_mshr_line),
+      .snoop_wb_open           (snoop_mshr_open),
+      .snoop_wb_line           (snoop_mshr_line),
       .snoop_wb_probe          (snoop_all_probe),
       .wb_snoop_probe_rsp      (wb_snoop_probe_rsp),
       .snoop_wb_answer         (snoop_wb_answer),
@@ -473,8 +477,8 @@ module wd_mhu
   // Invalidation and eviction notices
   // ==========================================================================
 
-  // Snoops and fills never overlap, so a snoop invalidation and a stack-cache
-  // victim never share the first notice.
+  // The snoop pipeline holds its combine in a cycle with a stack-cache
+  // victim, so the two never share the first notice.
   always_comb begin
     mhu_all_inval = '0;
     if (snoop_all_inval.valid) begin

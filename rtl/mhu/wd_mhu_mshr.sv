@@ -67,18 +67,18 @@ module wd_mhu_mshr
     input  logic       l2_mshr_ack_taken,
 
     // Fills
-    input  logic          wb_mshr_fill_dc_ok,
-    input  logic          wb_mshr_fill_sc_ok,
-    output logic          mshr_wb_fill_dc_start,
-    output logic          mshr_wb_fill_sc_start,
-    output logic          mshr_all_fill_dc_busy,
-    output logic          mshr_all_fill_sc_busy,
-    output wd_fill_req_t  mhu_dc_fill,
-    input  logic          dc_mhu_fill_ready,
-    input  wd_fill_done_t dc_mhu_fill_done,
-    output wd_fill_req_t  mhu_sc_fill,
-    input  logic          sc_mhu_fill_ready,
-    input  wd_fill_done_t sc_mhu_fill_done,
+    input  logic           wb_mshr_fill_dc_ok,
+    input  logic           wb_mshr_fill_sc_ok,
+    output logic           mshr_wb_fill_dc_start,
+    output logic           mshr_wb_fill_sc_start,
+    output wd_line_inval_t mshr_snoop_fill_dc,
+    output wd_line_inval_t mshr_snoop_fill_sc,
+    output wd_fill_req_t   mhu_dc_fill,
+    input  logic           dc_mhu_fill_ready,
+    input  wd_fill_done_t  dc_mhu_fill_done,
+    output wd_fill_req_t   mhu_sc_fill,
+    input  logic           sc_mhu_fill_ready,
+    input  wd_fill_done_t  sc_mhu_fill_done,
 
     // Victims dropped without a notice; their data is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -266,11 +266,13 @@ module wd_mhu_mshr
 
   // A data-cache fill is held until its install; a stack-cache fill is taken
   // at once and installs a few cycles later.
-  logic      dc_fill_active_q;
-  mshr_idx_t dc_fill_idx_q;
-  logic      sc_fill_active_q;
-  logic      sc_fill_taken_q;
-  mshr_idx_t sc_fill_idx_q;
+  logic       dc_fill_active_q;
+  mshr_idx_t  dc_fill_idx_q;
+  line_addr_t dc_fill_line_q;
+  logic       sc_fill_active_q;
+  logic       sc_fill_taken_q;
+  mshr_idx_t  sc_fill_idx_q;
+  line_addr_t sc_fill_line_q;
 
   assign dc_fill_start = live_i && !dc_fill_active_q && fill_dc_due && wb_mshr_fill_dc_ok;
   assign sc_fill_start = live_i && STACK_CACHE && !sc_fill_active_q && fill_sc_due
@@ -278,20 +280,27 @@ module wd_mhu_mshr
 
   assign mshr_wb_fill_dc_start = dc_fill_start;
   assign mshr_wb_fill_sc_start = sc_fill_start;
-  assign mshr_all_fill_dc_busy = dc_fill_active_q;
-  assign mshr_all_fill_sc_busy = sc_fill_active_q;
+  // The snoop acceptance compares the offered line with these copies, so
+  // that no MSHR select sits on the path from the L2 input to its ready
+  assign mshr_snoop_fill_dc.valid = dc_fill_active_q;
+  assign mshr_snoop_fill_dc.line = dc_fill_line_q;
+  assign mshr_snoop_fill_sc.valid = sc_fill_active_q;
+  assign mshr_snoop_fill_sc.line = sc_fill_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dc_fill_active_q <= 1'b0;
       dc_fill_idx_q    <= '0;
+      dc_fill_line_q   <= '0;
       sc_fill_active_q <= 1'b0;
       sc_fill_taken_q  <= 1'b0;
       sc_fill_idx_q    <= '0;
+      sc_fill_line_q   <= '0;
     end else begin
       if (dc_fill_start) begin
         dc_fill_active_q <= 1'b1;
         dc_fill_idx_q    <= fill_dc_pick;
+        dc_fill_line_q   <= entry_q[fill_dc_pick].line;
       end else if (dc_mhu_fill_ready) begin
         dc_fill_active_q <= 1'b0;
       end
@@ -299,6 +308,7 @@ module wd_mhu_mshr
         sc_fill_active_q <= 1'b1;
         sc_fill_taken_q  <= 1'b0;
         sc_fill_idx_q    <= fill_sc_pick;
+        sc_fill_line_q   <= entry_q[fill_sc_pick].line;
       end else if (sc_mhu_fill_done.valid) begin
         sc_fill_active_q <= 1'b0;
         sc_fill_taken_q  <= 1'b0;

@@ -181,6 +181,7 @@ package wd_mhu_pkg;
     wb_phase_e  phase;
     line_addr_t line;
     logic       dirty;
+    logic       behind;
   } wb_entry_t;
 
   // ==========================================================================

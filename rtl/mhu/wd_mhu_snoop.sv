@@ -32,10 +32,12 @@ module wd_mhu_snoop
     output lookup_rsp_t  coh_mshr_lookup_dc_rsp,
     output lookup_rsp_t  coh_mshr_lookup_sc_rsp,
 
-    // Fills and snoops never overlap
-    input  logic mshr_snoop_fill_busy,
-    output logic snoop_all_busy,
-    output logic snoop_all_accept,
+    // Lines on the fill ports, a stack-cache victim, and the fill hold-back
+    input  wd_line_inval_t mshr_snoop_fill_dc,
+    input  wd_line_inval_t mshr_snoop_fill_sc,
+    input  logic           sc_snoop_victim,
+    output logic           snoop_all_busy,
+    output logic           snoop_all_accept,
 
     // Line held for an installed atomic, and the offer refused by a load hold
     input logic       mshr_snoop_hold,
@@ -79,14 +81,22 @@ module wd_mhu_snoop
   // The stack cache's ready does not depend on its valid, so it can gate the
   // data-cache request.
   logic                          snoop_offer;
+  logic                          fill_line;
   logic                          sc_open;
   logic                          dc_snoop;
   logic                          sc_snoop;
   logic                          dc_take;
   logic                          sc_take;
 
+  // Fills of other lines go on under the snoop, which takes the cache arrays
+  // between fill steps. A line on a fill port is in neither its cache nor a
+  // probed buffer, so its snoop waits for the install. The fill lines are
+  // flops, and their compares sit beside the shared hold compare.
+  assign fill_line = (mshr_snoop_fill_dc.valid && (l2_mhu_snp.line == mshr_snoop_fill_dc.line))
+                  || (mshr_snoop_fill_sc.valid && (l2_mhu_snp.line == mshr_snoop_fill_sc.line));
+
   assign snoop_offer = live_i && l2_mhu_snp.valid && (count_q < slot_count_t'(SNOOP_SLOTS))
-                    && !mshr_snoop_fill_busy && !wb_snoop_evict_due
+                    && !fill_line && !wb_snoop_evict_due
                     && !(mshr_snoop_hold && (l2_mhu_snp.line == mshr_snoop_hold_line))
                     && !mshr_snoop_load_hold;
   assign sc_open = !STACK_CACHE || sc_mhu_coh_ready;
@@ -218,11 +228,14 @@ module wd_mhu_snoop
   assign dc_slot = !((slot_q[0].stage == SN_LOOKUP) && !slot_q[0].dc_done);
   assign sc_slot = !((slot_q[0].stage == SN_LOOKUP) && !slot_q[0].sc_done);
 
+  // A stack-cache victim takes the first invalidation notice, so the combine
+  // waits a cycle. The victim is in the writeback buffer by then.
   always_comb begin
     combine      = 1'b0;
     combine_slot = 1'b0;
     for (int slot = SNOOP_SLOTS - 1; slot >= 0; slot--) begin
-      if ((slot_q[slot].stage == SN_LOOKUP) && slot_q[slot].dc_done && slot_q[slot].sc_done) begin
+      if ((slot_q[slot].stage == SN_LOOKUP) && slot_q[slot].dc_done && slot_q[slot].sc_done
+          && !sc_snoop_victim) begin
         combine      = 1'b1;
         combine_slot = slot[0];
       end

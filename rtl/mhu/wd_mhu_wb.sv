@@ -36,6 +36,10 @@ module wd_mhu_wb
     /* verilator lint_on UNUSEDSIGNAL */
     output probe_rsp_t   wb_snoop_probe_rsp,
 
+    // Lines of the snoops not yet answered
+    input logic       [SNOOP_SLOTS-1:0] snoop_wb_open,
+    input line_addr_t [SNOOP_SLOTS-1:0] snoop_wb_line,
+
     // Snoop answers
     input  answer_t    snoop_wb_answer,
     input  line_data_t snoop_wb_answer_data,
@@ -143,6 +147,32 @@ module wd_mhu_wb
   assign wb_snoop_probe_rsp.data  = data_q[probe_idx];
 
   // ==========================================================================
+  // Victims behind a snoop of their line
+  // ==========================================================================
+
+  // A snoop may take a line to S between its lookup and its answer, and the
+  // fill in flight may then pick that line as its victim. Such a victim waits
+  // for the answer, so that the L2 sees the downgrade before the notice. A
+  // victim reported before the snoop was accepted keeps its turn, because its
+  // notice shows the state that the L2 snooped.
+  logic [WB_ENTRIES-1:0] line_snooped;
+  logic                  dc_victim_snooped;
+  logic                  sc_victim_snooped;
+
+  always_comb begin
+    line_snooped      = '0;
+    dc_victim_snooped = 1'b0;
+    sc_victim_snooped = 1'b0;
+    for (int slot = 0; slot < SNOOP_SLOTS; slot++) begin
+      for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+        line_snooped[idx] |= snoop_wb_open[slot] && (snoop_wb_line[slot] == entry_q[idx].line);
+      end
+      dc_victim_snooped |= snoop_wb_open[slot] && (snoop_wb_line[slot] == dc_wb_victim.line);
+      sc_victim_snooped |= snoop_wb_open[slot] && (snoop_wb_line[slot] == sc_wb_victim.line);
+    end
+  end
+
+  // ==========================================================================
   // Snoop-response channel
   // ==========================================================================
 
@@ -156,6 +186,7 @@ module wd_mhu_wb
   logic    second_is_wb_q;
   wb_idx_t second_idx_q;
   logic    pending_any;
+  logic    waiting_any;
   wb_idx_t pending_idx;
   logic    start_answer;
   logic    start_wb;
@@ -172,8 +203,11 @@ module wd_mhu_wb
     logic    [2*WB_ENTRIES-1:0] doubled;
     logic    [  WB_ENTRIES-1:0] shifted;
     wb_idx_t                    offset;
+    waiting_any = 1'b0;
     for (int idx = 0; idx < WB_ENTRIES; idx++) begin
-      pending[idx] = (entry_q[idx].phase == WB_PENDING);
+      pending[idx] = (entry_q[idx].phase == WB_PENDING)
+                  && !(entry_q[idx].behind && line_snooped[idx]);
+      waiting_any |= (entry_q[idx].phase == WB_PENDING);
     end
     doubled = {pending, pending};
     shifted = WB_ENTRIES'(doubled >> drain_rr_q);
@@ -250,7 +284,8 @@ module wd_mhu_wb
   // Answers that started ahead of a waiting eviction since the last eviction
   // started. Once EVICT_AHEAD have gone, new snoops are held off, so the
   // answers still open drain and the next boundary without one takes the
-  // eviction.
+  // eviction. A victim behind a snoop counts as waiting, so that a train of
+  // snoops of its line cannot keep it back.
   logic [EVICT_AHEAD_W-1:0] ahead_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,7 +293,7 @@ module wd_mhu_wb
       ahead_q <= '0;
     end else if (fire && start_wb) begin
       ahead_q <= '0;
-    end else if (fire && start_answer && pending_any && !wb_snoop_evict_due) begin
+    end else if (fire && start_answer && waiting_any && !wb_snoop_evict_due) begin
       ahead_q <= ahead_q + 1'b1;
     end
   end
@@ -271,6 +306,13 @@ module wd_mhu_wb
 
   always_comb begin
     entry_d = entry_q;
+
+    // a victim waits only for the snoops open at its report
+    for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+      if (!line_snooped[idx]) begin
+        entry_d[idx].behind = 1'b0;
+      end
+    end
 
     if (mshr_wb_fill_dc_start) begin
       entry_d[free_low].phase = WB_RESERVED;
@@ -292,18 +334,20 @@ module wd_mhu_wb
       if (mshr_wb_dc_victim_silent) begin
         entry_d[dc_slot_q].phase = dc_wb_fill_done ? WB_FREE : WB_RESERVED;
       end else begin
-        entry_d[dc_slot_q].phase = WB_PENDING;
-        entry_d[dc_slot_q].line  = dc_wb_victim.line;
-        entry_d[dc_slot_q].dirty = (dc_wb_victim.state == MESI_M);
+        entry_d[dc_slot_q].phase  = WB_PENDING;
+        entry_d[dc_slot_q].line   = dc_wb_victim.line;
+        entry_d[dc_slot_q].dirty  = (dc_wb_victim.state == MESI_M);
+        entry_d[dc_slot_q].behind = dc_victim_snooped;
       end
     end
     if (sc_wb_victim.valid && sc_reserved_q) begin
       if (mshr_wb_sc_victim_silent) begin
         entry_d[sc_slot_q].phase = sc_wb_fill_done ? WB_FREE : WB_RESERVED;
       end else begin
-        entry_d[sc_slot_q].phase = WB_PENDING;
-        entry_d[sc_slot_q].line  = sc_wb_victim.line;
-        entry_d[sc_slot_q].dirty = (sc_wb_victim.state == MESI_M);
+        entry_d[sc_slot_q].phase  = WB_PENDING;
+        entry_d[sc_slot_q].line   = sc_wb_victim.line;
+        entry_d[sc_slot_q].dirty  = (sc_wb_victim.state == MESI_M);
+        entry_d[sc_slot_q].behind = sc_victim_snooped;
       end
     end
 
