@@ -152,7 +152,7 @@ module wd_cover_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !probed(entry_q, snoop_mshr_probe, MS_BEAT));
 
-  // Snoop ready is low while a fill is offered to a cache or in flight
+  // No snoop is taken while its line is on a fill port
   a_snoop_not_filling :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !probed(entry_q, snoop_mshr_probe, MS_FILLING));

@@ -147,6 +147,18 @@ module wd_dc_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dc_mhu_victim.valid |-> dc_mhu_victim.state != MESI_I);
 
+  // Coherence requests run between the steps of a fill, never on its line
+  env_coh_not_on_filling_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    coh_fire && mhu_dc_fill.valid |-> mhu_dc_coh_req.line != mhu_dc_fill.line);
+
+  a_fill_step_after_coh_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    u_shared.fill_step
+      |-> !(u_shared.s2_q.valid && (u_shared.s2_q.kind == SH_COH))
+          && !(u_shared.s3_q.op.valid && (u_shared.s3_q.op.kind == SH_COH)
+               && u_shared.s3_q.op.read));
+
   // ==========================================================================
   // Load pipes
   // ==========================================================================

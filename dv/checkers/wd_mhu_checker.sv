@@ -66,8 +66,8 @@ module wd_mhu_checker
     input logic           coh_mshr_lookup_dc_taken,
     input logic           coh_mshr_lookup_sc_taken,
     input logic           l2_mshr_get_taken,
-    input logic           mshr_all_fill_dc_busy,
-    input logic           mshr_all_fill_sc_busy,
+    input wd_line_inval_t mshr_snoop_fill_dc,
+    input wd_line_inval_t mshr_snoop_fill_sc,
     input snoop_probe_t   snoop_all_probe,
     input probe_rsp_t     mshr_snoop_probe_rsp,
     input probe_rsp_t     wb_snoop_probe_rsp,
@@ -88,7 +88,8 @@ module wd_mhu_checker
     input logic       sq_mhu_atomic_done,
     input wd_resv_t   dc_mhu_resv,
     input logic       mshr_snoop_hold,
-    input line_addr_t mshr_snoop_hold_line
+    input line_addr_t mshr_snoop_hold_line,
+    input logic       mshr_snoop_load_hold
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -226,15 +227,48 @@ module wd_mhu_checker
     (open_q != 2'd0 |-> age_q[0] <= SnoopBound - 1)
     and (answer_done |-> age_q[0] + 1 <= SnoopBound));
 
-  // Snoops and fills never overlap, and the line is in one place at most
-  a_snoop_fill_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snoop_all_busy |-> !mshr_all_fill_dc_busy && !mshr_all_fill_sc_busy);
+  // Fills and snoops of other lines overlap. The fill lines given to the
+  // snoop pipeline are checked against the fill ports here.
+  logic dc_filling;
+  logic sc_filling;
+  logic fill_line_offered;
+  logic snoop_free;
 
-  // Snoop ready is low while a fill is offered to a cache
-  a_no_snoop_taken_in_fill :
+  assign dc_filling = mhu_dc_fill.valid;
+  assign sc_filling = STACK_CACHE && u_mshr.sc_fill_active_q;
+  assign fill_line_offered = l2_mhu_snp.valid
+                          && ((dc_filling && (l2_mhu_snp.line == mhu_dc_fill.line))
+                              || (sc_filling && (l2_mhu_snp.line == mhu_sc_fill.line)));
+
+  a_fill_line_copy_dc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snp_fire |-> !mhu_dc_fill.valid && !mhu_sc_fill.valid);
+    mshr_snoop_fill_dc.valid == dc_filling
+    && (!dc_filling || (mshr_snoop_fill_dc.line == mhu_dc_fill.line)));
+
+  a_fill_line_copy_sc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_snoop_fill_sc.valid == sc_filling
+    && (!sc_filling || (mshr_snoop_fill_sc.line == mhu_sc_fill.line)));
+
+  // No snoop of a line on a fill port is accepted, and no fill starts while
+  // a snoop is accepted or looks up the caches
+  a_no_snoop_of_fill_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_fire |-> !fill_line_offered);
+
+  a_no_fill_start_under_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_all_busy || snoop_all_accept |-> !u_mshr.dc_fill_start && !u_mshr.sc_fill_start);
+
+  // A snoop with a free slot, no hold, no eviction due, no fill of its own
+  // line and both coherence ports ready is accepted, fills of other lines
+  // or not
+  assign snoop_free = live_q && l2_mhu_snp.valid && (open_q != 2'd2) && !wb_snoop_evict_due
+                   && !(mshr_snoop_hold && (l2_mhu_snp.line == mshr_snoop_hold_line))
+                   && !mshr_snoop_load_hold && !fill_line_offered
+                   && dc_mhu_coh_ready && (!STACK_CACHE || sc_mhu_coh_ready);
+
+  a_snoop_taken_beside_fills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_free |-> mhu_l2_snp_ready);
 
   // Grant window of each MSHR, from its first good grant beat to its
   // acknowledgement. A grant with error installs nothing and closes it.
@@ -676,9 +710,9 @@ module wd_mhu_checker
 
   // A fill port is held back by a snoop accepted or looking up the caches,
   // and by a writeback buffer without room for the victim
-  assign fill_open_dc = live_q && !mshr_all_fill_dc_busy && wb_mshr_fill_dc_ok
+  assign fill_open_dc = live_q && !dc_filling && wb_mshr_fill_dc_ok
                      && !snoop_all_busy && !snoop_all_accept;
-  assign fill_open_sc = live_q && STACK_CACHE && !mshr_all_fill_sc_busy && wb_mshr_fill_sc_ok
+  assign fill_open_sc = live_q && STACK_CACHE && !sc_filling && wb_mshr_fill_sc_ok
                      && !snoop_all_busy && !snoop_all_accept;
 
   always_comb begin
@@ -767,7 +801,8 @@ module wd_mhu_checker
   end
 
   // An eviction waits for the other seven at most, counted in PutM and
-  // eviction notices started
+  // eviction notices started. A victim reported while a snoop of its line
+  // is open counts from that answer, and never goes ahead of it.
   logic        [WB_ENTRIES-1:0] evict_wait;
   logic                         evict_start;
   wait_count_t [WB_ENTRIES-1:0] evict_count_q;
@@ -777,7 +812,8 @@ module wd_mhu_checker
 
   always_comb begin
     for (int idx = 0; idx < WB_ENTRIES; idx++) begin
-      evict_wait[idx] = (u_wb.entry_q[idx].phase == WB_PENDING);
+      evict_wait[idx] = (u_wb.entry_q[idx].phase == WB_PENDING)
+                     && !(u_wb.entry_q[idx].behind && u_wb.line_snooped[idx]);
     end
   end
 
@@ -796,6 +832,11 @@ module wd_mhu_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       evict_wait[idx] && evict_start |-> evict_count_q[idx] < WB_ENTRIES);
   end
+
+  a_victim_behind_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evict_start |-> !(u_wb.entry_q[mhu_l2_srsp.id[WB_W-1:0]].behind
+                      && u_wb.line_snooped[mhu_l2_srsp.id[WB_W-1:0]]));
 
   // ==========================================================================
   // Exclusivity at the cache ports
