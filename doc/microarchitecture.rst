@@ -330,6 +330,20 @@ the count when an eviction starts. At two (``EVICT_AHEAD``) it raises
 starts. Between two eviction starts at most four answers therefore go, each
 of at most two beats.
 
+Snoops are accepted while fills are on the ports, unless the offered line is
+one of them. The MSHR table keeps the line of each fill in flight in a
+register of its own (``mshr_snoop_fill_dc``, ``mshr_snoop_fill_sc``), and the
+snoop pipeline compares the offered line with these beside the shared hold
+line, so no MSHR select lies on the path from ``l2_lsu_snp`` to
+``lsu_l2_snp_ready``. No fill starts while a snoop is accepted or has a
+lookup outstanding, so the probe of the line buffers never meets a line that
+left its fill buffer during the lookup. A stack-cache victim and a snoop
+invalidation would share the first ``mhu_all_inval`` notice, so the snoop
+pipeline holds its combine step in a cycle with a stack-cache victim. A
+victim that reaches the writeback buffer while a snoop of its line is open
+is marked, and its notice is not started until that snoop is answered,
+because the snoop may have taken the line to S before the fill chose it.
+
 3.10 Snoop holds
 ----------------
 
@@ -542,15 +556,22 @@ The coherence response is valid exactly 3 cycles after acceptance, and
 fill must be held until ``dc_mhu_fill_ready``, which is given in the install
 cycle together with ``fill_done``. A fill takes at least 5 cycles, 7 with a
 dirty victim, and is sent only for a line absent from the data cache or held
-there in S. A clean victim is reported in the cycle after the fill's compare,
-a dirty one in the cycle after its second bank read, so the MHU matches a
-coherence miss against its writeback buffer including a victim that arrives
-in the same cycle. Each commit-buffer write is answered exactly 2 cycles after
-acceptance, and ``dc_cb_wr_ready`` depends on ``paddr[4:3]``. The write is
-visible to loads whose E3 follows the response cycle, so the commit buffer
-forwards the entry through the response cycle. An SC with no valid
-reservation fails at once. An MSHR that brings a line back is woken only
-after any ``mhu_all_inval`` for its earlier loss has been reported.
+there in S. Coherence requests are taken while a fill is in flight. The fill's
+bank steps wait while a coherence lookup is in S2 or reads the upper half of
+its line in S3, and its entry into S1 and its tag write wait in a cycle with a
+coherence request, so each lookup delays the fill by at most 3 cycles. The MHU
+sends no coherence request for the line of the fill in flight. A lookup that
+meets the fill's victim before the victim leaves the set sees the victim's
+state, and the victim report then carries the state the lookup left (none
+after an invalidation). A clean victim is reported in the cycle after the
+fill's compare, a dirty one in the cycle after its second bank read, so the
+MHU matches a coherence miss against its writeback buffer including a victim
+that arrives in the same cycle. Each commit-buffer write is answered exactly 2
+cycles after acceptance, and ``dc_cb_wr_ready`` depends on ``paddr[4:3]``. The
+write is visible to loads whose E3 follows the response cycle, so the commit
+buffer forwards the entry through the response cycle. An SC with no valid
+reservation fails at once. An MSHR that brings a line back is woken only after
+any ``mhu_all_inval`` for its earlier loss has been reported.
 
 A fill's victim is an invalid way if the set has one. Otherwise it is the
 pseudo-LRU way, unless that way is pinned by a pending upgrade or held, in
