@@ -1048,9 +1048,18 @@ module wd_mhu_checker
   a_evict_due_holds_snoops :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_snoop_evict_due |-> !mhu_l2_snp_ready);
 
+  // A victim behind a snoop of its line counts as waiting here
+  logic [WB_ENTRIES-1:0] evict_pending;
+
+  always_comb begin
+    for (int idx = 0; idx < WB_ENTRIES; idx++) begin
+      evict_pending[idx] = (u_wb.entry_q[idx].phase == WB_PENDING);
+    end
+  end
+
   a_evict_due_only_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wb_snoop_evict_due |-> evict_wait != '0);
+    wb_snoop_evict_due |-> evict_pending != '0);
 
   // Cycles with l2_mhu_srsp_ready high in which each entry has waited. While
   // an eviction waits, every such cycle carries a beat. Between two eviction
