@@ -1404,55 +1404,89 @@ within 136 counted cycles of its offer. These are the 128 cycles of the
 shared hold register (section 7.1) and the 8-cycle answer bound.
 
 The figures of the default seeds are listed below, as ``dv/tb/run.sh``
-runs them in ``make test``, on the RTL of commit ea047a9. Each row gives the
-number of other snoops, the slowest of them in counted cycles from its
-offer, how many took more than 8, and the number and slowest of the held
-snoops. Every snoop of these two tests was answered within 6 cycles of its
-acceptance.
+runs them in ``make test``, with snoops accepted beside the fills of other
+lines (Interface Specification, section 7). Each row gives the number of
+other snoops, the slowest of them in counted cycles from its offer, how many
+took more than 8, and the number and slowest of the held snoops. Every snoop
+of these two tests was answered within 6 cycles of its acceptance.
 
 ==================  =====  ======  =====  ======  =====  =====
 Test                Build  Other   Worst  Over 8  Held   Worst
 ==================  =====  ======  =====  ======  =====  =====
-``snoop_burst``     111    1,007   31     357     22     18
-``snoop_burst``     110    1,037   31     359     13     19
-``snoop_burst``     101    992     18     331     22     18
-``snoop_burst``     100    1,024   24     298     9      18
-``snoop_burst``     011    1,053   31     359     18     33
-``snoop_burst``     010    1,034   27     340     11     11
-``snoop_burst``     001    1,023   23     316     8      11
-``snoop_burst``     000    1,045   22     287     14     17
-``snoop_stress``    111    5,029   32     458     843    39
-``snoop_stress``    110    4,456   35     371     762    42
-``snoop_stress``    101    7,982   12     307     1,316  18
-``snoop_stress``    100    8,115   16     315     1,305  20
-``snoop_stress``    011    4,582   35     414     813    42
-``snoop_stress``    010    4,761   45     381     779    36
-``snoop_stress``    001    8,254   19     312     1,292  19
-``snoop_stress``    000    8,135   11     329     1,225  18
+``snoop_burst``     111    1,211   11     6       11     13
+``snoop_burst``     110    1,164   10     5       12     9
+``snoop_burst``     101    1,171   9      3       5      16
+``snoop_burst``     100    1,034   9      2       1      5
+``snoop_burst``     011    1,174   10     7       14     17
+``snoop_burst``     010    1,193   14     5       8      13
+``snoop_burst``     001    1,144   9      3       5      8
+``snoop_burst``     000    1,121   9      6       4      9
+``snoop_stress``    111    6,594   9      1       1,152  20
+``snoop_stress``    110    7,096   8      0       1,167  23
+``snoop_stress``    101    8,331   8      0       1,022  19
+``snoop_stress``    100    8,337   8      0       993    17
+``snoop_stress``    011    6,617   10     3       1,139  23
+``snoop_stress``    010    6,868   8      0       1,158  23
+``snoop_stress``    001    8,764   8      0       1,037  18
+``snoop_stress``    000    8,934   8      0       1,042  18
 ==================  =====  ======  =====  ======  =====  =====
 
 The judge of the figure runs in ``snoop_burst_offer`` and
 ``snoop_stress_offer``, which repeat the stimulus of ``snoop_burst`` and
-``snoop_stress`` and fail on every build, so they are listed as known
+``snoop_stress``. ``snoop_burst_offer`` fails on all eight builds and
+``snoop_stress_offer`` on 111 and 011, and those runs are listed as known
 failures. ``snoop_burst`` and ``snoop_stress`` print the figure without
 judging it, so that their answer bound from acceptance and their data checks
-keep guarding the suite. Of the
-late snoops of ``snoop_stress``, 94 % to 100 % were refused only in cycles
-in which a grant of the L2 had not yet been acknowledged, and the rest in
-cycles in which the L2 port shows no grant, eviction or possible hold. In
-``snoop_burst`` 227 to 266 a run were refused only while a grant was not yet
-acknowledged, 52 to 84 were never refused and waited behind snoops of the
-same burst that were, and 5 to 29 were refused otherwise. This follows the
-Interface Specification (section 7), which keeps ``lsu_l2_snp_ready`` low
-while a fill is offered to a cache or in flight, and holds fills back only
-for a snoop that has been accepted. Grants that arrive back to back thus
-keep an offered snoop waiting for the whole train. On build 111,
-``snoop_stress`` offered a downgrade of line ``00fe0002db`` in cycle 26,192
-while nine grants arrived between cycles 26,197 and 26,216. It was refused
-for 35 cycles, each with a grant not yet acknowledged, accepted in cycle
-26,227 and answered in cycle 26,233, 32 counted cycles after its offer. The
-refusals without a grant at the port fit migrations between the two caches
-and the use of a coherence port, which the L2 port does not show.
+keep guarding the suite.
+
+The acceptance rule is asserted in every test. The miss-handling checker
+requires that no snoop of a line on a fill port is accepted
+(``a_no_snoop_of_fill_line``), that a snoop with a free slot, no hold, no
+eviction due, no fill of its own line and both coherence ports ready is
+accepted whatever other fills are on the ports
+(``a_snoop_taken_beside_fills``), that no fill starts while a snoop is
+accepted or has a lookup outstanding, and that no victim reported while a
+snoop of its line is open is sent before that answer
+(``a_victim_behind_answer``). The data-cache checker requires that no fill
+bank step meets a coherence read in S2 or S3 and that no coherence request
+names the line of the fill in flight.
+
+Before snoops were accepted beside fills, snoop ready was low while any fill
+was offered or in flight, and the slowest other snoop took 11 to 45 counted
+cycles on the eight builds (31 and 32 on 111). A trace of the snoop
+pipeline, bound into a test build of 111 and 000 and not kept, classed each
+refused cycle of every late snoop by the first cause that held in it: a fill
+in flight or offered on either port, the eviction bound, a busy coherence
+port or a hold. The cause with the most refused cycles is listed below.
+
+=====================  =====  ====  ===============  ==============  ==========
+Test                   Build  Late  Fill in flight   Busy coherence  No refusal
+                                    or offered       port
+=====================  =====  ====  ===============  ==============  ==========
+``snoop_burst``        111    357   346              10              1
+``snoop_burst``        000    295   286              9               0
+``snoop_stress``       111    458   458              0               0
+``snoop_stress``       000    329   329              0               0
+=====================  =====  ====  ===============  ==============  ==========
+
+On 000 a data-cache fill in flight made up 1,231 of the 1,648 refused cycles
+of the late snoops of ``snoop_burst`` and 1,326 of the 1,721 of
+``snoop_stress``. The eviction bound refused none of them on either build.
+
+With snoops accepted beside fills, the late snoops of ``snoop_burst`` wait
+behind the snoops of their own burst of five while both slots turn over
+ahead of them. Each turnover costs them the cycle in which the snoop ahead
+is accepted, and a refused cycle more when the data cache's coherence port
+is busy with a lookup taken in the cycle before. On 111 the trace found a
+busy coherence port as the only refusal of 4 of the 6 late snoops, and the
+other 2 were never refused. The late snoops of ``snoop_stress`` on 111 and
+011 were snoops of stack lines refused for 3 to 7 cycles with no hold
+possible. On 111 the trace showed the one late snoop refused while its own
+line's migration fill was on the port, and was then answered 9 counted
+cycles after its offer. On 010 one snoop of a stack line in ``snoop_burst``
+was refused for 6 cycles in the same way and answered after 14, which that
+run did not trace. The judge classes both kinds as other, because neither a
+migration nor a slot turnover shows at the L2 port as a possible hold.
 
 The other tests that print the figures gave the results below on builds
 111 and 000. They do not judge them.
@@ -1460,12 +1494,12 @@ The other tests that print the figures gave the results below on builds
 =====================  =====  =====  =====  ======  =====  =====
 Test                   Build  Other  Worst  Over 8  Held   Worst
 =====================  =====  =====  =====  ======  =====  =====
-``random_stream``      111    449    18     36      17     18
-``random_stream``      000    432    11     15      6      20
-``random_system``      111    536    17     46      45     43
-``random_system``      000    536    11     20      28     61
-``load_progress``      111    0      none   0       322    54
-``load_progress``      000    0      none   0       259    57
+``random_stream``      111    447    7      0       8      15
+``random_stream``      000    443    7      0       8      9
+``random_system``      111    6,093  8      0       304    51
+``random_system``      000    5,914  8      0       107    48
+``load_progress``      111    0      none   0       334    46
+``load_progress``      000    7      11     6       235    56
 ``lrsc_progress``      111    2      4      0       52     35
 ``lrsc_progress``      000    2      6      0       52     31
 =====================  =====  =====  =====  ======  =====  =====
@@ -1473,7 +1507,9 @@ Test                   Build  Other  Worst  Over 8  Held   Worst
 ``snoop_behind_hold`` passed on all eight builds. Its snoops behind the
 reserved line were answered at most 46 to 53 counted cycles after their
 offer (``snoop_behind_hold_offer_latency_max_behind``), and the held
-snoops ahead of them at most 45 to 52.
+snoops ahead of them at most 45 to 52. With snoops accepted beside fills it
+was run on 111, 110, 101 and 000 only, where it passed with at most 46 to
+51 cycles for both.
 
 2.6 Open points and limits
 --------------------------
@@ -1861,9 +1897,9 @@ Removed point                     Replaced by                                  R
                                   checker): no snoop accepted for a line       the grant acknowledgement
                                   from its first good grant beat to the
                                   acknowledgement
-``c_inv_filling``,                ``a_snoop_not_filling`` (bound to the        snoop ready is low while a
-``c_down_filling``                MSHRs), and ``a_no_snoop_taken_in_fill``     fill is offered to a cache or
-                                  (miss-handling checker)                      in flight
+``c_inv_filling``,                ``a_snoop_not_filling`` (bound to the        snoop ready is low while the
+``c_down_filling``                MSHRs), and ``a_no_snoop_of_fill_line``      snoop's line is on a fill port
+                                  (miss-handling checker)
 ``c_load_misaligned``             ``c_load_split`` (second part of a           misaligned loads are done in
                                   line-crossing load merged),                  hardware, and a misaligned LR
                                   ``c_lr_misaligned`` (misaligned LR fault on  raises the misaligned
