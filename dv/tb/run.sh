@@ -55,7 +55,7 @@ rules_tests="counter_clear_event buserr_clear_drop ctrl_enable_timing load_error
   fed_overflow_rule"
 review_tests="review_walk_end_load review_walk_end_store review_ninth_cross"
 review_tests="$review_tests review_squash_l2_error review_squash_snoop review_squash_wait_data"
-review_tests="$review_tests review_squash_pregrant"
+review_tests="$review_tests review_squash_pregrant review_second_lr"
 snoopgap_tests="snoop_gap_sweep amo_release_order"
 amospin_tests="amo_spin_progress"
 lrsc_tests="lrsc_progress snoop_behind_hold"

@@ -62,6 +62,27 @@ class wd_tb_lrsc extends wd_tb_amospin;
   longint      behind_inject_at[$];
   longint      behind_sc_grant[$];
 
+  // Second LR of a reserved line ahead of the SC
+  localparam int LRSC_HOLD      = 64;
+  localparam int ATOMIC_HOLD    = 32;
+  localparam int SECOND_ROUNDS  = 8;
+  localparam int SECOND_FIRST   = 20;
+  localparam int SECOND_MARGIN  = 4;
+  localparam int SECOND_REACHED = 3;
+  bit          second_watch;
+  int          second_lr1[int];
+  int          second_lr2[int];
+  int          second_sc[int];
+  int          second_park1[int];
+  int          second_park2[int];
+  logic [37:0] second_line[$];
+  longint      second_lr1_done[$];
+  longint      second_lr2_done[$];
+  longint      second_inject_at[$];
+  longint      second_sc_grant[$];
+  longint      second_sc_done[$];
+  bit          second_sc_ok[$];
+
   function new(virtual wd_tb_if vif, bit track_all, bit stack_cache, bit fed);
     super.new(vif, track_all, stack_cache, fed);
   endfunction
@@ -70,6 +91,7 @@ class wd_tb_lrsc extends wd_tb_amospin;
     case (name)
       "lrsc_progress":     test_lrsc_progress();
       "snoop_behind_hold": test_snoop_behind_hold();
+      "review_second_lr":  test_second_lr();
       default:             super.dispatch(name);
     endcase
   endtask
@@ -149,6 +171,7 @@ class wd_tb_lrsc extends wd_tb_amospin;
     super.observe();
     if (lock_watch) observe_locks();
     if (behind_watch) observe_behind();
+    if (second_watch) observe_second();
   endfunction
 
   // While this L1 holds a lock line, an invalidation for a write is kept
@@ -368,12 +391,7 @@ class wd_tb_lrsc extends wd_tb_amospin;
     uop = core.find_live(int'(done.rob_tag));
     if (uop == null || uop.wrong_path || !behind_lr.exists(uop.index)) return;
     behind_inject_at[behind_lr[uop.index]] = cycle + 2;
-    foreach (core.rob[i])
-      if (!core.rob[i].wrong_path && behind_hold_entry.exists(core.rob[i].index) &&
-          behind_hold_entry[core.rob[i].index] == behind_lr[uop.index] && !core.rob[i].wb_sent) begin
-        core.rob[i].wb_at = cycle + longint'(behind_delay(behind_lr[uop.index]));
-        if (core.rob[i].exec_cycle >= 0) core.rob[i].exec_cycle = core.rob[i].wb_at;
-      end
+    release_park(behind_hold_entry, behind_lr[uop.index], cycle + longint'(behind_delay(behind_lr[uop.index])));
   endfunction
 
   // In each round the held line's snoop must be kept off until the SC's
@@ -451,6 +469,157 @@ class wd_tb_lrsc extends wd_tb_amospin;
     behind_watch = 0;
     check_behind();
     l2.report_offer("snoop_behind_hold");
+    finish_counters();
+  endtask
+
+  // ==========================================================================
+  // Second LR of the reserved line
+  // ==========================================================================
+
+  // LR, LR of the same word, SC. The second LR and the SC form a constrained
+  // pair (Interface Specification, section 7.1), and the second LR finds its
+  // line already held, which does not restart the hold. Each park multiply
+  // gets its writeback a set time after the LR before it completes, so the
+  // SC's start falls about 15 to 50 cycles after the second LR and on either
+  // side of the end of the first LR's reservation hold.
+  function int second_delay(int round);
+    return 10 + 5 * round;
+  endfunction
+
+  function void second_round(wd_tb_gen gen, int round);
+    logic [63:0] held_va = LOCK_AREA + 64'hc00 + 64'(64 * round) + 64'(8 * (round % 8));
+    logic [63:0] paddr;
+    int          entry;
+    void'(wd_tb_ptw::translate(held_va, paddr));
+    second_line.push_back(paddr[43:6]);
+    second_lr1_done.push_back(-1);
+    second_lr2_done.push_back(-1);
+    second_inject_at.push_back(-1);
+    second_sc_grant.push_back(-1);
+    second_sc_done.push_back(-1);
+    second_sc_ok.push_back(0);
+
+    void'(gen.load_address(20, held_va));
+    pause(gen);
+    entry = gen.lr(23, 20);
+    second_lr1[entry] = round;
+    entry = hold_commit(gen, BEHIND_PARK);
+    second_park1[entry] = round;
+    entry = gen.lr(23, 20);
+    second_lr2[entry] = round;
+    void'(gen.addi(24, 23, 1));
+    entry = hold_commit(gen, BEHIND_PARK);
+    second_park2[entry] = round;
+    entry = gen.sc(25, 20, 24);
+    second_sc[entry] = round;
+    pause(gen);
+  endfunction
+
+  // The park multiply of a round writes back at the given cycle
+  function void release_park(int park[int], int round, longint at);
+    foreach (core.rob[i])
+      if (!core.rob[i].wrong_path && park.exists(core.rob[i].index) && park[core.rob[i].index] == round &&
+          !core.rob[i].wb_sent) begin
+        core.rob[i].wb_at = at;
+        if (core.rob[i].exec_cycle >= 0) core.rob[i].exec_cycle = core.rob[i].wb_at;
+      end
+  endfunction
+
+  // The invalidation of the line is offered two cycles after the second LR
+  // completes, when that LR has set the reservation again, so no snoop is
+  // offered when either LR reaches the data cache (condition 3)
+  function void observe_second();
+    wd_st_done_t done = vif.lsu_core_st_done;
+    wd_tb_uop    uop;
+    int          round;
+    foreach (second_inject_at[r])
+      if (second_inject_at[r] == cycle) l2.inject_snoop(second_line[r], SNP_INV, 0);
+    if (vif.lsu_core_start_req.valid && vif.core_lsu_start_grant) begin
+      uop = core.find_live(int'(vif.lsu_core_start_req.rob_tag));
+      if (uop != null && !uop.wrong_path && second_sc.exists(uop.index))
+        second_sc_grant[second_sc[uop.index]] = cycle;
+    end
+    if (!done.valid) return;
+    uop = core.find_live(int'(done.rob_tag));
+    if (uop == null || uop.wrong_path) return;
+    if (second_lr1.exists(uop.index)) begin
+      round = second_lr1[uop.index];
+      second_lr1_done[round] = cycle;
+      release_park(second_park1, round, cycle + SECOND_FIRST);
+    end else if (second_lr2.exists(uop.index)) begin
+      round = second_lr2[uop.index];
+      second_lr2_done[round] = cycle;
+      second_inject_at[round] = cycle + 2;
+      release_park(second_park2, round, cycle + longint'(second_delay(round)));
+    end else if (second_sc.exists(uop.index)) begin
+      round = second_sc[uop.index];
+      second_sc_done[round] = cycle;
+      second_sc_ok[round] = !done.exc && done.data == 0;
+    end
+  endfunction
+
+  // A round is within the pair's conditions when the SC's start is granted
+  // within LRSC_HOLD - 1 cycles of the second LR's completion, less a margin
+  // for the LR performing before it completes, and the SC completes within
+  // ATOMIC_HOLD cycles of its grant. Such an SC must succeed, and no snoop
+  // of its line may be accepted before its start grant.
+  function void check_second();
+    int in_pair = 0;
+    int reached = 0;
+    foreach (second_line[r]) begin
+      int     snoop = -1;
+      longint accepted = -1;
+      bit     pair_kept;
+      foreach (l2.offer_kept[k])
+        if (snoop < 0 && l2.offer_kept[k].line == second_line[r] &&
+            l2.offer_kept[k].offer_start >= second_inject_at[r])
+          snoop = k;
+      if (snoop >= 0) accepted = l2.offer_kept[snoop].accepted;
+      if (second_lr1_done[r] < 0 || second_lr2_done[r] < 0 || second_sc_grant[r] < 0 || second_sc_done[r] < 0) begin
+        log.error("second", $sformatf("round %0d: LR completions %0d and %0d, SC grant %0d, SC completion %0d",
+                                      r, second_lr1_done[r], second_lr2_done[r], second_sc_grant[r],
+                                      second_sc_done[r]));
+        continue;
+      end
+      pair_kept = second_sc_grant[r] - second_lr2_done[r] <= LRSC_HOLD - 1 - SECOND_MARGIN &&
+                  second_sc_done[r] - second_sc_grant[r] <= ATOMIC_HOLD;
+      $display("measure: round %0d: line %h, LRs completed %0d and %0d, SC granted %0d (%0d after the first LR, %0d after the second), completed %0d, %s; invalidation offered %0d, accepted %0d",
+               r, second_line[r], second_lr1_done[r], second_lr2_done[r], second_sc_grant[r],
+               second_sc_grant[r] - second_lr1_done[r], second_sc_grant[r] - second_lr2_done[r],
+               second_sc_done[r], second_sc_ok[r] ? "succeeded" : "failed", second_inject_at[r], accepted);
+      if (!pair_kept) continue;
+      in_pair++;
+      if (second_sc_grant[r] - second_lr1_done[r] > LRSC_HOLD - 1) reached++;
+      if (accepted >= 0 && accepted < second_sc_grant[r])
+        log.error("second", $sformatf("round %0d: invalidation of line %h accepted in %0d, %0d cycles after the second LR completed and before the SC start grant in %0d",
+                                      r, second_line[r], accepted, accepted - second_lr2_done[r],
+                                      second_sc_grant[r]));
+      if (!second_sc_ok[r])
+        log.error("second", $sformatf("round %0d: SC of a constrained pair failed, granted %0d cycles after the second LR completed",
+                                      r, second_sc_grant[r] - second_lr2_done[r]));
+    end
+    expect_at_least("rounds within conditions 1 and 2 of section 7.1", in_pair, SECOND_ROUNDS / 2);
+    expect_at_least("rounds whose SC starts beyond condition 1 counted from the first LR", reached,
+                    SECOND_REACHED);
+  endfunction
+
+  task test_second_lr();
+    wd_tb_gen gen = new("review_second_lr");
+    watchdog = 100000;
+    gen.setup();
+    seed_page(gen, LOCK_AREA);
+    for (int r = 0; r < SECOND_ROUNDS; r++) second_round(gen, r);
+    start_block();
+    busy_system(0);
+    load_program(gen.trace);
+    core.issue_delay_pct = 0;
+    l2.write_pct = 0;
+    ptw.ready_percent = 100;
+    l2.offer_keep = 1;
+    second_watch = 1;
+    run_program(50000);
+    second_watch = 0;
+    check_second();
     finish_counters();
   endtask
 
