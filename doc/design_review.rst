@@ -14,8 +14,10 @@ by the names that ``make test``, ``make formal`` and the other make targets
 print, and says plainly where a row is covered only in part. Tracker unit
 tests belong to the tracker unit testbench, which ``make test`` runs in both
 tracking builds, and top-level tests to the suite of the top-level
-testbench. Section 3 holds the review of the changes made to the
-architecture after the plan review.
+testbench, which ``make test`` runs on all eight builds. A test listed in
+``dv/tests/known_failures.txt`` fails, and its row says so. Section 3 holds
+the review of the changes made to the architecture after the plan review,
+and section 4 the later review points on the snoop wait and on module size.
 
 2. Findings
 ===========
@@ -89,8 +91,11 @@ The findings and their fixes are listed below.
        PutM at message boundaries, and the bound excludes cycles the L2 holds
        the channel not ready
      - top-level tests ``snoop_burst``, ``snoop_stress`` and ``wb_snoops``,
-       which print the worst latency, and protocol models ``pipe_bound`` and
-       ``pipe_stall`` (``make model``)
+       which print the worst latency from acceptance, and protocol models
+       ``pipe_bound`` and ``pipe_stall`` (``make model``). Covered only in
+       part, because the wait from the offer misses 8 cycles, and its judges
+       ``snoop_burst_offer`` and ``snoop_stress_offer`` fail on all eight
+       builds and are listed as known failures (rows W1 to W3).
    * - R7
      - A mispredict in a pointer loop makes a5 UNKNOWN, and every later
        ``addi a5,a5,8`` kept it UNKNOWN until a full flush.
@@ -105,12 +110,14 @@ The findings and their fixes are listed below.
      - port pick in D+3 from virtual facts, disambiguation and claim in D+4,
        unclaimed reads killed in D+5
      - ``make synth``, whose block timing before placement meets 2.5 ns at
-       both corners (WC setup +114.9 ps, joined with ``SYNTH_KEEP=1``), and
+       both corners on the RTL of commit d84a58c (WC setup +173.2 ps), and
        top-level test ``early_stack_d6`` for the D+6 data. The early address
-       unit alone meets 2.5 ns in ``syn/run.sh unit wd_eau``, which is not a
-       make target. The timing is covered only in part, because the early
-       address unit has no layout and the block netlist predates the
-       held-victim rule and the store-pipe hold of an atomic completion.
+       unit alone meets 2.5 ns with +300.0 ps (``syn/sta.tcl`` on its
+       netlist of the run at commit 62f9629, which is not a make target),
+       and ``make pnr`` lays it out at a reduced size (4 micro-TLB, 8 EIQ and
+       8 disambiguator entries) that meets every layout target (WC setup
+       +54.6 ps). The timing is covered only in part, because the unit has
+       no layout at full size.
    * - R9
      - One-cycle recovery did a 24:1 checkpoint mux and a 64-bit add behind the
        flush input, about 2.55 ns.
@@ -118,12 +125,15 @@ The findings and their fixes are listed below.
      - the value-plus-delta add finishes in the cycle after recovery
      - tracker unit tests ``r9_recover_add_*`` and top-level tests
        ``recover_sp_unknown``, ``base_restore`` and ``recovery_sequences``.
-       In ``make synth`` of the block the worst path from
+       In ``make synth`` at commit 62f9629 the worst path from
        ``core_lsu_recover`` to an output meets 2.5 ns before placement with
-       +544.3 ps at the WC corner, and the tracker alone meets it in
-       ``syn/run.sh unit wd_rvt``, which is not a make target. The timing is
-       covered only in part, because the only tracker layout of ``make pnr``
-       is a reduced build with two decode slots.
+       +544.3 ps at the WC corner, and the tracker alone meets it with
+       +173.2 ps (``syn/sta.tcl``, not a make target). The later run on the
+       RTL of commit d84a58c meets 2.5 ns (WC setup +173.2 ps) and does not
+       report that path. The timing is covered only in part, because the
+       only tracker layout of ``make pnr`` is a reduced build with two
+       decode slots, three learn ports and one checkpoint, so it has no
+       checkpoint multiplexer.
    * - R10
      - 2 back-end loads, 1 store and 2 early loads a cycle is 5 memory uops
        against a 4-wide decode, so a sustained average cannot be met.
@@ -200,8 +210,8 @@ The findings and their fixes are listed below.
 3. Later architecture changes
 =============================
 
-Five changes made after the plan review were reviewed in the same way,
-independently of their design. The review read the requirements, the
+Rows C1 to C5 cover five changes made after the plan review, which were
+reviewed in the same way, independently of their design. The review read the requirements, the
 Interface Specification, the Microarchitecture document, the Coherence
 Protocol document and the Verification document, and not the RTL. Row C5 is a
 proposed change, so its reasoning was reviewed rather than its text. Each
@@ -215,12 +225,19 @@ registers) is control state that reset clears. Rows C2, C3 and C5 give a
 failing case that followed from the documents as they were written. In each
 the RTL already behaved as the fix states, so the fix is to the documents.
 
-The snoop holds of atomics, LR reservations and loads, the rule that no held
-line is a victim, the eviction bound behind snoop answers, the round-robin
-fill and acknowledgement order and the store-pipe hold while an atomic
-completion waits (Interface Specification, sections 3.3, 7 and 7.1) were
-added after this review. They have not been reviewed in this way, and no row
-below covers them.
+Rows C6 to C12 cover seven later changes, reviewed in the same way from the
+same documents: the snoop holds of atomics, of LR reservations and of
+loads, the rule that no held line is a victim, the eviction bound
+behind snoop answers, the round-robin fill and acknowledgement order, and the
+store-pipe hold while an atomic completion waits (Interface Specification,
+sections 3.3, 7 and 7.1). Besides the cases above, each was worked through two
+snoops in a row, a hold ending in the cycle a snoop is offered, and an
+eviction waiting while holds and fills compete. Reset adds no case here
+either, because the L2 and the core drop every transaction open with the block
+when it is reset (Interface Specification, section 2.1). Rows C6, C7 and C11
+give cases that fail on the documents. The fixes of these rows are proposed
+and not yet made. For row C7 the directed test ``review_second_lr`` was
+written, and it fails on builds 111 and 000 as the documents imply.
 
 The changes, the cases worked and the outcome are listed below.
 
@@ -362,3 +379,316 @@ The changes, the cases worked and the outcome are listed below.
        wrong path of a branch that commits in its own recovery cycle, whose
        start request must never appear), ``killmeet_start_flush``,
        ``amo_start_grant`` and ``recovery_sequences``
+   * - C6
+     - A line installed in M or E for an atomic's miss is held against
+       snoops until the atomic completes, and an LR's line from the third
+       cycle after its start grant until the data cache answers it, in one
+       shared register (Interface Specification, section 7.1). No recovery
+       or flush meets the atomic after its grant (section 3.6). No snoop of
+       the line can be offered in the install cycle, because the L2 snoops
+       the line only after it takes the grant acknowledgement, which is due
+       from the cycle after the install, when the hold starts. An L2 error
+       installs nothing and starts no install hold, and it ends an LR lookup
+       hold, because the data cache answers the LR with the fault. Atomics
+       run one at a time, so no other hold of the shared register starts
+       while an install hold's atomic is in flight. The documents do not say
+       whether an install for an MSHR that an atomic joined starts the
+       install hold. Either reading is bounded, because an atomic that a
+       snoop restarts then misses on an MSHR of its own. Failing
+       case on the documents: an LR that faults on its address, placed
+       between a constrained LR and SC. Section 3.6 starts every LR after a
+       handshake, and the lookup hold counts from any LR's start grant, so the
+       shared register would move to the faulting LR's line and end the
+       reservation hold, and a waiting snoop would then fail the SC. At the
+       ports no faulting atomic asks for a start (``spec_fault_reservation``
+       with ``+verbose`` on 111: 36 start requests in 18 rounds, each for
+       the LR or the SC).
+     - target missed on the documents, none seen at the ports
+     - Proposed for section 3.6 of the Interface Specification: an AMO, LR
+       or SC that faults on its address or its translation completes with
+       its exception and raises no start request.
+     - ``amo_spin_progress`` (every atomic completes on the first grant of
+       its line within 31 cycles of the acknowledgement, no snoop of the line
+       accepted in between), ``evict_during_hold``, ``atomic_on_fill``,
+       ``atomic_join_wake``, ``atomic_l2_error``,
+       ``load_error_before_atomic``, and the hold rules of the miss-handling
+       checker in every test. Covered only in part, because
+       ``spec_fault_reservation`` offers no snoop.
+   * - C7
+     - The reservation hold takes over the LR lookup hold for LRSC_HOLD
+       cycles and restarts once with ATOMIC_HOLD cycles at the SC's start,
+       and a second LR of the reserved line neither restarts nor extends it
+       (Interface Specification, section 7.1). Failing case: LR, a second LR
+       of the same word, then the SC, with no snoop offered when either LR
+       reaches the data cache. The second LR and the SC form a constrained
+       pair. An SC granted within 63 cycles of the second LR's perform, but
+       more than 63 after the first LR's, finds the hold ended, and an
+       invalidation offered after the second LR is accepted ahead of the SC.
+       The SC fails, where condition 1 promises success. Also worked: the
+       hand-overs from the install and lookup holds, an LR of another line
+       or an AMO ending the hold, an L2 error that clears the reservation,
+       and a second agent's snoop offered when the hold ends (condition 3).
+       An SC granted exactly 63 cycles after the LR performs restarts the
+       count in the first cycle after the count, and the documents do not
+       say that the restart wins there.
+     - target missed (one failed try of the pair, then a fresh hold)
+     - Proposed for section 7.1 of the Interface Specification: when the
+       LR of a pair finds its line held by an earlier LR's reservation hold,
+       condition 1 counts from that earlier LR, and a restart in the cycle
+       the count ends keeps the hold. A restart at every LR would let an LR
+       loop keep a snoop waiting without bound.
+     - ``review_second_lr`` fails on 111 and 000 and is listed as a known
+       failure. In 4 of its 8 rounds on each build the SC is granted 32 to 50
+       cycles after the second LR completes and 65 to 81 after the first,
+       the invalidation is accepted 64 cycles after the first LR completes,
+       and the SC fails. The SCs granted earlier succeed.
+       ``lrsc_progress``, ``snoop_behind_hold``, ``spec_fault_reservation``,
+       ``evict_reserved_line`` and the judge of ``random_system`` cover the
+       other cases. No test places the SC's grant at the end of condition 1.
+   * - C8
+     - A line installed in either cache for an MSHR whose first waiter is a
+       load is held against snoops until the load completes or is gone, for
+       LOAD_HOLD cycles at most, and while any line is held for a load, snoop
+       ready is low in the first cycle of every offer (Interface
+       Specification, section 7.1). A load squashed in the install cycle or
+       during the hold reports its entry settled, and the hold ends in the
+       next cycle. An entry allocated again in the cycle after its kill is
+       free, so settled, in that cycle and live only from the next (row C4),
+       and a missed report would cost at most LOAD_HOLD cycles. An L2 error
+       installs nothing and starts no hold. A migration install can meet a
+       snoop already offered. That snoop is refused while the fill is in
+       flight and from the next cycle by the registered compare against the
+       set flags (Microarchitecture, section 3.10). Two snoops in a row each
+       lose the first cycle of their offer. A hold that ends while a snoop
+       of its line is offered blocks holds of that line until the snoop is
+       accepted, so a snoop waits at most 17 cycles in a row for load holds.
+       A load that merged into another access's MSHR has no hold of its own
+       and can miss once more. No case failed.
+     - none
+     - none needed
+     - ``load_progress`` (48 rounds with a snoop behind every grant, each
+       load within 1,024 cycles of decode, each snoop accepted within 144
+       cycles of its offer, and the load holds checked cycle by cycle by the
+       miss-handling checker), ``evict_load_held_line``,
+       ``kill_lq_dropped_miss``, ``snoop_stress`` and ``random_system``.
+       The merged load is covered only by reasoning.
+   * - C9
+     - A line held by the shared register or by a load install hold is never
+       the victim of a fill, and a fill whose set has every way valid and
+       held keeps its port and chooses again (Interface Specification,
+       section 7). While it waits no new load hold can start in that cache
+       and the shared register holds one way, so the wait ends within
+       LOAD_HOLD cycles of the last install on that port, plus the cycles
+       the cache spends on coherence lookups and commit-buffer writes. The
+       fill takes its
+       turns on the shared tag port, so an atomic or LR that ends a hold is
+       not stopped by it. Snoop ready stays low while the fill is offered,
+       so snoops also wait for the held ways. A way pinned by an upgrade is
+       skipped as before, and a held way is skipped even when every other
+       way is pinned. A victim chosen in the cycle before an LR lookup hold
+       starts on its line is evicted, and the LR then misses and fetches the
+       line again, which the hold allows. No case failed.
+     - none (snoops wait longer, section 4)
+     - none needed
+     - ``evict_reserved_line``, ``evict_load_held_line`` and
+       ``evict_during_hold``, with ``a_held_not_dc_victim``,
+       ``a_load_held_not_dc_victim`` and ``a_load_held_not_sc_victim`` in
+       every test. Covered only in part: no test reaches a set with every
+       way held, and ``evict_reserved_line`` failed a data check at seed 2
+       on 000, where its SC started outside condition 1 (not in the suite).
+   * - C10
+     - Once two snoop answers have gone ahead of a waiting PutM or eviction
+       notice, snoop ready is low until an eviction starts, so an eviction
+       starts within 80 ready cycles of the snoop-response channel
+       (Interface Specification, section 7). Worked with snoops offered back
+       to back on a slow channel and PutMs waiting: the snoops already
+       accepted keep their 8-cycle bound, at most four answers of two beats
+       go between two eviction starts, and eight entries in rotation give
+       the 80 cycles. A snoop that finds its line's PutM unsent turns it into
+       a clean notice, which still starts within the bound. A held snoop
+       sends no answer, so it only helps the eviction. A fill held back for
+       a writeback entry waits for this bound and the L2's eviction
+       acknowledgement, and a fill waiting for held ways has already
+       reserved its entry. No case failed.
+     - none
+     - none needed
+     - ``evict_under_snoops`` (the eviction wait counted at the port and by
+       ``a_evict_srsp_bound``, which failed there on a copy of the RTL
+       without the rule), ``wb_snoops`` and ``snoop_burst``
+   * - C11
+     - Fills take each cache's fill port, and grant acknowledgements the
+       acknowledgement channel, in rotation over the MSHRs, within 16 free
+       or ready cycles (Interface Specification, section 7). Failing case on
+       the documents: rule 4 of the Coherence Protocol document (section
+       1.2) sends the acknowledgement in the cycle of the install, and so
+       does its pipeline model (section 2.1), while section 7 makes it due
+       from the cycle after and lets it wait behind up to 15 others. A test
+       written from rule 4 fails on every install. The later
+       acknowledgement is safe, because the L2 snoops the line only after
+       taking it, when the line is in its cache and its holds have started.
+       Also worked: 16 fills waiting while snoops are accepted
+       between them (a snoop's lookup is outstanding for three cycles, and
+       free cycles recur while its slot waits for the answer), fills held
+       back for writeback entries, a migration cancelled by an
+       invalidation, fills of squashed loads, and grants with an L2 error,
+       which take no fill and no acknowledgement.
+     - none (documents)
+     - Proposed for rule 4 of the Coherence Protocol document, and the same
+       sentence of section 2.3 of the Verification document: the
+       acknowledgement is offered from the cycle after the install, in the
+       order of section 7 of the Interface Specification, never before the
+       install. The models do not cover the later acknowledgement.
+     - ``a_fill_bound`` and ``a_ack_bound`` of the miss-handling checker in
+       every test, ``snoop_stress+12@000`` (the hang of the earlier
+       lowest-index pick, passing since), and ``snoop_stress`` and
+       ``random_stream`` at seeds 1 to 125 on 111 after the change
+   * - C12
+     - The store port's ready is low while the completion of an AMO, LR, SC
+       or non-cacheable store waits for ``lsu_core_st_done``, and the stores
+       already issued leave that port within five cycles (Interface
+       Specification, section 3.3). No recovery or flush meets the waiting
+       uop after its grant, and a recovery that squashes younger stores in
+       the pipe only removes their completions. With the store queue full of
+       younger stores, decode stalls and issue stops until the completion
+       leaves. An entry allocated again after its kill waits at the store
+       port like any younger store. An atomic whose fill fails
+       completes with its fault through the same wait. No case failed. The
+       documents give no budget from an atomic's install to its completion,
+       so the ATOMIC_HOLD bound of section 7.1 rests on the checker and not
+       on a stated sum.
+     - none
+     - none needed
+     - ``random_squash+126@000`` (the seed whose atomic completion waited
+       past its hold, passing since), ``a_atom_done_leaves`` and
+       ``a_atomic_done_in_hold`` in every test, ``amo_spin_progress``,
+       ``atomic_mshr`` and ``random_system``
+
+4. Snoop wait and module size
+=============================
+
+Later review points on the snoop wait seen by the L2 and on the split of two
+large modules are listed below, each with the runs that the Verification
+document and the README record. The state is that of the RTL on which those
+runs were made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 25 20
+
+   * - Id
+     - Point
+     - Severity
+     - Outcome
+     - Test or run
+   * - W1
+     - The requirements ask for every snoop to be answered within 8 cycles,
+       and the Interface Specification (section 7) counts that bound from
+       acceptance. The L2 model also measures each snoop from its offer,
+       leaving out cycles with no snoop offered, cycles with two snoops
+       open and cycles with the snoop-response channel not ready, and
+       classes a snoop as held when a hold of its line is possible at the
+       ports, or when it waits behind such a snoop (Verification, section
+       2.5).
+     - target missed
+     - The wait from the offer is printed, not judged, in six tests. On the
+       default seeds of commit ea047a9, the worst other snoop took 18 to 31
+       cycles in ``snoop_burst`` and 11 to 45 in ``snoop_stress`` over the
+       eight builds, and 287 to 458 other snoops a run took more than 8.
+       Every one was answered within 6 cycles of its acceptance.
+     - ``MEASURE`` lines ``<test>_offer_latency_max_other``,
+       ``_max_held``, ``_snoops_other`` and ``_snoops_held`` of
+       ``snoop_burst``, ``snoop_stress``, ``random_stream``,
+       ``random_system``, ``load_progress`` and ``lrsc_progress``
+       (``make test``)
+   * - W2
+     - The judge of the wait from the offer. A snoop of a line that is not
+       held waits while a fill is offered or in flight, because snoop ready
+       is low then (Interface Specification, section 7), so grants that
+       arrive back to back keep an offered snoop out. In ``snoop_stress``
+       94 % to 100 % of the late snoops were refused only while a grant was
+       not yet acknowledged.
+     - target missed
+     - Open. A trial rule under which no fill starts while a snoop is
+       offered cut the worst wait to 9 to 11 cycles on 111, but
+       ``kill_sc_fill_snoops@110`` then reached 12 of its 16 stack-cache
+       victims, so it was not taken (README).
+     - ``snoop_burst_offer`` and ``snoop_stress_offer``, which repeat the
+       stimulus of ``snoop_burst`` and ``snoop_stress``, fail on all eight
+       builds and are listed as known failures
+   * - W3
+     - A snoop of a held line, and every snoop behind it on the channel, can
+       wait up to 145 cycles before it is accepted: 128 for the shared
+       register's holds and LOAD_HOLD + 1 for load install holds (Interface
+       Specification, section 7.1).
+     - target missed
+     - Kept as a known issue, because the constrained LR/SC guarantee and
+       load progress need the holds. The worst held snoop measured was 61
+       cycles from its offer (``random_system`` on 000).
+     - ``lrsc_progress`` and ``load_progress`` accept every snoop of their
+       lines within 144 cycles of its offer, the miss-handling checker
+       bounds each hold in every test, and ``snoop_behind_hold`` (row W4)
+   * - W4
+     - A snoop of another line offered right behind a snoop that a
+       reservation hold refuses must be answered within the hold's bound
+       plus the answer bound, 136 cycles from its offer.
+     - none
+     - Met on every build. In four rounds the SC is held back 15 to 45
+       cycles after the LR's completion, the reserved line's snoop must not
+       be accepted before the SC's start grant, and both snoops must be
+       classed held. The snoops behind took 46 to 53 counted cycles and the
+       held ones 45 to 52.
+     - ``snoop_behind_hold``, which passed on all eight builds
+   * - W5
+     - The MSHR table was split: its snoop holds moved into ``wd_mhu_hold``
+       and its MSHR picks into ``wd_mhu_arb`` (Microarchitecture, sections
+       3.10 and 5).
+     - none
+     - No equivalence check of the split against the earlier RTL is
+       recorded. Mutant row M28 follows its line inside ``wd_mhu_mshr``, and
+       no row of the table lies in the two new modules.
+     - The clean-clone run of ``.ci/run`` at commit d84a58c, which holds
+       the split: 964 tests passed and the 16 known failures of row W2
+       failed, and formal, coverage and mutants (30 of 30 live rows killed)
+       passed. The elaboration of 111 was stopped for memory and passed
+       alone. ``make synth`` on the same RTL meets 2.5 ns (WC setup
+       +173.2 ps), and the reduced miss-handling layout on the split RTL
+       meets every layout target (``make pnr``).
+   * - W6
+     - The store queue was split: its completion stages, completion kill,
+       fence completion, resolution and data wake moved into
+       ``wd_sq_complete`` (Microarchitecture, section 1).
+     - none
+     - No equivalence check of the split against the earlier RTL is
+       recorded. Mutant rows M16 to M18 stay in ``wd_sq``, and no row lies
+       in ``wd_sq_complete``. The store-queue layout predates the split.
+     - The clean-clone run of ``.ci/run`` and ``make synth`` at commit
+       d84a58c, as for row W5
+   * - W7
+     - ``random_system`` mixes AMOs, LR and SC, device accesses, faults, L2
+       errors, satp writes and sfence.vma into the random programs, with
+       upgrade races and snoops before a grant, and judges every LR and SC
+       from the ports (Verification, section 2.1).
+     - none
+     - In ``make test`` on all eight builds at 1,200 calls, where the
+       default seed passed and drew all 47 kinds on each build in 43 to
+       71 s. Faults planted by hand in copies of the RTL (PB1 to PB4 of the
+       Verification document, section 2.3) showed that the judge fails an SC
+       that succeeds after an invalidation cleared its reservation (PB3) and
+       that the reference model fails a wrong AMO result (PB4). PB1 and PB2,
+       each one of two invalidation terms of the reservation clear, were not
+       caught. Covered only in part: no run evicted a line, so the judge's
+       eviction rule is not reached, and the test fits ``TEST_TIMEOUT``
+       only at the suite's ``-O1`` build.
+     - ``random_system`` (``make test``), and PB1 to PB4 with
+       ``dv/tb/run.sh`` on build 111
+   * - W8
+     - Seeds of ``random_system`` in ``make regress``, which runs seeds 1 to
+       200 on 111 and 000 and 1 to 50 on the other builds, about 39,000 of
+       its 88,000 CPU seconds.
+     - none
+     - Seeds 1 to 10 passed on 111 and 000 at 1,200 calls, run with
+       ``dv/tb/run.sh`` outside ``make regress``, and seeds 1 to 30 passed
+       there at the earlier length of 100 calls. Covered only in part:
+       ``make regress`` has not run ``random_system``, and the other six
+       builds have run only the default seed at the present length.
+     - ``random_system+1`` to ``+10`` on 111 and 000 (``dv/tb/run.sh``)
