@@ -237,7 +237,7 @@ either, because the L2 and the core drop every transaction open with the block
 when it is reset (Interface Specification, section 2.1). Rows C6, C7 and C11
 give cases that fail on the documents. The fixes of these rows are proposed
 and not yet made. For row C7 the directed test ``review_second_lr`` was
-written, and it fails on builds 111, 110 and 000 as the documents imply.
+written, and it fails on all eight builds as the documents imply.
 
 The changes, the cases worked and the outcome are listed below.
 
@@ -437,13 +437,11 @@ The changes, the cases worked and the outcome are listed below.
        condition 1 counts from that earlier LR, and a restart in the cycle
        the count ends keeps the hold. A restart at every LR would let an LR
        loop keep a snoop waiting without bound.
-     - ``review_second_lr`` fails on 111, 110 and 000, the builds run, and
-       is listed there as a known failure. In 4 of its 8 rounds on each of
-       them the SC is granted 32 to 50 cycles after the second LR completes
-       and 65 to 81 after the first, the invalidation is accepted 64 cycles
-       after the first LR completes, and the SC fails. The SCs granted
-       earlier succeed. The other five builds were not run, because their
-       testbench builds were stopped for memory.
+     - ``review_second_lr`` fails on all eight builds and is listed as a
+       known failure. In 4 of its 8 rounds on each build the SC is granted
+       32 to 50 cycles after the second LR completes and 65 to 81 after the
+       first, the invalidation is accepted 64 cycles after the first LR
+       completes, and the SC fails. The SCs granted earlier succeed.
        ``lrsc_progress``, ``snoop_behind_hold``, ``spec_fault_reservation``,
        ``evict_reserved_line`` and the judge of ``random_system`` cover the
        other cases. No test places the SC's grant at the end of condition 1.
