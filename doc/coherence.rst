@@ -72,8 +72,10 @@ model run found a counterexample without them (section 4).
    into the answer, and the entry is then sent as a clean eviction notice. A
    PutM whose first beat has been offered is sent whole, ahead of the answer
    (*model*).
-#. The grant acknowledgement is sent in the cycle the line is installed, so
-   the snoop pipeline never looks up a fill buffer. A snoop to a line whose
+#. The grant acknowledgement is offered no earlier than the cycle after the
+   line is installed, in the round-robin order of section 7 of the
+   Interface Specification, so the snoop pipeline never looks up a fill
+   buffer. A snoop to a line whose
    MSHR holds an uninstalled grant is a protocol error. The message model
    also passes with the acknowledgement sent on receipt of the grant, but
    only if snoops then look up the fill buffers.

@@ -414,7 +414,8 @@ that arrives in that cycle waits like one that arrives later. From the grant
 cycle on, the core takes no interrupt and no flush, and the LSU requests no
 replay of that uop, until the uop has returned its result or its exception
 and committed. A core that takes an interrupt while a request waits flushes
-instead of granting.
+instead of granting. An AMO, LR or SC that faults on its address or its
+translation completes with its exception and raises no start request.
 
 3.7 System and registers
 ------------------------

@@ -279,6 +279,11 @@ Test                               Stimulus
                                    error or data, with the recovery from the
                                    invalidation's offer to 3 cycles after
                                    the grant
+``review_second_lr``               LR, a second LR of the same word and the
+                                   SC, started 15 to 50 cycles after the
+                                   second LR, with an invalidation of the
+                                   line offered behind it (Design Review,
+                                   row C7)
 ``kill_sc_other_line``             SC of the line after the reserved one
                                    (section 5.2)
 ``kill_walk_across_sfence``        walks accepted before an sfence.vma flush
@@ -1103,7 +1108,7 @@ Because the grant of seed 12 is never acknowledged, the L2 never snoops that
 line again. The load then issues about 50 times without a result, each
 invalidation of its first line replays it, and no uop commits for 5,000
 cycles. Section 7 of the Interface Specification and section 1.2 of the
-Coherence Protocol document require the acknowledgement in the cycle the line
+Coherence Protocol document require the acknowledgement only after the line
 is installed. The seed passes on build 111. The cause is the fill pick of the
 miss-handling unit. Each fill port took the lowest-numbered waiting MSHR, and
 while snoops and writeback space held fills back, the low entries kept the
