@@ -643,9 +643,10 @@ runs were made.
        and its MSHR picks into ``wd_mhu_arb`` (Microarchitecture, sections
        3.10 and 5).
      - none
-     - No equivalence check of the split against the earlier RTL is
-       recorded. Mutant row M28 follows its line inside ``wd_mhu_mshr``, and
-       no row of the table lies in the two new modules.
+     - Yosys proves the split equivalent to the module before it at the
+       default size and without the stack cache (Verification, section
+       8.3). Mutant row M28 follows its line inside ``wd_mhu_mshr``, and no
+       row of the table lies in the two new modules.
      - The clean-clone run of ``.ci/run`` at commit d84a58c, which holds
        the split: 964 tests passed and the 16 known failures of row W2
        failed, and formal, coverage and mutants (30 of 30 live rows killed)
@@ -658,8 +659,9 @@ runs were made.
        fence completion, resolution and data wake moved into
        ``wd_sq_complete`` (Microarchitecture, section 1).
      - none
-     - No equivalence check of the split against the earlier RTL is
-       recorded. Mutant rows M16 to M18 stay in ``wd_sq``, and no row lies
+     - Yosys proves the split equivalent to the module before it at the
+       default and the reduced size (Verification, section 8.3). Mutant rows
+       M16 to M18 stay in ``wd_sq``, and no row lies
        in ``wd_sq_complete``. The store-queue layout predates the split.
      - The clean-clone run of ``.ci/run`` and ``make synth`` at commit
        d84a58c, as for row W5

@@ -3115,3 +3115,33 @@ block checker assume the default sizes. Two probes outside the suite put a
 reduced unit into a copy of the full block. The stack cache at 8 sets passed
 12 stack-cache tests, and the data cache at 4 ways passed 23 tests, with the
 block checker's way loop cut to 4 in that copy.
+
+8.3 Equivalence of module splits
+--------------------------------
+
+Two modules were split to keep each under the house limit of logic lines,
+and each split was checked against the module before it with Yosys
+(``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and
+``equiv_status -assert``), with the moved registers renamed to their old
+hierarchy. The checks were run by hand, outside the make targets, and their
+scripts are not kept in the tree. The runs are listed below.
+
+================================================  ==================  ======================================
+Modules after the split                           Parameters          Result
+================================================  ==================  ======================================
+``wd_mhu_mshr``, ``wd_mhu_hold``, ``wd_mhu_arb``  default             equivalent to the module before the
+                                                                      split: 21,180 equivalence cells
+                                                                      proven, 0 unproven
+``wd_mhu_mshr``, ``wd_mhu_hold``, ``wd_mhu_arb``  ``STACK_CACHE`` 0   21,179 cells proven, 0 unproven
+``wd_sq``, ``wd_sq_complete``                     default             equivalent to the module before the
+                                                                      split: 53,566 cells proven,
+                                                                      0 unproven
+``wd_sq``, ``wd_sq_complete``                     ``ENTRIES`` 4,      13,719 cells proven, 0 unproven
+                                                  ``CB_DEPTH`` 1
+================================================  ==================  ======================================
+
+A store-queue copy with a changed completion term, checked the same way,
+left 2 cells unproven, so the check can fail. The snoop acceptance beside
+fills changed ``wd_mhu_mshr`` after these runs, and it was not checked again,
+because that change is meant to alter behaviour.
+
