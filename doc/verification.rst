@@ -3030,10 +3030,15 @@ Unit         Build parameters                  Cells      Result
                                                           Detailed routing went from 7,372 violations after
                                                           its first pass to 0 after its fifth. 10,708 s on
                                                           4 threads on a shared machine.
-``wd_lq``    ``ENTRIES 8``                     50,195     not finished. The second of two runs reached the
-                                                          end of clock-tree synthesis with no negative slack
-                                                          (setup +185.3 ps after placement) and was stopped
-                                                          there. The third was stopped in detailed routing.
+``wd_lq``    ``ENTRIES 8``                     50,195     meets every layout target: 53,005 cells placed,
+                                                          6,251.6 um2, 30.7 % utilization, 0 open nets,
+                                                          0 DRC violations, WC setup +33.4 ps, WC hold
+                                                          +42.8 ps, BC setup +610.7 ps, BC hold +31.7 ps.
+                                                          7,304 s on 3 threads at commit 7888920 with hold
+                                                          repaired to 30 ps. Detailed routing took 94
+                                                          minutes and peaked at 18.7 GB, 0 violations
+                                                          after its fifth pass. Three earlier runs were
+                                                          stopped for memory or time.
 ``wd_sq``    ``ENTRIES 4 CB_DEPTH 1``          27,657     meets every layout target: 30,514 cells placed,
                                                           3,679.7 um2, 31.5 % utilization, 0 open nets,
                                                           0 DRC violations, WC setup +308.6 ps, WC hold
@@ -3099,7 +3104,9 @@ The data cache and the miss-handling unit were laid out one at a time, with
 build and test processes made the first choice of the kernel's out-of-memory
 killer, after a first data-cache run was stopped for memory. The hold repair
 margin was raised from 10 ps to 30 ps after the data-cache run, so the
-miss-handling unit is the first layout with the new margin.
+miss-handling unit is the first layout with the new margin. The load queue
+was laid out next, alone, with build and test processes stopped whenever
+less than 800 MB of memory was left.
 
 A layout of about 25,000 cells takes about 3 hours and 8 GB on the shared
 machine, most of it in detailed routing. The runs of ``wd_regs`` and
