@@ -130,18 +130,18 @@ last clean-clone run of `.ci/run` (commit d84a58c). The Verification document de
 | 2 back-end loads, 1 store, 2 early loads, in bursts | no stall                     | 0 ready-low and 0 decode-stall cycles in 120 burst cycles                                 | `make test` (`throughput`)                |
 | the same mix offered for 2,000 cycles               | no refusal                   | 0 refusals                                                                                | `make test` (`sustained_throughput`)      |
 | worst snoop answer from acceptance                  | at most 8 cycles             | 6 cycles over 1,029 snoops                                                                | `make test` (`snoop_burst`)               |
-| worst snoop answer from the offer, line not held    | at most 8 cycles             | 11 to 45 cycles on the eight builds (111: 31 and 32), 287 to 458 snoops a run over 8       | `make test` (`snoop_burst_offer`, `snoop_stress_offer`) |
+| worst snoop answer from the offer, line not held    | at most 8 cycles             | 8 to 14 cycles on the eight builds (111: 11 and 9), 0 to 7 snoops a run over 8             | `make test` (`snoop_burst_offer`, `snoop_stress_offer`) |
 | snoop queued behind a snoop of a reserved line      | at most 136 cycles from offer | 46 to 53 cycles on the eight builds                                                      | `make test` (`snoop_behind_hold`)         |
 | worst migration round on one line                  | at most 400 cycles (test)    | 164 cycles                                                                                | `make test` (`migration_progress`)        |
 | LR/SC loops against a writing second agent          | every SC on its first try    | 48 of 48, worst lock-line snoop wait 35 cycles (bound 145)                                | `make test` (`lrsc_progress`)             |
-| loads against a line taken after every grant        | every load, no stall         | 144 of 144, worst 111 cycles from decode to result, worst snoop wait 18 cycles            | `make test` (`load_progress`)             |
+| loads against a line taken after every grant        | every load, no stall         | 144 of 144, worst 109 cycles from decode to result, worst snoop wait 15 cycles            | `make test` (`load_progress`)             |
 | eviction wait behind snoop answers                  | at most 80 ready cycles      | at most 15 on each build                                                                  | `make test` (`evict_under_snoops`)        |
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
-| `random_system`, 1,200 calls                        | every seed, every build      | default seed on all 8 builds (43 to 71 s, 47 of 47 kinds of system uop); seeds 1 to 10 on 111 and 000 | `make test` (`random_system`), `dv/tb/run.sh` |
+| `random_system`, 1,200 calls                        | every seed, every build      | default seed on all 8 builds (53 to 96 s, 50 of 50 kinds of system uop, 1,226 to 1,467 evictions, 22 to 27 SC outcomes decided by an eviction); seeds 1 to 10: 9 of 10 on 111 (seed 9 fails), 10 of 10 on 000 | `make test` (`random_system`), `dv/tb/run.sh` |
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup +173.2 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,341,476 cells, RTL of commit d84a58c) | `make synth`                              |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +102.4 ps (`wd_lq`), commit 62f9629                       | `make synth`, then `syn/sta.tcl` per unit |
-| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_mhu` (reduced) meets every target, worst WC setup +68.7 ps; `wd_dc` (reduced) misses BC hold by 2.2 ps, meets the rest; `wd_lq` not finished | `make pnr`                                |
+| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_lq` (reduced) meets every target, WC setup +33.4 ps; `wd_mhu` (reduced) meets every target, WC setup +68.7 ps, on its RTL before snoops were accepted beside fills; `wd_dc` (reduced) misses BC hold by 2.2 ps, meets the rest | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | 9 of 9 units at full size, valids low in reset and idle (Interface Specification, section 2.1); reduced `wd_rvt`, `wd_sc`, `wd_sq`, `wd_lq`, `wd_eau`, `wd_dtlb`, `wd_dc`, `wd_mhu` and routed `wd_regs`, `wd_sc` pass | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 8 of 9 units pass, `wd_sq` on its netlist with the rotation fix (it had failed `forward_bytes` before); `wd_rvt` not built | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.0 %, stack-cache lines 99.1 %      | `make coverage`                           |
@@ -159,18 +159,19 @@ reason.
 - Mutant M07 no longer fails its first four tests, because the L2 model's flood check draws a random number every cycle even at rate 0, which shifts the random sequence so that `fed_overflow_recover` never holds two same-side loads in the early-issue queue; `throughput`, added to its row, kills it.
 - A constrained LR/SC try can fail once after a hold of its line ended with a second agent's snoop still offered, because no hold of that line starts until that snoop is accepted (Interface Specification, section 7.1, condition 3); `lrsc_progress` saw none.
 - The LR/SC progress bound needs the SC to find its line in the data cache, so an SC whose line the core's own stack accesses moved can fail when the migration outlasts its 32 cycles (found by reasoning, not run).
-- `evict_reserved_line+2@000` fails a data check: its SC started 100 cycles after the LR, outside condition 1 of section 7.1 of the Interface Specification, and failed, which is legal, but the test expects every SC to succeed.
 - No test reaches a fill whose set has every way held, so that wait rests on reasoning; in the data cache a fill sees at most five held ways of eight (one shared hold and four load holds, found by reading the RTL), so the wait is not reachable there.
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
-- `snoop_burst_offer` and `snoop_stress_offer` fail on all eight builds: a snoop of a line that is not held waits up to 45 cycles from its offer, because snoop ready is low while a fill is offered or in flight (Interface Specification, section 7), so back-to-back grants keep an offered snoop out.
-- A trial rule under which no fill starts while a snoop is offered cut the worst wait from the offer to 9 to 11 cycles on 111, but `kill_sc_fill_snoops@110` then reached 12 of its 16 stack-cache victims, so the rule was not taken.
+- `snoop_burst_offer` fails on all eight builds and `snoop_stress_offer` on 111 and 011, after two attempts at the RTL (`make test`, worst 14 cycles from the offer): the fourth and fifth snoops of a burst of five wait while both snoop slots turn over, and a snoop of a line migrating between the caches waits for its fill's install (Interface Specification, section 7).
+- The testbench judges a snoop of a migrating line as not held, because a migration does not show at the L2 port.
+- `review_second_lr` fails on all eight builds: a second LR of a reserved line does not restart its hold (Interface Specification, section 7.1), so the SC of the pair fails when it starts more than 63 cycles after the first LR, though within condition 1 counted from the second; restarting at every LR would let an LR loop hold a snoop without bound, and the rule is not settled.
+- No test counts a load in E1 or E2 in the cycle an older overlapping store resolves, so that meeting point rests on the data checks of the forwarding tests.
+- No test counts a store completion in the cycle its uop is squashed, so that rule rests on the core model's check of every completion.
 - A snoop of a held line, and every snoop behind it on the channel, can wait up to 145 cycles before it is accepted (Interface Specification, section 7.1), because the constrained LR/SC guarantee and load progress need the holds; the worst measured is 61 cycles from the offer (`random_system` on 000).
 - The testbench cannot see the holds, so it classes a snoop as held from the loads and atomics of its line at the core ports, and a snoop refused only in its first offer cycle by another line's load hold counts as not held.
 - The data cache's reduced layout misses BC hold by 2.2 ps on an output port (`make pnr`), because hold was repaired to 10 ps at the WC corner only; the repair margin is now 30 ps and the layout has not been run again.
 - The load queue has no layout, because detailed routing of a reduced unit peaks at 12 to 20 GB (19.6 GB for the miss-handling unit), so layouts run one at a time and its turn has not come; the 4-entry size has not been tried.
-- No `random_system` run evicted a line, so its judge's eviction rule is not reached.
-- A planted fault in either invalidation term of the data cache's reservation clear alone is not caught by `random_system`, because the other term clears the reservation on the same invalidations; both together are caught.
-- `random_system` takes 310 s at `OPT_FAST=-O0` on build 111, so it fits the 300 s `TEST_TIMEOUT` only at the suite's `-O1` build.
+- A planted fault in any one clear term of the data cache's reservation (snoop invalidation, reported invalidation or eviction) is not caught by `random_system`, because another term clears the reservation on the same events; the invalidation and eviction terms together are caught.
+- `random_system` takes 71 s alone on build 111 and up to 96 s with three runs at once, because of its set and stack sweeps, and at `OPT_FAST=-O0` it does not fit the 300 s `TEST_TIMEOUT`.
 - `make regress` takes about 88,000 CPU s, because each `random_system` seed runs about 60 s.
 - `spec_amo_acquire` checks acquire order only with the lock line fetched after the second agent's writes, because an atomic that hits its lock line gives the second agent no write to order.
 - `review_squash_pregrant` squashes no later than 3 cycles after the grant, so no squashed load in it has a result before its squash.
@@ -188,7 +189,6 @@ reason.
 - `make model` ran its largest configuration in 281 s of its 300 s limit on a loaded machine, so it may time out under load.
 - Tracker soundness (depth 7, and 8 with two uops a group) and the disambiguator proof (depth 8) are bounded, because k-induction fails without invariants that are not written or did not finish.
 - Seeded reruns of `random_stream` and `random_quiet` draw the commit-in-result-cycle mode from their seed, so those in `dv/tests/seeds.txt` no longer repeat the commit timing of their original failure.
-- Where two second-agent values are legal, the reference model judges each doubleword of a load alone, so a load across two doublewords could mix them unnoticed.
 - A claimed load waiting in the early-issue queue counts as performed from its claim, so an invalidation before its read can replay it needlessly (no loop seen).
 - A load squashed in a cycle still makes that cycle's cache, DTLB and forwarding requests, which costs extra walks and line moves but no wrong result.
 - Without the disambiguator an LR in flight blocks claims as a store does (Interface Specification, section 5.2), which costs claims only.
@@ -197,7 +197,6 @@ reason.
 - `atomic_l2_error` reaches an L2 error on an SC only after a forced snoop downgrade, because an LR fetches its line with GetM.
 - `sustained_throughput` peaks at 23 of 28 store-queue entries, so the disambiguator overflow rule is reached only by `fed_overflow_rule` and `spec_overflow_cycle`.
 - The core model dates a snoop invalidation from the first replay of a load of its line, so a store-load replay that it cannot attribute could date one too early.
-- The tracker unit testbench prints no verdict line for a run stopped by an assertion, so such a seed cannot be listed in the suite.
 - The L2 model's second agent writes only doublewords the programs never store and reads only into dead registers, so that the traces stay valid.
 - `make elab` does not find an undriven variable, which the slang frontend drives with x, so `make lint` (Verilator `UNDRIVEN`) finds it instead.
 - Mutant rows M10, M12 and M17 name a unit parameter (`ENTRY_W`, `ENTRIES`) that replaced the identifier drawn, and M22 names the first part of its line after the line was split, each with the same fault.
