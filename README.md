@@ -168,15 +168,14 @@ reason.
 - No test counts a store completion in the cycle its uop is squashed, so that rule rests on the core model's check of every completion.
 - A snoop of a held line, and every snoop behind it on the channel, can wait up to 145 cycles before it is accepted (Interface Specification, section 7.1), because the constrained LR/SC guarantee and load progress need the holds; the worst measured is 61 cycles from the offer (`random_system` on 000).
 - The testbench cannot see the holds, so it classes a snoop as held from the loads and atomics of its line at the core ports, and a snoop refused only in its first offer cycle by another line's load hold counts as not held.
-- The data cache's reduced layout misses BC hold by 2.2 ps on an output port (`make pnr`), because hold was repaired to 10 ps at the WC corner only; the repair margin is now 30 ps and the layout has not been run again.
-- The load queue has no layout, because detailed routing of a reduced unit peaks at 12 to 20 GB (19.6 GB for the miss-handling unit), so layouts run one at a time and its turn has not come; the 4-entry size has not been tried.
+- The data cache's reduced layout misses BC hold by 2.2 ps on an output port (`make pnr`), because hold was repaired to 10 ps at the WC corner only; a run with the 30 ps repair margin was stopped in detailed routing to free memory for a CI run, so it is not an attempt and the miss stands.
 - A planted fault in any one clear term of the data cache's reservation (snoop invalidation, reported invalidation or eviction) is not caught by `random_system`, because another term clears the reservation on the same events; the invalidation and eviction terms together are caught.
 - `random_system` takes 71 s alone on build 111 and up to 96 s with three runs at once, because of its set and stack sweeps, and at `OPT_FAST=-O0` it does not fit the 300 s `TEST_TIMEOUT`.
 - `make regress` takes about 88,000 CPU s, because each `random_system` seed runs about 60 s.
 - `spec_amo_acquire` checks acquire order only with the lock line fetched after the second agent's writes, because an atomic that hits its lock line gives the second agent no write to order.
 - `review_squash_pregrant` squashes no later than 3 cycles after the grant, so no squashed load in it has a result before its squash.
 - The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
-- The load queue's layout size (8 entries) is still above the 40,000 cells of one layout, at 50,195 cells.
+- The load queue's layout size (8 entries, the smallest size the unit allows) is above the 40,000 cells of one layout, at 50,195 cells, and its layout needed 18.7 GB in detailed routing.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
 - The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB) or on a routed netlist of the reduced tracker, which is not kept.
