@@ -91,34 +91,32 @@ pipe_stall=(VALUE_MAX=0 TRACK_AGE=true CHECK_QUIESCENCE=false READY_STALLS=true
             AGENT_EVICTS=false CORE_LOADS=false)
 
 failures=0
-run() { check "$@" || failures=$((failures + 1)); }
+
+# model NAME EXPECT SOURCE [NAME=VALUE ...]: generate one configuration and check it
+model() {
+  local name="$1" expect="$2" source="$3"
+  shift 3
+  generate "$name" "$source" "$@"
+  check "$name" "$expect" || failures=$((failures + 1))
+}
 
 if [ "$mode" = faults ]; then
-  generate fault_hold wd_coherence_msg.m "${msg_one[@]}" HOLD_REQUEST_ON_EVICTION=false
-  run fault_hold fail
-  generate fault_notify wd_coherence_msg.m "${msg_one[@]}" SNOOP_NOTIFIES_LOADS=false
-  run fault_notify fail
-  generate fault_putm wd_coherence_msg.m "${msg_one[@]}" PUTM_TURNS_CLEAN=false
-  run fault_putm fail
-  generate fault_victim wd_coherence_msg.m "${msg_two[@]}" SILENT_UPGRADE_VICTIM=false
-  run fault_victim fail
-  generate fault_store wd_mhu_pipe.m "${pipe_data[@]}" STORE_YIELDS_TO_PORT_WRITE=false
-  run fault_store fail
-  generate fault_channel wd_mhu_pipe.m "${pipe_stall[@]}" SNOOP_FIRST_ON_CHANNEL=false
-  run fault_channel fail
+  model fault_hold        fail wd_coherence_msg.m "${msg_one[@]}" HOLD_REQUEST_ON_EVICTION=false
+  model fault_notify      fail wd_coherence_msg.m "${msg_one[@]}" SNOOP_NOTIFIES_LOADS=false
+  model fault_putm        fail wd_coherence_msg.m "${msg_one[@]}" PUTM_TURNS_CLEAN=false
+  model fault_victim      fail wd_coherence_msg.m "${msg_two[@]}" SILENT_UPGRADE_VICTIM=false
+  model fault_store       fail wd_mhu_pipe.m "${pipe_data[@]}" STORE_YIELDS_TO_PORT_WRITE=false
+  model fault_channel     fail wd_mhu_pipe.m "${pipe_stall[@]}" SNOOP_FIRST_ON_CHANNEL=false
+  model fault_fill_line   fail wd_mhu_pipe.m "${pipe_one[@]}" SNOOP_WAITS_FOR_FILL_LINE=false
+  model fault_fill_probe  fail wd_mhu_pipe.m "${pipe_one[@]}" FILL_WAITS_FOR_PROBE=false
+  model fault_answer      fail wd_coherence_msg.m "${msg_one[@]}" VICTIM_AFTER_ANSWER=false
 else
-  generate msg_one_line wd_coherence_msg.m "${msg_one[@]}"
-  run msg_one_line pass
-  generate msg_two_lines wd_coherence_msg.m "${msg_two[@]}"
-  run msg_two_lines pass
-  generate pipe_one_line wd_mhu_pipe.m "${pipe_one[@]}"
-  run pipe_one_line pass
-  generate pipe_data wd_mhu_pipe.m "${pipe_data[@]}"
-  run pipe_data pass
-  generate pipe_bound wd_mhu_pipe.m "${pipe_bound[@]}"
-  run pipe_bound pass
-  generate pipe_stall wd_mhu_pipe.m "${pipe_stall[@]}"
-  run pipe_stall pass
+  model msg_one_line      pass wd_coherence_msg.m "${msg_one[@]}"
+  model msg_two_lines     pass wd_coherence_msg.m "${msg_two[@]}"
+  model pipe_one_line     pass wd_mhu_pipe.m "${pipe_one[@]}"
+  model pipe_data         pass wd_mhu_pipe.m "${pipe_data[@]}"
+  model pipe_bound        pass wd_mhu_pipe.m "${pipe_bound[@]}"
+  model pipe_stall        pass wd_mhu_pipe.m "${pipe_stall[@]}"
 fi
 
 if [ "$failures" -ne 0 ]; then

@@ -25,6 +25,7 @@ const
   SNOOP_NOTIFIES_LOADS     : true;
   PUTM_TURNS_CLEAN         : true;
   HOLD_REQUEST_ON_SNOOP    : true;
+  VICTIM_AFTER_ANSWER      : true;
 
 -- ----------------------------------------------------------------------------
 -- Types
@@ -44,9 +45,16 @@ type
   WbKind : enum { WB_NONE, WB_PUTM, WB_CLEAN };
 
   WbEntry : record
-    kind : WbKind;
-    sent : boolean;
-    data : Value;
+    kind   : WbKind;
+    sent   : boolean;
+    behind : boolean;
+    data   : Value;
+  end;
+
+  Answer : record
+    open     : boolean;
+    has_data : boolean;
+    data     : Value;
   end;
 
   Phase : enum { PH_IDLE, PH_LOOKUP, PH_MIGRATE, PH_REQUEST, PH_WAIT, PH_FILL };
@@ -132,6 +140,7 @@ var
   mshr    : array [Line] of Mshr;
   op      : array [Side] of CoreOp;
   load    : array [Line] of PendingLoad;
+  answer  : array [Line] of Answer;
 
   l2      : array [Line] of L2Line;
   agent   : array [Line] of Copy;
@@ -362,6 +371,7 @@ begin
     wb[l].kind := WB_CLEAN;
   endif;
   wb[l].sent := false;
+  wb[l].behind := VICTIM_AFTER_ANSWER & answer[l].open;
   wb[l].data := cache[s][l].data;
   clear_copy(cache[s][l]);
   flag_loads(l);
@@ -440,6 +450,7 @@ ruleset l : Line do
     mshr[l].phase = PH_REQUEST &
     (wb[l].kind = WB_NONE | !HOLD_REQUEST_ON_EVICTION) &
     (!HOLD_REQUEST_ON_SNOOP |
+     !answer[l].open &
      !exists i : Slot do
         i < srsp_ch.count & srsp_ch.slot[i].kind = SRSP_ACK & srsp_ch.slot[i].line = l
       endexists)
@@ -488,8 +499,9 @@ ruleset l : Line do
     endif;
   end;
 
+  -- A notice that must follow the open answer of its line waits for it
   rule "writeback send"
-    wb[l].kind != WB_NONE & !wb[l].sent
+    wb[l].kind != WB_NONE & !wb[l].sent & !(wb[l].behind & answer[l].open)
   ==>
   begin
     if wb[l].kind = WB_PUTM then
@@ -533,6 +545,20 @@ begin
     wb[l].kind := WB_NONE;
   endif;
   pop_rsp();
+end;
+
+procedure send_answer(l : Line);
+begin
+  if answer[l].has_data then
+    send_srsp(SRSP_ACK, l, true, answer[l].data);
+  else
+    send_srsp(SRSP_ACK, l, false, 0);
+  endif;
+  undefine answer[l];
+  answer[l].open := false;
+  if wb[l].kind != WB_NONE then
+    wb[l].behind := false;
+  endif;
 end;
 
 rule "L1 receives snoop"
@@ -615,18 +641,30 @@ begin
       d := wb[l].data;
       if !wb[l].sent & PUTM_TURNS_CLEAN then
         wb[l].kind := WB_CLEAN;
+        wb[l].behind := true;
       endif;
     endif;
   endif;
 
   assert hits <= 1 "line found in more than one place";
+  answer[l].open := true;
+  answer[l].has_data := has;
   if has then
-    send_srsp(SRSP_ACK, l, true, d);
-  else
-    send_srsp(SRSP_ACK, l, false, 0);
+    answer[l].data := d;
   endif;
   pop_snp();
 end;
+
+-- The answer leaves in a step of its own, so that evictions and requests of
+-- its line can meet it open
+ruleset l : Line do
+  rule "L1 sends snoop answer"
+    answer[l].open
+  ==>
+  begin
+    send_answer(l);
+  end;
+endruleset;
 
 -- ----------------------------------------------------------------------------
 -- L2 ordering point and the second agent
@@ -722,6 +760,10 @@ begin
     l2[l].dir := DIR_I;
     send_rsp(RSP_EVICT_ACK, l, MESI_I, 0);
   case SRSP_CLEAN:
+    -- a clean notice from the listed owner says that memory is current
+    if l2[l].dir = DIR_EM & l2[l].mem != truth[l] then
+      error "clean eviction notice for a line the owner holds dirty";
+    endif;
     l2[l].dir := DIR_I;
     send_rsp(RSP_EVICT_ACK, l, MESI_I, 0);
   endswitch;
@@ -801,6 +843,8 @@ begin
     clear_mshr(l);
     undefine load[l];
     load[l].valid := false;
+    undefine answer[l];
+    answer[l].open := false;
     l2[l].dir := DIR_I;
     l2[l].busy := BUSY_IDLE;
     undefine l2[l].agent_wr;
@@ -862,6 +906,6 @@ liveness "quiescence is always reachable"
   rsp_ch.count = 0 & ack_ch.count = 0 &
   forall s : Side do op[s].kind = OP_NONE endforall &
   forall l : Line do
-    mshr[l].phase = PH_IDLE & wb[l].kind = WB_NONE &
+    mshr[l].phase = PH_IDLE & wb[l].kind = WB_NONE & !answer[l].open &
     l2[l].busy = BUSY_IDLE
   endforall;

@@ -36,10 +36,15 @@ const
   WAITER_DELAYS  : true;
 
   -- Each switch set false reverts one decision, to reproduce its
-  -- counterexample.
+  -- counterexample. VICTIM_AFTER_ANSWER has none here, because this model
+  -- forms every answer before a later port write can report a victim, and
+  -- answers go first on the channel.
   STORE_YIELDS_TO_PORT_WRITE : true;
   SNOOP_FIRST_ON_CHANNEL     : true;
   SILENT_UPGRADE_VICTIM      : true;
+  SNOOP_WAITS_FOR_FILL_LINE  : true;
+  FILL_WAITS_FOR_PROBE       : true;
+  VICTIM_AFTER_ANSWER        : true;
 
 -- ----------------------------------------------------------------------------
 -- Types
@@ -65,6 +70,8 @@ type
     PH_LOOKUP,
     PH_LOOKUP_W,
     PH_MIGRATE,
+    PH_VICTIM_W,
+    PH_FLIGHT,
     PH_INSTALL_W,
     PH_REQUEST,
     PH_WAIT,
@@ -84,9 +91,10 @@ type
   WbKind : enum { WB_NONE, WB_PUTM, WB_CLEAN };
 
   WbEntry : record
-    kind : WbKind;
-    sent : boolean;
-    data : Value;
+    kind   : WbKind;
+    sent   : boolean;
+    behind : boolean;
+    data   : Value;
   end;
 
   SnpKind : enum { SNP_INV, SNP_DOWN };
@@ -213,11 +221,37 @@ begin
   mshr[l].phase := PH_IDLE;
 end;
 
+-- From the fill start to the install the line is on its cache's fill port,
+-- where neither the cache nor a probed buffer holds it
+function on_fill_port(l : Line) : boolean;
+begin
+  return mshr[l].phase = PH_VICTIM_W | mshr[l].phase = PH_FLIGHT |
+    mshr[l].phase = PH_INSTALL_W;
+end;
+
+function fill_port_free(s : Side) : boolean;
+begin
+  return forall x : Line do !(on_fill_port(x) & mshr[x].side = s) endforall;
+end;
+
+function snoop_open(l : Line) : boolean;
+begin
+  return exists q : QSlot do q < snoops & snoop[q].line = l endexists;
+end;
+
+-- accepted and not yet past its probe
+function snoop_before_probe() : boolean;
+begin
+  return exists q : QSlot do
+    q < snoops & (snoop[q].stage = SN_PORT | snoop[q].stage = SN_W)
+  endexists;
+end;
+
 function wants_port(l : Line) : boolean;
 begin
-  return mshr[l].phase = PH_LOOKUP |
+  return mshr[l].phase = PH_LOOKUP | mshr[l].phase = PH_FLIGHT |
     ((mshr[l].phase = PH_MIGRATE | mshr[l].phase = PH_FILL) &
-      mshr[l].wait = 0);
+      mshr[l].wait = 0 & fill_port_free(mshr[l].side));
 end;
 
 -- A first waiter exists now, or an install in this cycle's port write makes
@@ -228,11 +262,18 @@ begin
     (port.owner = PORT_MSHR & mshr[port.line].phase = PH_INSTALL_W);
 end;
 
+-- A victim reported while a snoop of its line was open waits for the answer
+function eviction_ready(l : Line) : boolean;
+begin
+  return wb[l].kind != WB_NONE & !wb[l].sent &
+    !(VICTIM_AFTER_ANSWER & wb[l].behind & snoop_open(l));
+end;
+
 function channel_candidate() : boolean;
 begin
   return chan.kind != CH_IDLE |
     exists q : QSlot do q < snoops & snoop[q].stage = SN_SEND endexists |
-    exists l : Line do wb[l].kind != WB_NONE & !wb[l].sent endexists;
+    exists l : Line do eviction_ready(l) endexists;
 end;
 
 procedure push_rsp(k : RspKind; l : Line; st : Mesi; d : Value);
@@ -279,6 +320,9 @@ end;
 
 procedure retire_snoop(q : QSlot);
 begin
+  if wb[snoop[q].line].kind != WB_NONE then
+    wb[snoop[q].line].behind := false;
+  endif;
   if q = 0 & snoops > 1 then
     snoop[0] := snoop[1];
   endif;
@@ -313,6 +357,7 @@ begin
   undefine l2[l].agent_wr;
 end;
 
+-- A clean notice from the listed owner tells the L2 that memory is current.
 procedure l2_eviction(l : Line; putm : boolean; d : Value);
 begin
   if putm then
@@ -320,6 +365,8 @@ begin
       error "PutM from an L1 the directory does not list as owner";
     endif;
     l2[l].mem := d;
+  elsif l2[l].dir = DIR_EM & l2[l].mem != truth[l] then
+    error "clean eviction notice from the owner ahead of its data";
   endif;
   l2[l].dir := DIR_I;
   push_rsp(RSP_EVICT_ACK, l, MESI_I, 0);
@@ -342,7 +389,7 @@ begin
   snoop[q].has_data := false;
   snoop[q].wait := 0;
 
-  if mshr[l].phase = PH_FILL then
+  if mshr[l].phase = PH_FILL | on_fill_port(l) & mshr[l].filled then
     error "snoop between grant and grant acknowledgement";
   endif;
 
@@ -421,8 +468,8 @@ begin
     else
       mshr[l].phase := PH_REQUEST;
     endif;
-  else
-    -- install, evicting the victim
+  elsif mshr[l].phase = PH_VICTIM_W then
+    -- fill compare: the victim leaves in the state the last lookup left
     for v : Line do
       if v != l & valid(cache[s][v]) then
         assert wb[v].kind = WB_NONE "victim already has a writeback";
@@ -438,10 +485,17 @@ begin
         endif;
         if wb[v].kind != WB_NONE then
           wb[v].sent := false;
+          wb[v].behind := snoop_open(v);
           wb[v].data := cache[s][v].data;
         endif;
         clear_copy(cache[s][v]);
       endif;
+    endfor;
+    mshr[l].phase := PH_FLIGHT;
+  else
+    -- install
+    for v : Line do
+      assert v = l | !valid(cache[s][v]) "install with a victim still resident";
     endfor;
     assert !valid(cache[o][l]) "install while the other cache holds the line";
     cache[s][l] := mshr[l].buffer;
@@ -471,7 +525,7 @@ end;
 procedure start_eviction();
 begin
   for x : Line do
-    if chan.kind = CH_IDLE & wb[x].kind != WB_NONE & !wb[x].sent then
+    if chan.kind = CH_IDLE & eviction_ready(x) then
       chan.kind := CH_WB;
       chan.line := x;
       if wb[x].kind = WB_PUTM then chan.beats := 2; else chan.beats := 1; endif;
@@ -559,7 +613,7 @@ begin
     w_valid := true;
     for x : Line do
       touched[x] := x = port.line |
-        (port.owner = PORT_MSHR & mshr[port.line].phase = PH_INSTALL_W &
+        (port.owner = PORT_MSHR & mshr[port.line].phase = PH_VICTIM_W &
          valid(cache[mshr[port.line].side][x]));
     endfor;
     if port.owner = PORT_SNOOP then
@@ -578,9 +632,17 @@ begin
   -- core access
   core_access(s, l, k, w_valid & touched[l], old_sc[l], old_dc[l]);
 
-  -- port read cycle: snoops first
+  -- port read cycle: snoops first. A fill starts only while no snoop is
+  -- between acceptance and its probe.
   if port.owner = PORT_FREE & !w_valid then
     done := false;
+    if !FILL_WAITS_FOR_PROBE & wants_port(pick) &
+       (mshr[pick].phase = PH_MIGRATE | mshr[pick].phase = PH_FILL) then
+      port.owner := PORT_MSHR;
+      port.line := pick;
+      mshr[pick].phase := PH_VICTIM_W;
+      done := true;
+    endif;
     for q : QSlot do
       if !done & q < snoops & snoop[q].stage = SN_PORT then
         snoop[q].stage := SN_W;
@@ -589,13 +651,17 @@ begin
         done := true;
       endif;
     endfor;
-    if !done & wants_port(pick) then
+    if !done & wants_port(pick) &
+       (mshr[pick].phase = PH_LOOKUP | mshr[pick].phase = PH_FLIGHT |
+        !snoop_before_probe()) then
       port.owner := PORT_MSHR;
       port.line := pick;
       if mshr[pick].phase = PH_LOOKUP then
         mshr[pick].phase := PH_LOOKUP_W;
-      else
+      elsif mshr[pick].phase = PH_FLIGHT then
         mshr[pick].phase := PH_INSTALL_W;
+      else
+        mshr[pick].phase := PH_VICTIM_W;
       endif;
     endif;
   endif;
@@ -720,8 +786,10 @@ begin
     endif;
   endfor;
 
-  -- snoop acceptance, ready low while two snoops are unanswered
-  if snp_n > 0 & snoops < QUEUE_DEPTH then
+  -- snoop acceptance, ready low while two snoops are unanswered and while
+  -- the offered line is on a fill port
+  if snp_n > 0 & snoops < QUEUE_DEPTH &
+     !(SNOOP_WAITS_FOR_FILL_LINE & on_fill_port(snp_q[0].line)) then
     snoop[snoops].line := snp_q[0].line;
     snoop[snoops].kind := snp_q[0].kind;
     snoop[snoops].stage := SN_PORT;
@@ -884,11 +952,11 @@ invariant "single writer"
   forall l : Line do
     ((exists s : Side do writable(cache[s][l]) endexists |
       ((mshr[l].phase = PH_MIGRATE | mshr[l].phase = PH_FILL |
-        mshr[l].phase = PH_INSTALL_W) & writable(mshr[l].buffer)))
+        on_fill_port(l)) & writable(mshr[l].buffer)))
       -> !valid(agent[l])) &
     (writable(agent[l]) ->
       (forall s : Side do !valid(cache[s][l]) endforall &
-       !(mshr[l].phase = PH_MIGRATE | mshr[l].phase = PH_INSTALL_W)))
+       !(mshr[l].phase = PH_MIGRATE | on_fill_port(l))))
   endforall;
 
 invariant "data: every readable copy holds the last written value"
@@ -896,7 +964,7 @@ invariant "data: every readable copy holds the last written value"
     (forall s : Side do valid(cache[s][l]) -> cache[s][l].data = truth[l]
      endforall) &
     ((mshr[l].phase = PH_MIGRATE | mshr[l].phase = PH_FILL |
-      mshr[l].phase = PH_INSTALL_W) -> mshr[l].buffer.data = truth[l]) &
+      on_fill_port(l)) -> mshr[l].buffer.data = truth[l]) &
     (valid(agent[l]) -> agent[l].data = truth[l])
   endforall;
 
