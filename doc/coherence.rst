@@ -238,13 +238,21 @@ snoop                states of both caches, migration buffer state,   read for
                      load-queue notification                          an M line
 MSHR lookup          on a hit in the other cache, source to I, state  read into
                      into the migration buffer                        the buffer
-MSHR install         victim to the writeback buffer, line state from  written
-                     the migration or fill buffer, grant ack sent
+fill compare         victim to the writeback buffer in the state the  none
+                     last lookup left
+fill install         line state from the migration or fill buffer,    written
+                     grant ack sent
 ==================== ================================================ =========
 
-A snoop is accepted while fewer than two accepted snoops are unanswered. The
+A fill takes the port twice, for its compare and for its install. Between the
+two the line is on the fill port of its cache, where neither the cache nor a
+probed buffer holds it, and snoops of other lines take the port. A fill
+starts with its compare, and only while no snoop waits for its own write
+cycle. A snoop is accepted while fewer than two accepted snoops are
+unanswered and the offered line is not on a fill port. The
 snoop-response channel starts a message only at a message boundary, and a
-ready snoop answer is started before a PutM or clean notice.
+ready snoop answer is started before a PutM or clean notice. A victim
+reported while a snoop of its line is open waits for that answer.
 
 2.2 Mapping to the RTL
 ----------------------
@@ -283,9 +291,7 @@ MHU keeps the ordering of the model with the rules below.
   while a snoop is between acceptance and its probe.
 * A victim that reaches the writeback buffer while a snoop of its line is
   unanswered is sent after that answer, so that the L2 sees a downgrade
-  before the notice of the S copy it left. The model runs of section 3
-  predate this rule and the overlap of snoops with fills, and have not been
-  repeated since.
+  before the notice of the S copy it left.
 
 A snoop answer leaves the MHU five or six cycles after acceptance when the
 channel is free: the data-cache lookup answers three cycles after
@@ -296,7 +302,7 @@ of the time, the longest answer took 6 counted cycles.
 3. Model runs
 =============
 
-Both models are written for Rumur and run by run.sh in this folder, which
+Both models are written for Rumur and run by run.sh in dv/protocol, which
 compiles the generated C with -O2 -mcx16 and fails on any error, on a run
 past 300 seconds, and on output without the final result. Idle fields are
 undefined. Every run checks the properties below.
@@ -306,12 +312,15 @@ Property                        Check
 =============================== ==============================================
 exclusivity                     no line valid in both caches
 single writer                   an L1 copy in E or M (cache, migration or fill
-                                buffer) excludes any copy of the second agent,
-                                and the reverse
+                                buffer, fill port) excludes any copy of the
+                                second agent, and the reverse
 data                            every readable copy holds the last written
                                 value; every load returns it
 order                           a performed load either still holds the last
-                                written value at commit or was notified
+                                written value at commit or was notified; the
+                                L2 takes no clean eviction notice from the L1
+                                it lists as owner while that L1 holds data
+                                newer than memory
 unexpected message              every message a state does not expect stops
                                 the run
 deadlock                        no state without an enabled rule; from every
@@ -326,6 +335,27 @@ The pipeline model holds an installed line until its first waiter replays
 (rule 8). With WAITER_DELAYS set, the first waiter may be delayed any number
 of cycles and a load waiter may be squashed, while the line stays held.
 
+In the pipeline model snoops of other lines take the port between a fill's
+compare and its install (section 2.1), and a fill can start while a snoop
+of its future victim is looked up but not yet answered. The compare is a
+fill's first port use, so a snoop accepted after the fill started is looked
+up after the compare, whereas the RTL can look it up first. The message
+model sends each snoop answer in a step of its own after the lookup, so
+that evictions and requests can meet an open answer. Both models keep a
+victim reported while a snoop of its line is open behind that answer. Only
+the message model can show the fault this rule prevents. The pipeline model
+forms every answer before a later port write can report a victim, and
+answers go first on the channel, so the order holds there without the rule.
+The pipe_data configuration with VICTIM_AFTER_ANSWER set false finds no
+error in 1,431,192 states.
+
+The models do not check the timing figures of snoops beside fills in the
+Interface Specification, section 7: the delay of at most 3 cycles that a
+snoop adds to a data-cache fill (1 cycle to a stack-cache fill), the limit
+of two acceptances in 6 cycles, and the eviction bound counted from the
+answer. Their port takes one user at a time, and a fill step or a snoop
+lookup holds it for a read and a write cycle.
+
 The runs are listed below with their sizes, as run by run.sh with two
 threads on a shared machine. Each run leaves out what the last column names,
 so that it finishes within five minutes. The figures come from one full run
@@ -334,26 +364,50 @@ of run.sh, with the first-waiter delays in every pipeline run but pipe_data.
 ============== ============ ======== ===================================================
 Run            States       Time (s) Left out
 ============== ============ ======== ===================================================
-msg_one_line   50,058       1        victims at install, request-channel blocking by
+msg_one_line   61,506       1        victims at install, request-channel blocking by
                                      another line
-msg_two_lines  1,681,235    90       data values, load order, reads of the second agent
+msg_two_lines  2,367,733    80       data values, load order, reads of the second agent
                                      (downgrades), replacement evictions other than
                                      victims; one core access in flight at a time
-pipe_one_line  3,006        1        victims, two snoops in flight
-pipe_data      995,424      119      snoop ages; the second agent touches line 0 only;
+pipe_one_line  2,798        1        victims, two snoops in flight
+pipe_data      1,506,712    142      snoop ages; the second agent touches line 0 only;
                                      reachability of quiescence; first-waiter delays
-pipe_bound     778,852      104      data values, channel backpressure, evictions by the
+pipe_bound     813,444      85       data values, channel backpressure, evictions by the
                                      second agent, reachability of quiescence
-pipe_stall     1,284,710    138      data values, core loads, evictions by the second
+pipe_stall     1,484,884    124      data values, core loads, evictions by the second
                                      agent, reachability of quiescence
 ============== ============ ======== ===================================================
 
 The longest counted snoop latency was found by rerunning with a tighter
-bound, before first-waiter delays were added. Without backpressure
-(pipe_bound) it is 6 cycles: the run passes with the bound set to 6 and
-fails with 5. With backpressure (pipe_stall) it is 8
-cycles, exactly the bound: the run fails with 7. Both full runs and the six
-fault runs take about six minutes together.
+bound. Without backpressure (pipe_bound) it is 6 cycles: the run passes
+with the bound set to 6 and fails with 5. With backpressure (pipe_stall) it
+is 8 cycles, exactly the bound: the run fails with 7. The full run of
+run.sh takes about eight minutes and its nine fault runs about two, with no
+run above 210 MB of memory.
+
+The fault runs of the rules for snoops beside fills report the errors
+below. In each, one switch of the model is set false. With two threads the
+first error found, and the states explored until then, vary from run to
+run, so the table gives each error seen in two runs.
+
+================ ============================ =========================================
+Run              Switch                       Error reported
+================ ============================ =========================================
+fault_fill_line  SNOOP_WAITS_FOR_FILL_LINE    single writer, or the second agent read
+                                              a stale value
+fault_fill_probe FILL_WAITS_FOR_PROBE         single writer
+fault_answer     VICTIM_AFTER_ANSWER          clean eviction notice for a line the
+                 (message model)              owner holds dirty
+================ ============================ =========================================
+
+In the first two a snoop is accepted while its line is on a fill port, or
+before its fill starts, and looks it up while it is there. The snoop finds
+the line nowhere and the fill installs it afterwards. In fault_answer a
+downgrade takes an M line to S, the line is evicted before the answer
+leaves, and its clean notice reaches the L2 ahead of the data. The fault
+run of rule 6 (fault_store) can also stop at this order check, because the
+clean notice that carries away the lost store can reach the L2 before a
+stale copy of the line is read.
 
 The models leave out non-cacheable accesses, L2 error responses, more than
 one access per line from one side, MSHR and writeback-buffer capacity
