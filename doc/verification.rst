@@ -1921,10 +1921,13 @@ are not part of the harness.
 (section 3) in their six configurations, with Debian's ``rumur`` package. A
 run fails on any error, on output without the final result and past its
 limit of 300 s (``MODEL_TIME_LIMIT``). All six configurations pass, the
-largest with 1,681,235 states. On a loaded machine the longest run took
-281 s, so the target may time out under load. ``dv/protocol/run.sh <dir>
-faults`` reverts each of six protocol switches in turn, and each of the six
-runs reports an error.
+largest with 2,367,733 states, in 7 minutes 42 seconds for the six on two
+threads. Before snoops were accepted beside fills, the longest run took 281 s
+on a loaded machine, so the target may time out under load.
+``dv/protocol/run.sh <dir> faults`` reverts each of nine protocol switches in
+turn, and each of the nine runs reports an error. The pipeline model's
+``VICTIM_AFTER_ANSWER`` switch is not reverted there, because that model keeps
+the order without it (Coherence Protocol document, section 3).
 
 4. Code coverage
 ================

@@ -147,7 +147,7 @@ last clean-clone run of `.ci/run` (commit d84a58c). The Verification document de
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.0 %, stack-cache lines 99.1 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
 | mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived                                                           | `make mutants`                            |
-| protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 1,681,235 states                                                     | `make model`                              |
+| protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 2,367,733 states; 9 of 9 fault runs report an error                  | `make model`                              |
 | CI run time                                         | about 30 minutes             | 1,177 s wall, about 5,100 CPU s, on 8 cores beside a layout and a synthesis; every stage passed except the elaboration of 111, stopped for memory and passed alone | `make ci`                                 |
 
 ## 5. Known issues
@@ -186,6 +186,8 @@ reason.
 - `random_stream+52@000` and `random_squash+40@000` failed `a_atomic_done_in_hold` before the snoop hold register was reworked and pass since; whether their cause was the completion-port wait fixed for `random_squash+126@000` (an atomic's completion held behind younger store completions) was not checked.
 - `make coverage` needs `TEST_TIMEOUT` above its 300 s default on a loaded machine, because `programs` ran past it once at a load average above 20.
 - `make model` ran its largest configuration in 281 s of its 300 s limit on a loaded machine, so it may time out under load.
+- The pipeline protocol model cannot show a victim sent ahead of its snoop answer, because its answers are ready earlier than the RTL's, so only the message model checks that order.
+- The protocol models do not check the fill delay behind snoops (at most 3 cycles a snoop at the data cache), the two-in-six snoop acceptance or the eviction bound counted from the answer; those rest on the MHU checker and the top-level tests.
 - Tracker soundness (depth 7, and 8 with two uops a group) and the disambiguator proof (depth 8) are bounded, because k-induction fails without invariants that are not written or did not finish.
 - Seeded reruns of `random_stream` and `random_quiet` draw the commit-in-result-cycle mode from their seed, so those in `dv/tests/seeds.txt` no longer repeat the commit timing of their original failure.
 - A claimed load waiting in the early-issue queue counts as performed from its claim, so an invalidation before its read can replay it needlessly (no loop seen).
