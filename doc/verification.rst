@@ -370,7 +370,14 @@ misses fall at every point of the atomic's miss and install. On builds with
 the stack cache each such miss reads the line out of the data cache through
 the coherence port, which is the traffic that kept the atomic off the shared
 pipe in seed 9 of ``random_system`` below. Builds without the stack cache
-run the same program as a check of the bound only.
+run the same program as a check of the bound only. On the RTL before the
+atomic turn of the Microarchitecture document (section 4.4) the test stopped
+on ``a_atomic_done_in_hold`` in cycle 3172 of build 111. With the turn its
+worst atomic completed 14 cycles after the grant acknowledgement on 111 and
+16 on 000 (``make test``). The data-cache checker asserts the turn at the
+unit (``a_amo_wait_bound``): with no fill offered, an atomic op refused in
+two cycles in a row is taken in the next one. ``a_coh_wait_bound`` allows a
+coherence request to wait three cycles in a row for it.
 
 ``lrsc_progress`` runs 24 constrained increment loops on a doubleword counter
 and 24 on a word counter, with 0 to 15 integer uops after the increment,
