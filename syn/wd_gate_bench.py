@@ -3,18 +3,6 @@
 # wd_gate_bench.py  Reset check bench built from a top's ports
 # ============================================================================
 # Usage: wd_gate_bench.py RTL_DIR TOP NETLIST BENCH [slang options]
-#
-# The qualifiers of a packed struct are its one-bit valid field if it has
-# one, and otherwise its one-bit fields. Every other field of a struct with
-# qualifiers is payload. A plain port is payload only when PAYLOAD lists it.
-# All remaining output bits (plain ports, qualifiers and fields of structs
-# with no one-bit field) are control outputs, which must be 0 or 1 in the
-# last reset cycle and in every idle cycle. A control output whose name ends
-# in ready, or in ready and a cycle suffix (_d), is a ready and must also be
-# 0 in every reset cycle. A port that LEVELS lists holds state or answers a
-# request in its cycle and is only checked known. Every other control output
-# is a valid or request and must be 0 in every reset and idle cycle. Inputs
-# are 0 in reset and idle cycles, except the fields that IDLE_INPUTS holds.
 import json
 import re
 import subprocess
@@ -24,47 +12,149 @@ from pathlib import Path
 RESET_CYCLES = 8
 IDLE_CYCLES = 16
 
-# Plain output ports that the port tables call payload, with their qualifiers
-PAYLOAD = {
-    "wd_lq": {
-        "lq_mhu_miss_idx": "dc_mhu_miss[0:1].valid and sc_mhu_miss[0:1].valid",
-    },
-    "wd_rvt": {
-        "rvt_lq_ckpt_tails_next": "a recovery to a row that a branch has taken",
-        "rvt_sq_ckpt_tails_next": "a recovery to a row that a branch has taken",
-    },
-}
+# ----------------------------------------------------------------------------
+# Output classes
+# ----------------------------------------------------------------------------
 
-# Control outputs that are levels (state, or an answer qualified by the
-# asker's valid) rather than valids or requests, each with what it holds
-LEVELS = {
-    "wd_lq": {
-        "lq_top_alloc_d": "allocation of a decode group, no meaning in reset",
-        "lq_top_tail_d": "tail pointer",
-        "lq_eau_sc_busy": "stack-cache read ports the load queue takes next cycle",
-        "lq_mhu_settled": "per-entry settled state, high for a free entry",
-    },
-    "wd_sq": {
-        "sq_top_alloc_d": "allocation of a decode group, no meaning in reset",
-        "sq_top_tail_d": "tail pointer",
-        "sq_dtlb_drained": "no store in flight for an sfence",
-        "sq_eau_inflight": "store-queue occupancy",
-        "sq_eau_empty": "store queue and commit buffer empty",
-        "cb_eau_probe_hit_d4": "answer to eau_cb_probe_d4 in its cycle",
-    },
-    "wd_eau": {
-        "eau_top_fed_tail_d": "tail pointer",
-    },
-    "wd_dtlb": {
-        "dtlb_eau_gen": "current micro-TLB generation",
-    },
-    "wd_mhu": {
-        "mhu_cache_miss_rsp": "answer to a miss request in its cycle",
-    },
-    "wd_regs": {
-        "regs_all_ctrl": "control register fields",
-    },
-}
+# Classes and the values they must show follow the Interface Specification,
+# section 3 (its port tables and class table) and section 2.1. A struct row
+# lists the struct's control fields, and every other field is payload,
+# qualified by valid unless the specification names another qualifier. A
+# plain payload port lists its qualifiers. Every output of the top needs a row.
+#
+#   valid    low in every reset and idle cycle
+#   ready    low in every reset cycle, known in idle cycles
+#   level    known from the last reset cycle on
+#   payload  not checked
+#
+# unit     port                        class    control fields, or qualifiers
+PORTS = """
+wd_lq      lq_top_dec_ready_d          ready
+wd_lq      lq_top_alloc_d              level    ld_valid st_valid
+wd_lq      lq_top_tail_d               level
+wd_lq      lq_core_ld_issue_ready      ready
+wd_lq      lq_eau_dc_ready             ready
+wd_lq      lq_eau_sc_busy              level
+wd_lq      lq_dtlb_req                 valid    valid
+wd_lq      lq_dc_index_e2              valid    valid
+wd_lq      lq_dc_req_e3                valid    valid
+wd_lq      lq_sc_rd_req                valid    valid
+wd_lq      lq_sq_fwd_req_e3            valid    valid
+wd_lq      lq_mhu_nc_req               valid    valid
+wd_lq      lq_mhu_miss_idx             payload  dc_mhu_miss[0:1].valid sc_mhu_miss[0:1].valid
+wd_lq      lq_mhu_settled              level
+wd_lq      lq_core_result              valid    valid
+wd_lq      lq_rvt_learn                valid    valid
+wd_lq      lq_core_replay              valid    valid
+wd_lq      lq_core_start_req           valid    valid
+wd_sq      sq_top_dec_ready_d          ready
+wd_sq      sq_top_alloc_d              level    ld_valid st_valid
+wd_sq      sq_top_tail_d               level
+wd_sq      sq_core_st_issue_ready      ready
+wd_sq      sq_core_st_done             valid    valid
+wd_sq      sq_rvt_learn                valid    valid
+wd_sq      sq_dtlb_req                 valid    valid
+wd_sq      sq_dtlb_drained             level
+wd_sq      sq_lq_fwd_rsp_e4            valid    valid
+wd_sq      sq_all_resolve              valid    valid order_valid
+wd_sq      sq_lq_data                  valid    valid
+wd_sq      sq_eau_to_cb                valid
+wd_sq      sq_eau_inflight             level
+wd_sq      sq_eau_empty                level
+wd_sq      cb_eau_probe_hit_d4         level
+wd_sq      cb_dc_wr_req                valid    valid
+wd_sq      cb_sc_wr_req                valid    valid
+wd_sq      sq_dc_amo_req               valid    valid
+wd_sq      sq_dc_resv_clear            valid
+wd_sq      sq_mhu_nc_req               valid    valid
+wd_sq      sq_core_start_req           valid    valid
+wd_sq      sq_regs_buserr              valid    valid
+wd_rvt     rvt_all_kill                valid    recover flush
+wd_rvt     rvt_lq_ckpt_tails_next      payload  core_rvt_recover.valid
+wd_rvt     rvt_sq_ckpt_tails_next      payload  core_rvt_recover.valid
+wd_rvt     rvt_core_elim_t2            valid    valid
+wd_rvt     rvt_eau_mem_t2              valid    valid
+wd_rvt     rvt_regs_evt                valid    *
+wd_mhu     mhu_cache_miss_rsp          level    accepted
+wd_mhu     mhu_all_wake                valid    valid
+wd_mhu     mhu_all_mshr_free           valid
+wd_mhu     mhu_all_inval               valid    valid
+wd_mhu     mhu_lq_nc_ready             ready
+wd_mhu     mhu_sq_nc_ready             ready
+wd_mhu     mhu_all_nc_rsp              valid    valid
+wd_mhu     mhu_dc_coh_req              valid    valid
+wd_mhu     mhu_dc_fill                 valid    valid
+wd_mhu     mhu_dc_hold                 valid    valid
+wd_mhu     mhu_dc_load_hold            valid    valid
+wd_mhu     mhu_sc_coh_req              valid    valid
+wd_mhu     mhu_sc_fill                 valid    valid
+wd_mhu     mhu_sc_load_hold            valid    valid
+wd_mhu     mhu_l2_req                  valid    valid
+wd_mhu     mhu_l2_snp_ready            ready
+wd_mhu     mhu_l2_srsp                 valid    valid
+wd_mhu     mhu_l2_rsp_ready            ready
+wd_mhu     mhu_l2_ack                  valid    valid
+wd_eau     eau_top_fed_tail_d          level
+wd_eau     eau_dtlb_refill_req         valid    valid
+wd_eau     eau_core_claim_d4           valid    valid
+wd_eau     eau_lq_claim_d4             valid    valid
+wd_eau     eau_sc_rd_req               valid    valid
+wd_eau     eau_sc_rd_kill              valid
+wd_eau     eau_lq_dc_req               valid    valid
+wd_eau     eau_cb_probe_d4             valid    valid
+wd_eau     eau_regs_evt                valid    *
+wd_sc      sc_lq_rd_rsp                valid    valid
+wd_sc      sc_cb_wr_ready              ready
+wd_sc      sc_cb_wr_rsp                valid    valid
+wd_sc      sc_mhu_miss                 valid    valid
+wd_sc      sc_mhu_coh_ready            ready
+wd_sc      sc_mhu_coh_rsp              valid    valid
+wd_sc      sc_mhu_fill_ready           ready
+wd_sc      sc_mhu_fill_done            valid    valid
+wd_sc      sc_mhu_victim               valid    valid
+wd_dtlb    dtlb_lq_rsp                 valid    valid
+wd_dtlb    dtlb_sq_rsp                 valid    valid
+wd_dtlb    dtlb_eau_refill_rsp         valid    valid
+wd_dtlb    dtlb_all_wake               valid
+wd_dtlb    dtlb_eau_flush              valid    valid
+wd_dtlb    dtlb_eau_gen                level
+wd_dtlb    dtlb_core_sfence_done       valid
+wd_dtlb    dtlb_ptw_req                valid    valid
+wd_dc      dc_lq_rsp_e4                valid    valid
+wd_dc      dc_cb_wr_ready              ready
+wd_dc      dc_cb_wr_rsp                valid    valid
+wd_dc      dc_sq_amo_ready             ready
+wd_dc      dc_sq_amo_rsp               valid    valid
+wd_dc      dc_mhu_miss                 valid    valid
+wd_dc      dc_mhu_coh_ready            ready
+wd_dc      dc_mhu_coh_rsp              valid    valid
+wd_dc      dc_mhu_fill_ready           ready
+wd_dc      dc_mhu_fill_done            valid    valid
+wd_dc      dc_mhu_victim               valid    valid
+wd_dc      dc_mhu_resv                 valid    valid look_start look set sc_start
+wd_regs    regs_core_rsp               valid    valid
+wd_regs    regs_all_ctrl               level    early_en elim_en
+wd_regs    regs_core_buserr_irq        valid
+wd_lsu     lsu_core_dec_ready_d        ready
+wd_lsu     lsu_core_alloc_d            level    ld_valid st_valid
+wd_lsu     lsu_core_elim_t2            valid    valid
+wd_lsu     lsu_core_claim_d4           valid    valid
+wd_lsu     lsu_core_ld_issue_ready     ready
+wd_lsu     lsu_core_st_issue_ready     ready
+wd_lsu     lsu_core_result             valid    valid
+wd_lsu     lsu_core_st_done            valid    valid
+wd_lsu     lsu_core_replay             valid    valid
+wd_lsu     lsu_core_start_req          valid    valid
+wd_lsu     lsu_core_sfence_done        valid
+wd_lsu     lsu_core_reg_rsp            valid    valid
+wd_lsu     lsu_core_buserr_irq         valid
+wd_lsu     lsu_ptw_req                 valid    valid
+wd_lsu     lsu_l2_req                  valid    valid
+wd_lsu     lsu_l2_snp_ready            ready
+wd_lsu     lsu_l2_srsp                 valid    valid
+wd_lsu     lsu_l2_rsp_ready            ready
+wd_lsu     lsu_l2_ack                  valid    valid
+"""
 
 # Input fields held at a value other than 0 in reset and idle cycles. The
 # core leaves reset in machine mode, and a unit that keeps the privilege
@@ -145,21 +235,17 @@ def is_struct_array(node):
     return node["kind"] == "PackedStructType"
 
 
-# Control slices of one value as (name, lsb, width)
-def control_slices(node, name, lsb):
+# Control slices of one value as (name, lsb, width). A struct gives its
+# listed fields, or every field for *.
+def control_slices(node, name, lsb, fields):
     node = resolve(node)
     if node["kind"] == "PackedStructType":
-        fields = node["members"]
-        single = [field for field in fields if width(field["type"]) == 1]
-        valid = [field for field in single if field["name"] == "valid"]
-        qualifiers = valid or single
-        slices = []
-        for field in fields:
-            if qualifiers and field not in qualifiers:
-                continue
-            slices += control_slices(field["type"], f"{name}.{field['name']}",
-                                     lsb + field["bitOffset"])
-        return slices
+        names = [field["name"] for field in node["members"]]
+        unknown = sorted(set(fields) - set(names) - {"*"})
+        if unknown:
+            sys.exit(f"gate: {name} has no field {' '.join(unknown)}")
+        return [(f"{name}.{field['name']}", lsb + field["bitOffset"], width(field["type"]))
+                for field in node["members"] if "*" in fields or field["name"] in fields]
     if node["kind"] == "PackedArrayType" and is_struct_array(node):
         left, right = bounds(node)
         step = width(node["elementType"])
@@ -167,7 +253,7 @@ def control_slices(node, name, lsb):
         for position in range(abs(left - right) + 1):
             element = right + position if left >= right else right - position
             slices += control_slices(node["elementType"], f"{name}[{element}]",
-                                     lsb + position * step)
+                                     lsb + position * step, fields)
         return slices
     return [(name, lsb, width(node))]
 
@@ -227,36 +313,44 @@ outputs = [port for port in ports if port["direction"] == "Out"]
 if len(inputs) + len(outputs) + 2 != len(ports):
     sys.exit("gate: a port is neither input nor output, or the clock or reset is missing")
 
-# A payload entry that no longer names a plain output stops the check
-payload = PAYLOAD.get(top, {})
-plain_outputs = [port["name"] for port in outputs if not is_struct_array(port["type"])]
-for name, qualifiers in payload.items():
-    if name not in plain_outputs:
-        sys.exit(f"gate: payload port {name} is not a plain output of {top}")
-    print(f"gate: {name} is payload, qualified by {qualifiers}")
+# Every output needs exactly one row, and every row an output, so that a
+# renamed or added port cannot pass unclassified
+rows = {}
+for line in PORTS.strip().splitlines():
+    unit, name, kind, *fields = line.split()
+    if unit == top:
+        if name in rows or kind not in ("valid", "ready", "level", "payload"):
+            sys.exit(f"gate: row of {name} repeated or of unknown class {kind}")
+        rows[name] = (kind, fields)
+output_names = [port["name"] for port in outputs]
+unmatched = sorted(set(rows) ^ set(output_names))
+for name in unmatched:
+    print(f"gate: {name} has no row in the port classes" if name in output_names
+          else f"gate: {name} of the port classes is not an output of {top}")
+if unmatched:
+    sys.exit(1)
 
-checks = []
-by_port = {}
+checks = {"valid": [], "ready": [], "level": []}
 for port in outputs:
-    if port["name"] not in payload:
-        by_port[port["name"]] = control_slices(port["type"], port["name"], 0)
-        checks += by_port[port["name"]]
+    kind, fields = rows[port["name"]]
+    struct = is_struct_array(port["type"])
+    if kind == "payload":
+        if struct:
+            sys.exit(f"gate: {port['name']} is a struct, so it lists control fields")
+        print(f"gate: {port['name']} is payload, qualified by {' and '.join(fields)}")
+        continue
+    if struct != bool(fields):
+        sys.exit(f"gate: {port['name']} needs control fields exactly when it is a struct")
+    slices = control_slices(port["type"], port["name"], 0, fields)
+    if not slices:
+        sys.exit(f"gate: {port['name']} has no control bits")
+    checks[kind] += slices
+    if kind == "level":
+        print(f"gate: {port['name']} is a level")
+valids, readies, levels = checks["valid"], checks["ready"], checks["level"]
+checks = valids + readies + levels
 control_bits = sum(bits for _, _, bits in checks)
-if not checks:
-    sys.exit(f"gate: {top} has no control output")
-
-# A level entry that no longer names an output with control bits stops the
-# check, so a renamed port cannot drop out of the table unnoticed
-levels = LEVELS.get(top, {})
-for name, meaning in levels.items():
-    if not by_port.get(name):
-        sys.exit(f"gate: level port {name} is not an output of {top} with control bits")
-    print(f"gate: {name} is a level ({meaning})")
-
-readies = [check for check in checks if re.search(r"(^|[_.])ready(_[a-z]\d*)?$", check[0])]
-valids = [check for check in checks if check not in readies
-          and check[0].split(".")[0].split("[")[0] not in levels]
-
+payload = [name for name, (kind, _) in rows.items() if kind == "payload"]
 
 # Input fields as (slice, value) for the bench
 held = []
@@ -346,7 +440,7 @@ lines = [
     f"      $display(\"gate: PASS {top}, {control_bits} control bits in {len(checks)} "
     f"fields known after {RESET_CYCLES} reset and {IDLE_CYCLES} idle cycles, "
     f"{len(valids)} valid fields low throughout, {len(readies)} ready fields "
-    f"low in reset, {len(checks) - len(valids) - len(readies)} level fields\");",
+    f"low in reset, {len(levels)} level fields\");",
     "    else",
     f"      $display(\"gate: FAIL {top}, %0d errors\", errors);",
     "    $finish;",
@@ -356,5 +450,5 @@ lines = [
 Path(bench).write_text("\n".join(lines) + "\n")
 print(f"gate: {top} has {len(inputs)} inputs and {len(outputs)} outputs, "
       f"{control_bits} control bits in {len(checks)} fields ({len(valids)} valid, "
-      f"{len(readies)} ready, {len(checks) - len(valids) - len(readies)} level), "
+      f"{len(readies)} ready, {len(levels)} level), "
       f"{len(payload)} plain payload ports")
