@@ -2,14 +2,14 @@
 # ============================================================================
 # run.sh  Synthesis, timing and layout on ASAP7
 # ============================================================================
-# Usage: run.sh synth                   every unit, then the block, timed at WC and BC
-#        run.sh unit top                one unit alone (WD_REDUCED=1: at its layout size)
-#        run.sh sta [top]               time the last netlist of the block or a unit again
-#        run.sh pnr [unit ...]          full flow per unit, one flow at a time
+# Usage: run.sh synth                   every unit, then the block
+#        run.sh unit top                one unit (WD_REDUCED=1: at its layout size)
+#        run.sh sta [top]               time the last netlist again
+#        run.sh pnr [unit...]           layout of each unit, one at a time
 #        run.sh gate top                reset check of a netlist from X
 #        run.sh gate-test unit test...  top-level tests with a unit's netlist
 # The gate modes take NETLIST, GATE_RTL and GATE_SLANG (slang options such as
-# -G ENTRIES=8) for a netlist other than the last synthesis.
+# -G ENTRIES=8).
 set -euo pipefail
 
 mode=${1:?usage: run.sh synth|unit|sta|pnr|gate|gate-test [top or units]}
@@ -19,9 +19,7 @@ out=$(realpath -m "${BUILD:-$root/build}/syn")
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow directory}"
 export NUM_CORES=${NUM_CORES:-3}
 
-# Synthesis goes unit by unit, largest first, because one run of wd_lsu maps
-# every module in one ABC process after another. Layouts go unit by unit,
-# the largest timing risk first, because the block is far past 40,000 cells.
+# Synthesis largest first, layout largest timing risk first
 UNITS=(wd_rvt wd_sc wd_lq wd_sq wd_mhu wd_dc wd_eau wd_dtlb wd_regs)
 PNR_UNITS=(wd_rvt wd_lq wd_sq wd_mhu wd_eau wd_dtlb wd_sc wd_dc wd_regs)
 
@@ -33,13 +31,12 @@ fail() { echo "$*"; exit 1; }
 
 flow() {
   local run=$1 top=$2
-  shift 2
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$run/src/syn/config.mk" WORK_HOME="$run" \
-    WD_RTL_DIR="$run/src/rtl" WD_TOP="$top" WD_REDUCED="${WD_REDUCED:-0}" "$@"
+    WD_RTL_DIR="$run/src/rtl" WD_TOP="$top" WD_REDUCED="${WD_REDUCED:-0}" "${@:3}"
 }
 
-# Each run works on a snapshot of the sources, so edits made during a long
-# run do not mix into its netlist, and keeps the flow's parameters of its top
+# A run works on its own snapshot of the sources, so that edits made during a
+# long run stay out of its netlist
 start_run() {
   rm -rf "$1"
   mkdir -p "$1/src"
@@ -65,12 +62,11 @@ synth_top() {
 }
 
 synth() {
-  local WD_REDUCED=0 begin=$SECONDS block=$out/synth-wd_lsu jobs=$(($(nproc) / 2)) failed=0 unit
-  [ "$jobs" -ge 1 ] || jobs=1
+  local WD_REDUCED=0 begin=$SECONDS block=$out/synth-wd_lsu jobs=$(($(nproc) > 1 ? $(nproc) / 2 : 1)) failed=0 unit
   mkdir -p "$out"
 
-  # Units in parallel jobs, each writing its own status so that no failure is
-  # lost, and with SYNTH_KEEP=1 only units that did not finish run again
+  # Units in parallel, each with its own status. SYNTH_KEEP=1 keeps the units
+  # that finished.
   echo "synth: ${#UNITS[@]} units, $jobs jobs, NUM_CORES $NUM_CORES"
   for unit in "${UNITS[@]}"; do
     if [ "${SYNTH_KEEP:-0}" = 1 ] && [ "$(cat "$out/synth-$unit.status" 2>/dev/null)" = ok ]; then
@@ -86,9 +82,9 @@ synth() {
   done
   [ $failed = 0 ] || exit 1
 
-  # Block shell with the units as black boxes, then the joined netlist.
-  # OpenSTA reads no parameter overrides, so the shell's are dropped, and the
-  # unit netlists were built with the same values as defaults.
+  # Block shell with the units as black boxes, joined with the unit netlists.
+  # OpenSTA reads no parameter overrides, so the shell's are dropped (the
+  # units were built with the same values as defaults).
   synth_top wd_lsu WD_BLACKBOX_UNITS="${UNITS[*]}" || exit 1
   perl -0pe 's/ #\(\s*(?:\.\w+\([^()]*\),?\s*)*\)//g' "$(netlist_of "$block" wd_lsu)" >"$block/wd_lsu_block.v"
   for unit in "${UNITS[@]}"; do cat "$(netlist_of "$out/synth-$unit" "$unit")" >>"$block/wd_lsu_block.v"; done
@@ -99,12 +95,11 @@ synth() {
   awk '/^module / { module = $2; sub(/\(.*/, "", module) } $1 ~ /^fake(ram|regfile)/ { print module, $1, $2 }' \
     "$block/wd_lsu_block.v" | sort | uniq -c | sort -k2
 
-  # The joined block gets no gate-level reset check, since Icarus passed 14 GB
   timing wd_lsu
   echo "synth wd_lsu: done in $((SECONDS - begin)) s"
 }
 
-# The last cell count in the report is the total over the kept hierarchy
+# The last cell count of the report is the total over the kept hierarchy
 unit_stat() {
   local report cells area
   report=$(run_of synth "$1")/reports/asap7/$1/base/synth_stat.txt
@@ -138,8 +133,6 @@ unit() {
 # Layout
 # ----------------------------------------------------------------------------
 
-# A unit past 40,000 cells is laid out at the reduced size of syn/config.mk.
-# syn/layout_report.sh reads the routed checks of syn/signoff.tcl.
 pnr() {
   local WD_REDUCED=1 units=("${@:-${PNR_UNITS[@]}}") runs=() failed=0 unit run begin
   for unit in "${units[@]}"; do
@@ -163,18 +156,18 @@ pnr() {
 # Gate-level checks
 # ----------------------------------------------------------------------------
 
-# Sets netlist (NETLIST, else the last synthesis under BUILD), rtl (GATE_RTL,
-# else the flow's snapshot above the netlist) and a fresh run folder
+# Sets netlist, rtl (the flow's snapshot above the netlist unless GATE_RTL)
+# and a fresh run folder
 gate_setup() {
-  local check=$1 top=$2 dir
+  local dir
   if [ -n "${NETLIST:-}" ]; then
     netlist=$(realpath "$NETLIST")
-  elif [ "$top" = wd_lsu ]; then
+  elif [ "$2" = wd_lsu ]; then
     netlist=$out/synth-wd_lsu/wd_lsu_block.v
   else
-    netlist=$(netlist_of "$(run_of synth "$top")" "$top")
+    netlist=$(netlist_of "$(run_of synth "$2")" "$2")
   fi
-  [ -f "$netlist" ] || fail "$check $top: FAILED, no netlist $netlist"
+  [ -f "$netlist" ] || fail "$1 $2: FAILED, no netlist $netlist"
   rtl=${GATE_RTL:-}
   dir=$(dirname "$netlist")
   while [ -z "$rtl" ] && [ "$dir" != / ]; do
@@ -182,20 +175,15 @@ gate_setup() {
     dir=$(dirname "$dir")
   done
   rtl=${rtl:-$root/rtl}
-  run=$out/$check-$top
+  run=$out/$1-$2
   rm -rf "$run"
   mkdir -p "$run"
 }
 
-# Icarus grows past 14 GB on the full block
-capped() {
-  (ulimit -v $((${GATE_MEMORY_GB:-6} * 1024 * 1024)) && "$@")
-}
+# Icarus grows past 14 GB on the joined block
+capped() { (ulimit -v $((${GATE_MEMORY_GB:-6} * 1024 * 1024)) && "$@"); }
 
-# Every flop and RAM row starts at X, reset is held for 8 cycles and released,
-# and every control output must be known from the last reset cycle through 16
-# idle cycles. Valids and requests must be low throughout, and readies in
-# reset. syn/wd_gate_bench.py states the rule for each class of output.
+# Reset check from X, with the bench of syn/wd_gate_bench.py
 gate() {
   local top=${1:?usage: run.sh gate top} netlist rtl run
   local cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
@@ -205,7 +193,7 @@ gate() {
     "$run/wd_gate_bench.v" ${GATE_SLANG:-} || fail "gate $top: FAILED, no bench"
 
   # Icarus warns once per cell model about specify blocks, which a zero-delay
-  # check does not use, so those lines are dropped
+  # check does not use
   if ! capped iverilog -g2012 -o "$run/gate.vvp" -s wd_gate_bench \
     "$run/wd_gate_bench.v" "$root/syn/wd_macros_sim.v" "$netlist" \
     "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v \
@@ -220,10 +208,8 @@ gate() {
 
 # Port parameters of one elaborated instance, a line each as name and value
 instance_params() {
-  local rtl=$1 scope=$2
-  shift 2
-  (cd "$rtl" && slang --quiet -f wd_lsu.f "$root/syn/wd_macros_bb.sv" -DSYNTHESIS \
-    --ast-json - --ast-json-scope "$scope" "$@") |
+  (cd "$1" && slang --quiet -f wd_lsu.f "$root/syn/wd_macros_bb.sv" -DSYNTHESIS \
+    --ast-json - --ast-json-scope "$2" "${@:3}") |
     python3 -c '
 import json, sys
 for member in json.load(sys.stdin)["body"]["members"]:
@@ -231,29 +217,22 @@ for member in json.load(sys.stdin)["body"]["members"]:
         print(member["name"], member["value"])'
 }
 
-# Top-level tests on the full build with a unit's netlist in place of its
-# RTL. The unit's source file in a copy of the RTL is replaced by the netlist,
-# so the file list is unchanged. Binds into the unit, and checkers that read
-# inside its instance by name, are dropped from a copy of the checkers, and
-# line coverage is left out.
+# Top-level tests on the full build, with the unit's source file in a copy
+# of the RTL replaced by its netlist
 gate_test() {
-  local top=${1:?usage: run.sh gate-test top test...} test netlist rtl run
+  local top=${1:?usage: run.sh gate-test top test...} netlist rtl run
+  local libs=$FLOW_HOME/platforms/asap7/lib/NLDM source readers scope built given group script=
   [ $# -ge 2 ] || { echo "usage: run.sh gate-test top test..."; exit 2; }
-  for test in "${@:2}"; do
-    [[ $test != *@* ]] || { echo "gate-test $top: $test, only the full build takes a netlist"; exit 2; }
-  done
-  local libs=$FLOW_HOME/platforms/asap7/lib/NLDM source readers scope built given group
+  [[ " ${*:2}" != *@* ]] || { echo "gate-test $top: ${*:2}, only the full build takes a netlist"; exit 2; }
   gate_setup gate-test "$top"
   cp -r "$rtl" "$run/rtl"
   cp -r "$root/dv/checkers" "$run/checkers"
   echo "gate-test $top: $netlist"
 
-  # Cells replaced by their Liberty functions. The PDK's Verilog cell models
-  # are not used: with their UDP flops Verilator answered stack-cache snoops
-  # one cycle early, a race that the plain always blocks of Yosys do not have.
+  # Cells replaced by their Liberty functions, because with the PDK's UDP
+  # flop models Verilator answered stack-cache snoops one cycle early
   source=$(grep -E "(^|/)$top\.sv$" "$run/rtl/wd_lsu.f") ||
     fail "gate-test $top: FAILED, $top is not in the file list"
-  local script=
   for group in AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
     OA_RVT_TT_nldm_211120.lib.gz SIMPLE_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib; do
     script+="read_liberty -ignore_miss_func $libs/asap7sc7p5t_$group; "
@@ -267,19 +246,14 @@ gate_test() {
       write_verilog -noattr $run/rtl/$source" >/dev/null 2>&1 ||
     fail "gate-test $top: FAILED to convert the netlist, see $run/convert.log"
 
-  # Yosys writes each port connection of a kept submodule on one line, and
-  # Verilator refuses a line of more than 40,000 preprocessor tokens (the
-  # 14,336-bit entry data of the load queue), so long lines are broken after
-  # every element of a concatenation
+  # Verilator refuses a line of more than 40,000 preprocessor tokens, so long
+  # port connections are broken after every element of a concatenation
   perl -pi -e 's/ , / ,\n/g if length > 10000' "$run/rtl/$source"
   echo "$root/syn/wd_macros_sim.v" >>"$run/rtl/wd_lsu.f"
 
-  # Build options
-  # The netlist keeps no parameters, but the top passes its build options to
-  # most units. The values that the full build gives the unit must be the ones
-  # its netlist was built with, and they are declared again in the converted
-  # module so that the top's overrides resolve. The stack cache sits inside
-  # the generate block of its build option.
+  # The netlist keeps no parameters, so the values it was built with must be
+  # those the full build gives the unit, and are declared again in the
+  # converted module for the top's overrides
   scope=wd_lsu.u_${top#wd_}
   [ "$top" != wd_sc ] || scope=wd_lsu.g_sc.u_sc
   built=$(instance_params "$rtl" "$top" --top "$top" ${GATE_SLANG:-}) &&
@@ -307,7 +281,8 @@ gate_test() {
       fail "gate-test $top: FAILED, no module header of $top in the converted netlist"
   fi
 
-  # Checkers
+  # Binds into the unit, and checkers that read inside it by name, are left
+  # out, and so is line coverage
   readers=$({ grep -lE "\bu_${top#wd_}\." "$run"/checkers/*.sv || true; } |
     xargs -r -n1 basename | sed 's/\.sv$//' | paste -sd'|')
   perl -0pi -e "s/^\s*bind\s+(?:$top\s+\w+|\w+\s+(?:${readers:-(?!)})\b).*?\);\n//msg" \
@@ -316,12 +291,11 @@ gate_test() {
   echo "gate-test $top: binds left out:"
   diff "$root/dv/checkers/wd_binds.sv" "$run/checkers/wd_binds.sv" | grep "^< *bind" || true
 
-  JOBS=${JOBS:-2} BUILD_PARALLEL=1 RTL_DIR="$run/rtl" CHECKERS="$run/checkers/wd_checkers.f" \
+  BUILD_PARALLEL=1 RTL_DIR="$run/rtl" CHECKERS="$run/checkers/wd_checkers.f" \
     bash "$root/dv/tb/run.sh" "$run/tb" "${@:2}"
 }
 
-# Parsed as one command with its exit, so edits to this file during a long
-# run do not change what the running copy does
+# One compound command, so that edits to this file do not reach a running copy
 {
   case $mode in
     synth) synth ;;
