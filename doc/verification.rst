@@ -2364,81 +2364,74 @@ machine mode (3). The bench is generated at run time by
 ``syn/wd_gate_bench.py`` from the top's port types, as slang elaborates them,
 and the port widths must match the netlist.
 
-Outputs are classified by the port tables of the Interface Specification
-(sections 3 and 3.10) and of the Microarchitecture document (section 3).
-Valid, ready, kill, request and state outputs are control outputs. A field
-that the tables qualify by a valid, such as an index, an address or data, is
-payload and is not checked. In a packed struct every field other than
-``valid`` carries no meaning while ``valid`` is low, so the qualifiers of a
-struct are its one-bit ``valid`` field if it has one, and otherwise all of
-its one-bit fields (``recover`` and ``flush`` of the kill broadcast, for
-example). The other fields of a struct with qualifiers are payload. A plain
-port is a control output unless the payload table of
-``syn/wd_gate_bench.py`` lists it. The table holds the ports below, each with
-the outputs that qualify it.
-
-=======  ============================  ======================================
-Unit     Port                          Qualified by
-=======  ============================  ======================================
-wd_lq    ``lq_mhu_miss_idx``           ``valid`` of ``dc_mhu_miss[0:1]`` and
-                                       ``sc_mhu_miss[0:1]``
-                                       (Microarchitecture document, section
-                                       3.9)
-wd_rvt   ``rvt_lq_ckpt_tails_next``,   a recovery to a checkpoint row that a
-         ``rvt_sq_ckpt_tails_next``    branch has taken (Microarchitecture
-                                       document, section 3.2)
-=======  ============================  ======================================
-
-The bench is not built when a listed port is not a plain output of its unit,
-so a renamed port cannot drop out of the table unnoticed. Every remaining
-output bit is a control output: plain ports, qualifiers, and every field of a
-struct that has no one-bit field.
-
-Control outputs are readies, levels, or valids and requests, each with its own
-rule from section 2.1 of the Interface Specification. A ready is an output
-whose name ends in ``ready``, alone or before a cycle suffix
-(``lq_top_dec_ready_d``). A level holds state, or answers a request in the
-request's own cycle, and is listed in the level table of
-``syn/wd_gate_bench.py``. Every other control output is a valid or a request.
-These include the one-bit fields of a struct without ``valid`` (``recover``
-and ``flush`` of the kill broadcast, the event bits to the register block)
-and plain event outputs such as ``dtlb_core_sfence_done``,
-``regs_core_buserr_irq``, ``dtlb_all_wake`` and the free count
-``sq_eau_to_cb``. The values required in each cycle are listed below.
+Every output bit belongs to one of the classes of the Interface
+Specification (section 3), as its port tables give them: valid (a valid,
+request, kill, pulse or event count), ready, level (state, or the answer to a
+request in the request's own cycle) and payload (an index, address, data or
+flag that a valid qualifies). Payload is not checked. The port-class table of
+``syn/wd_gate_bench.py`` holds one row for every output of every unit and of
+the block. A struct row names the struct's control fields, and every other
+field of the struct is payload. Most struct rows name ``valid`` alone. The
+bench is not built when an output has no row, a row names no output or no
+field of its struct, or a struct row names no control field, so a renamed or
+added port cannot pass unclassified. The values required in each cycle are
+listed below (Interface Specification, section 2.1).
 
 =================  ==============  ================  ===================
 Control output     Reset cycles    Last reset cycle  Idle cycles 1 to 16
                    1 to 7
 =================  ==============  ================  ===================
-valid or request   0               0                 0
+valid              0               0                 0
 ready              0               0                 0 or 1
 level              any             0 or 1            0 or 1
 =================  ==============  ================  ===================
 
-The level table holds the ports below. A listed port that is not an output
-of its unit with control bits stops the bench from being built.
+The rows that are not of class valid with ``valid`` alone, other than the
+readies, are listed below.
 
-=======  ========================  ==========================================
-Unit     Port                      Holds
-=======  ========================  ==========================================
-wd_lq    ``lq_top_alloc_d``        allocation of a decode group, which has
-                                   meaning only in a decode transfer
-wd_lq    ``lq_top_tail_d``         tail pointer
-wd_lq    ``lq_eau_sc_busy``        stack-cache read ports taken in the next
-                                   cycle
-wd_lq    ``lq_mhu_settled``        settled state of each entry, high for a
-                                   free entry
-wd_sq    ``sq_top_alloc_d``        allocation of a decode group
-wd_sq    ``sq_top_tail_d``         tail pointer
-wd_sq    ``sq_dtlb_drained``       no store in flight for an sfence
-wd_sq    ``sq_eau_inflight``       store-queue occupancy
-wd_sq    ``sq_eau_empty``          store queue and commit buffer empty
-wd_sq    ``cb_eau_probe_hit_d4``   answer to ``eau_cb_probe_d4``
-wd_eau   ``eau_top_fed_tail_d``    tail pointer
-wd_dtlb  ``dtlb_eau_gen``          current micro-TLB generation
-wd_mhu   ``mhu_cache_miss_rsp``    answer to a miss request
-wd_regs  ``regs_all_ctrl``         control register fields
-=======  ========================  ==========================================
+=======  ==========================  =======  ================================
+Unit     Port                        Class    Control fields, qualifier or
+                                              what the level holds
+=======  ==========================  =======  ================================
+wd_lq    ``lq_mhu_miss_idx``         payload  ``valid`` of ``dc_mhu_miss[0:1]``
+                                              and ``sc_mhu_miss[0:1]``
+wd_rvt   ``rvt_lq_ckpt_tails_next``  payload  ``valid`` of the recovery input
+wd_rvt   ``rvt_sq_ckpt_tails_next``  payload  ``valid`` of the recovery input
+wd_sq    ``sq_all_resolve``          valid    ``valid``, ``order_valid``
+wd_dc    ``dc_mhu_resv``             valid    ``valid``, ``look_start``,
+                                              ``look``, ``set``, ``sc_start``
+wd_rvt   ``rvt_all_kill``            valid    ``recover``, ``flush``
+wd_rvt   ``rvt_regs_evt``            valid    every field (event counts)
+wd_eau   ``eau_regs_evt``            valid    every field (event counts)
+wd_sq    ``sq_eau_to_cb``            valid    free count
+wd_lq    ``lq_top_alloc_d``          level    ``ld_valid``, ``st_valid``, an
+                                              allocation that has meaning
+                                              only in a decode transfer
+wd_sq    ``sq_top_alloc_d``          level    the same
+wd_lsu   ``lsu_core_alloc_d``        level    the same
+wd_lq    ``lq_top_tail_d``           level    tail pointer
+wd_lq    ``lq_eau_sc_busy``          level    stack-cache read ports taken in
+                                              the next cycle
+wd_lq    ``lq_mhu_settled``          level    settled state of each entry,
+                                              high for a free entry
+wd_sq    ``sq_top_tail_d``           level    tail pointer
+wd_sq    ``sq_dtlb_drained``         level    no store in flight for an sfence
+wd_sq    ``sq_eau_inflight``         level    store-queue occupancy
+wd_sq    ``sq_eau_empty``            level    store queue and commit buffer
+                                              empty
+wd_sq    ``cb_eau_probe_hit_d4``     level    answer to ``eau_cb_probe_d4``
+wd_eau   ``eau_top_fed_tail_d``      level    tail pointer
+wd_dtlb  ``dtlb_eau_gen``            level    current micro-TLB generation
+wd_mhu   ``mhu_cache_miss_rsp``      level    ``accepted``, the answer to a
+                                              miss request
+wd_regs  ``regs_all_ctrl``           level    ``early_en``, ``elim_en``
+=======  ==========================  =======  ================================
+
+The earlier rule took the qualifiers of a struct to be its ``valid`` field if
+it had one, and otherwise all of its one-bit fields. Against it the table
+adds ``order_valid`` of ``sq_all_resolve`` and the four event fields of
+``dc_mhu_resv`` as control outputs of class valid, and every other output
+keeps its class.
 
 The core leaves reset in machine mode, so the privilege input is held there.
 The DTLB and the early address unit keep the privilege in a flop reset to
@@ -2465,6 +2458,12 @@ With the flop's reset and set pins swapped, so that it resets to 1, the check
 failed on that valid in all 8 reset cycles. With its data input tied high, it
 failed in all 16 idle cycles. Both copies passed under the earlier rule, which
 required valids only to be known, and the unmodified netlist passes.
+
+A copy of the reduced data-cache netlist (``WAYS`` 4, RTL of commit d84a58c)
+was made with the reset and set pins of the ``look_start`` flop swapped, so
+that it resets to 1. The check failed on ``dc_mhu_resv.look_start`` in all 8
+reset cycles. The same copy passed the bench of the earlier rule, which took
+that field as payload, and the unmodified netlist passes.
 
 7.2 Top-level test on a netlist
 -------------------------------
@@ -2516,88 +2515,129 @@ Liberty-derived netlist passes them (section 7.3).
 
 The reset checks under the rule of section 7.1 are listed below, with wall
 time and peak memory on a machine shared with a layout and testbench builds.
-A synthesis netlist is the output of ``make synth`` at full size, or of a
-synthesis at the layout size of ``syn/config.mk`` (the synthesis step of a
-layout run for the stack cache and store queue, ``WD_REDUCED=1 syn/run.sh
-unit`` for the other reduced rows). A routed
-netlist is the final netlist of a layout. The control fields are given as
-valid, ready and level fields, and the RTL column gives the commit of the RTL
-snapshot the netlist was built from.
+Every netlist was built from the RTL of commit d84a58c. The full-size
+load-queue netlist is the output of ``make synth`` and the register block's
+that of ``syn/run.sh unit wd_regs``. A reduced netlist is the output of
+``WD_REDUCED=1 syn/run.sh unit`` at the layout size of ``syn/config.mk``,
+checked with the same parameters given to slang (``GATE_SLANG``). The
+control fields are given as valid, ready and level fields.
+
+=========  ==========================  =======  ============  ======  =====  ======
+Unit       Netlist                     Cells    Control       Result  Wall   Memory
+                                                fields                time
+=========  ==========================  =======  ============  ======  =====  ======
+wd_lq      full size                   297,136  35 (21, 3,    pass    53 s   3.1 GB
+                                                11)
+wd_regs    full size                   10,308   4 (2, 0, 2)   pass    2 s    0.2 GB
+wd_lq      reduced, ``ENTRIES`` 8      52,600   35 (21, 3,    pass    7 s    0.6 GB
+                                                11)
+wd_sq      reduced, ``ENTRIES`` 4,     29,067   31 (16, 2,    pass    4 s    0.3 GB
+           ``CB_DEPTH`` 1                       13)
+wd_rvt     reduced,                    29,734   15 (15, 0,    pass    4 s    0.3 GB
+           ``TRACK_ALL_GPRS`` 0,                0)
+           ``NUM_CKPT`` 1,
+           ``DECODE_SLOTS`` 2,
+           ``LEARN_PORTS`` 3
+wd_mhu     reduced, ``MSHR_DEPTH`` 1,  52,036   55 (45, 4,    pass    9 s    0.6 GB
+           ``WB_DEPTH`` 2                       6)
+wd_eau     reduced, ``UTLB_DEPTH`` 4,  30,516   29 (28, 0,    pass    6 s    0.4 GB
+           ``EIQ_DEPTH`` 8,                     1)
+           ``FED_DEPTH`` 8
+wd_sc      reduced, ``SETS`` 8         28,495   12 (9, 3, 0)  pass    6 s    0.3 GB
+wd_dtlb    reduced, ``ENTRIES`` 24     29,996   9 (8, 0, 1)   pass    5 s    0.4 GB
+wd_dc      reduced, ``WAYS`` 4         27,782   19 (15, 4,    pass    4 s    0.3 GB
+                                                0)
+=========  ==========================  =======  ============  ======  =====  ======
+
+The register block has no reduced size. The reduced miss-handling netlist
+has 52,036 cells, above the 33,009 that ``syn/config.mk`` lists for that size
+and above the 40,000 cells of one layout. The cause was not looked into.
+
+The earlier runs below used the earlier rule of section 7.1, on netlists of
+older RTL, whose commit is given in the RTL column. A routed netlist is the
+final netlist of a layout, and the reduced stack-cache and store-queue
+netlists came from the synthesis step of their layout runs.
 
 =========  ======================  =======  ============  ======  =====  ======  =======
 Unit       Netlist                 Cells    Control       Result  Wall   Memory  RTL
                                             fields                time
 =========  ======================  =======  ============  ======  =====  ======  =======
-wd_regs    synthesis               10,308   4 (2, 0, 2)   pass    8 s    0.2 GB  5beda91
 wd_regs    routed                  11,419   4 (2, 0, 2)   pass    7 s    0.2 GB  99407a4
 wd_sc      synthesis               68,267   12 (9, 3, 0)  pass    40 s   0.7 GB  5beda91
-wd_sc      synthesis, ``SETS`` 8   27,429   12 (9, 3, 0)  pass    10 s   0.3 GB  5beda91
 wd_sc      routed, ``SETS`` 8      30,823   12 (9, 3, 0)  pass    14 s   0.3 GB  5beda91
 wd_sq      synthesis               198,190  30 (15, 2,    pass    66 s   2.0 GB  5beda91
                                             13)
-wd_sq      synthesis,              28,813   30 (15, 2,    pass    19 s   0.3 GB  b2b3d6a
-           ``ENTRIES`` 4,                   13)
-           ``CB_DEPTH`` 1
 wd_mhu     synthesis               198,472  23 (13, 4,    pass    202 s  2.0 GB  1144937
                                             6)
 wd_mhu     synthesis, reduced      37,686   23 (13, 4,    fail    11 s   0.4 GB  1144937
                                             6)
 wd_dc      synthesis               43,760   15 (11, 4,    pass    19 s   0.5 GB  b2b3d6a
                                             0)
-wd_dc      synthesis, reduced      27,984   15 (11, 4,    pass    8 s    0.3 GB  1144937
-                                            0)
 wd_eau     synthesis               85,229   29 (28, 0,    pass    31 s   0.9 GB  5beda91
                                             1)
-wd_eau     synthesis, reduced      30,516   29 (28, 0,    pass    11 s   0.4 GB  1144937
-                                            1)
 wd_dtlb    synthesis               55,639   9 (8, 0, 1)   pass    26 s   0.6 GB  5beda91
-wd_dtlb    synthesis, reduced      29,996   9 (8, 0, 1)   pass    8 s    0.4 GB  1144937
 wd_rvt     synthesis               383,820  19 (19, 0,    pass    234 s  3.9 GB  5beda91
                                             0)
-wd_rvt     synthesis, reduced      29,734   15 (15, 0,    pass    14 s   0.3 GB  1144937
-                                            0)
-wd_lq      synthesis               297,136  35 (21, 3,    pass    158 s  2.9 GB  5beda91
-                                            11)
-wd_lq      synthesis, reduced      52,600   35 (21, 3,    pass    15 s   0.6 GB  1144937
-                                            11)
 =========  ======================  =======  ============  ======  =====  ======  =======
 
-The reduced miss-handling netlist (``MSHR_DEPTH`` 1, ``WB_DEPTH`` 2) fails.
-From the first idle cycle it raises ``mhu_all_wake.valid`` in every cycle,
-with an MSHR index that counts up through the 4-bit range, and it raises the
-coherence requests, the fills, the L2 snoop response and the L2 acknowledge.
-Only one flop changes at that clock edge (the L2 response ready), so the
-valids come from the unit leaving reset and not from new state. The RTL at
-the same sizes passes the same bench in Verilator, with zero and with random
-initial values. ``wd_mhu_mshr`` and its pick block ``wd_mhu_arb`` keep the
-entry array, the pick vectors and the 4-bit indices at 16 MSHRs at every size, and writes only the first
-``ENTRIES`` entries after reset. The other entries are flops that are reset
-to 0 and then hold. Synthesis removed them (30 entry flops remain) and the
-logic that reads them takes them as other than 0, so the pick vectors see
-wakes and requests in the unbuilt MSHRs. The full-size netlist, which writes
-every entry, passes. The MSHR and writeback entries past ``ENTRIES`` are now
-written with their reset value in every cycle, so that synthesis ties them
-to 0. The reduced miss-handling unit was synthesized again on that RTL
-(``WD_REDUCED=1 syn/run.sh unit wd_mhu``, commit e8f4397) and its reset
-check passes, with 23 control fields (13 valid, 4 ready, 6 level).
+The reduced miss-handling netlist (``MSHR_DEPTH`` 1, ``WB_DEPTH`` 2) of
+commit 1144937 failed. From the first idle cycle it raised
+``mhu_all_wake.valid`` in every cycle, with an MSHR index that counted up
+through the 4-bit range, and it raised the coherence requests, the fills, the
+L2 snoop response and the L2 acknowledge. Only one flop changed at that clock
+edge (the L2 response ready), so the valids came from the unit leaving reset
+and not from new state. The RTL at the same sizes passed the same bench in
+Verilator, with zero and with random initial values. ``wd_mhu_mshr`` and its
+pick block ``wd_mhu_arb`` keep the entry array, the pick vectors and the
+4-bit indices at 16 MSHRs at every size, and wrote only the first
+``ENTRIES`` entries after reset. The other entries were flops reset to 0 that
+then held. Synthesis removed them (30 entry flops remained) and the logic
+that reads them took them as other than 0, so the pick vectors saw wakes and
+requests in the unbuilt MSHRs. The MSHR and writeback entries past
+``ENTRIES`` are now written with their reset value in every cycle, so that
+synthesis ties them to 0, and the reduced netlist passes since commit
+e8f4397.
 
 The routed register-block netlist was built from a snapshot in which the
-register block's sources are those of 5beda91. The reduced tracker keeps
-``TRACK_ALL_GPRS`` 0, ``NUM_CKPT`` 1, ``DECODE_SLOTS`` 2 and ``LEARN_PORTS``
-3, as its layout does, and was checked with the same overrides given to
-slang. Its synthesis took 194 s, and before placement it meets timing with
-302.5 ps of setup and 23.9 ps of hold slack at the slow corner. No netlist
-of the reduced tracker's layout was kept, so its routed netlist has not been
-checked. The reduced load queue keeps ``ENTRIES`` 8, the early address unit
-``UTLB_DEPTH`` 4, ``EIQ_DEPTH`` 8 and ``FED_DEPTH`` 8, the DTLB ``ENTRIES`` 24
-and the data cache ``WAYS`` 4. The joined block netlist was not checked,
-because Icarus passed 14 GB building it.
+register block's sources are those of 5beda91. No netlist of the reduced
+tracker's layout was kept, so its routed netlist has not been checked. The
+joined block netlist was not checked, because Icarus passed 14 GB building
+it.
 
-The top-level tests on a netlist are listed below. Each ran on the full
-build, one build at a time with two compile jobs. Wall time and peak memory
-are those of the whole command, build included. The last three rows ran on
-the netlists of the reset-check table, with the RTL of commit 1144937 for
-every other unit (``GATE_RTL``), which differs from 5beda91 only in units
+The top-level tests on netlists of the RTL of commit d84a58c, from
+``make synth``, are listed below. Each ran on the full build with two compile
+jobs, beside no other testbench build of the run. Wall time and peak memory
+are those of the whole command, build included, and the other units are
+those of the same RTL snapshot.
+
+=============  ======================================  ===========  ==========  =======
+Netlist        Test                                    Result       Wall time   Memory
+=============  ======================================  ===========  ==========  =======
+``wd_rvt``     ``four_sp_updates``                     pass         19.1 min    10.3 GB
+``wd_sq``      ``forward_bytes``                       not built    8.7 min     4.9 GB
+``wd_lq``      ``snoop_replay``                        not run
+=============  ======================================  ===========  ==========  =======
+
+``four_sp_updates`` was chosen for the tracker because its groups hold four
+dependent sp updates, which run through the in-group chain and the T2 add of
+every slot, and its loads are resolved early from the tracked sp. It
+committed 555 uops with 176 eliminated and checked 140 loads at commit. The
+same binary then also passed ``early_stack_d6``, ``recover_sp_unknown`` and
+``csrrw_sp_trap``, run directly.
+
+``forward_bytes`` was chosen for the store queue because it forwards bytes
+of older stores, some crossing a doubleword, which is the store queue's own
+search and the path of the earlier rotation fault. Its build was stopped by
+the kernel for memory (signal 9 in Verilator, at 4.9 GB) after 8.7 minutes,
+when the detailed routing of a layout started beside it reached 15 GB. It
+was not run again. ``snoop_replay`` was chosen for the load queue because it
+replays a performed load on a snoop invalidation, the load queue's own
+ordering job. It was not run, because no memory was free for its build
+(about 8 GB) beside that layout.
+
+The earlier runs below used netlists of older RTL. The last three rows ran on
+the netlists of the earlier reset-check table, with the RTL of commit 1144937
+for every other unit (``GATE_RTL``), which differs from 5beda91 only in units
 other than the one replaced and in a type added to ``wd_pkg``. The other
 rows use netlists of earlier ``make synth`` runs.
 
@@ -2653,8 +2693,8 @@ up to 7.5 GB while building the load-queue netlist, and 8.9 GB for the
 tracker before it was stopped, so those builds need about 10 GB free. The
 tracker build was stopped from outside the run by a termination signal, in
 Verilator after 26 minutes, while the machine was short of memory beside a
-layout. It has not been run again, so no test has run on the tracker
-netlist.
+layout. The tracker netlist of commit d84a58c later built beside no layout,
+with Verilator at 10.3 GB, and passed (first table of this section).
 
 8. Synthesis and layout
 =======================
