@@ -551,15 +551,8 @@ at every size.
 4.4 Data cache
 --------------
 
-The coherence response is valid exactly 3 cycles after acceptance. While a
-request waits, ``dc_mhu_coh_ready`` is low for at most three cycles in a row:
-one for the line read of the request before it, one for an atomic's turn and
-one for a partial write of that atomic. An atomic op that was refused in one
-cycle takes the shared pipe ahead of coherence requests and fills in the next
-cycle in which no fill is in progress and its bank is free. Without that
-turn, MSHR lookups of stack-cache misses, which read the whole line, can take
-the pipe in every cycle and keep the atomic's read or write waiting past its
-install hold (Interface Specification, section 7.1). A
+The coherence response is valid exactly 3 cycles after acceptance, and
+``dc_mhu_coh_ready`` is low for at most one cycle while a request waits. A
 fill must be held until ``dc_mhu_fill_ready``, which is given in the install
 cycle together with ``fill_done``. A fill takes at least 5 cycles, 7 with a
 dirty victim, and is sent only for a line absent from the data cache or held
@@ -667,11 +660,9 @@ Snoop-response channel    wd_mhu       answer first  at most two snoops are open
                                                      section 7)
 Snoop slot finish         wd_mhu       lowest slot   the two slots finish in acceptance order, and each
                                                      leaves the pick when it finishes
-Shared tag port           wd_dc        waiting       an atomic op refused once goes next, outside a fill,
-                                       atomic, then  and its engine has one op at a time; coherence as
-                                       coherence     above; fills and commit-buffer writes or atomics
-                                                     take turns, and an atomic starts only with the
-                                                     commit buffer empty
+Shared tag port           wd_dc        coherence     coherence as above; fills and commit-buffer writes
+                                       first         or atomics take turns, and an atomic starts only
+                                                     with the commit buffer empty
 Data banks                wd_dc        shared op,    the losing load is replayed; the shared-port ops
                                        then pipe 0   ahead of it are limited as above, and pipe 0
                                                      carries the oldest ready load

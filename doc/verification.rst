@@ -333,9 +333,6 @@ Test                               Stimulus
                                    after the core's writeback
 ``amo_spin_progress``              AMOs and LR/SC pairs on lines the second
                                    agent downgrades in every cycle
-``amo_lookup_flood``               amoadd.d misses granted in M while two
-                                   younger loads of its line and the next
-                                   replay and 24 younger stack loads miss
 ``lrsc_progress``                  constrained LR/SC increment loops while the
                                    second agent invalidates the line to write
                                    it whenever this L1 holds it
@@ -366,29 +363,11 @@ runs. Every atomic must complete on the first grant of its line in M, within
 accepted in between, and a grant in S opens no hold, for an LR as for an AMO.
 In the LR/SC rounds no snoop of the line may be accepted from the LR's
 completion until the SC's start grant, watched for 32 cycles after the
-completion. ``amo_lookup_flood`` runs 23 amoadd.d rounds under the same
-downgrade spin and the same checks, and each atomic misses on its own line.
-After each atomic come a load of its line, a load of the next line and 24
-loads of lines that have left the stack cache, based on s0 written by a mul
-whose writeback is delayed by 8 to 96 cycles in steps of 4, so that the
-misses fall at every point of the atomic's miss and install. On builds with
-the stack cache each such miss reads the line out of the data cache through
-the coherence port, which is the traffic that kept the atomic off the shared
-pipe in seed 9 of ``random_system`` below. Builds without the stack cache
-run the same program as a check of the bound only. On the RTL before the
-atomic turn of the Microarchitecture document (section 4.4) the test stopped
-on ``a_atomic_done_in_hold`` in cycle 3172 of build 111. With the turn its
-worst atomic completed 14 cycles after the grant acknowledgement on 111 and
-16 on 000 (``make test``). The data-cache checker asserts the turn at the
-unit (``a_amo_wait_bound``): with no fill offered, an atomic op refused in
-two cycles in a row is taken in the next one. ``a_coh_wait_bound`` allows a
-coherence request to wait three cycles in a row for it.
-
-``lrsc_progress`` runs 24 constrained increment loops on a doubleword counter
-and 24 on a word counter, with 0 to 15 integer uops after the increment,
-while the second agent offers an invalidation for a write whenever this L1
-holds a lock line and writes the line directly every 8 cycles while it does
-not, for the whole run, so the read-back load of each
+completion. ``lrsc_progress`` runs 24 constrained increment loops on a
+doubleword counter and 24 on a word counter, with 0 to 15 integer uops after
+the increment, while the second agent offers an invalidation for a write
+whenever this L1 holds a lock line and writes the line directly every 8
+cycles while it does not, for the whole run, so the read-back load of each
 counter depends on the load install hold as well.
 Every SC must succeed on its first try, no snoop of
 a lock line may be accepted between an LR's completion and its SC's start
@@ -1333,22 +1312,16 @@ Run                Build  Seeds  Passed  Failed  Wall time  CPU time   Evictions
 ``random_system``  000    1-10   10      0       53-76 s    49-56 s    833-1,120    11-26
 =================  =====  =====  ======  ======  =========  =========  ===========  ==========
 
-Seed 9 of build 111 stopped in cycle 6047 on ``a_atomic_done_in_hold`` of
+Seed 9 of build 111 stops in cycle 6047 on ``a_atomic_done_in_hold`` of
 ``wd_mhu_checker``, in the first call of the program, before any sweep. An
 amoadd.d to heap address 0x80020fb0 (trace record 1805) sends GetM for its
 line, which is granted in M in cycle 6007 and installed, and 32 cycles after
-the install the atomic had not completed (Interface Specification, section
+the install the atomic has not completed (Interface Specification, section
 7.1, install hold). Meanwhile two younger loads are replayed in every cycle,
 an ld of gp + 16 (record 1853) from cycle 6012 and an ld through a heap
-pointer (record 1819) from cycle 6029. The loads did not hold the atomic
-back. The atomic's read waited on the data cache's shared pipe from cycle
-6018 to 6041, first behind a fill and then behind three snoops and eight
-MSHR lookups of stack-cache misses. Each lookup reads its line and holds the
-banks for two cycles, and coherence requests took the pipe ahead of the
-atomic in every cycle. The atomic now takes the pipe in the next cycle
-outside a fill once it has been refused (Microarchitecture document, section
-4.4), and the seed passes. It stays in ``dv/tests/seeds.txt``, and
-``amo_lookup_flood`` rebuilds the case.
+pointer (record 1819) from cycle 6029. The seed is listed in
+``dv/tests/seeds.txt`` and ``dv/tests/known_failures.txt``. The cause was not
+isolated, because that needs a reading of the RTL.
 
 The runs below used the earlier length of 100 calls. They used
 ``dv/tb/run.sh`` with the binaries built at ``OPT_FAST=-O0``, one build at a

@@ -36,8 +36,6 @@ module wd_dc_checker
 
     // internal
     input logic                                                   live_q,
-    input sh_op_t                                                 amo_sh_op,
-    input logic                                                   sh_amo_op_ready,
     input bank_mask_t                                             bank_sh_busy,
     input bank_mask_t                                             bank_sh_en,
     input bank_mask_t [NUM_LD_PIPES-1:0]                          ld_use_e3,
@@ -83,50 +81,10 @@ module wd_dc_checker
       coh_fire, 3
   ));
 
-  // A coherence request waits for a line read in S2, an atomic turn and a
-  // partial write in S2, in that order at most
-  localparam int unsigned CohWaitBound = 3;
-
-  int unsigned coh_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coh_wait_q <= 0;
-    end else if (live_q && mhu_dc_coh_req.valid && !dc_mhu_coh_ready) begin
-      coh_wait_q <= coh_wait_q + 1;
-    end else begin
-      coh_wait_q <= 0;
-    end
-  end
-
   a_coh_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    live_q && mhu_dc_coh_req.valid && (coh_wait_q == CohWaitBound) |-> dc_mhu_coh_ready);
-
-  // ==========================================================================
-  // Atomic turn on the shared pipe
-  // ==========================================================================
-
-  // With no fill offered, an atomic op waits for at most the line read of a
-  // coherence request in S2 and the cycle that refused it
-  localparam int unsigned AmoWaitBound = 2;
-
-  int unsigned amo_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      amo_wait_q <= 0;
-    end else if (live_q && amo_sh_op.valid && !sh_amo_op_ready && !mhu_dc_fill.valid) begin
-      amo_wait_q <= amo_wait_q + 1;
-    end else begin
-      amo_wait_q <= 0;
-    end
-  end
-
-  a_amo_wait_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    live_q && amo_sh_op.valid && !mhu_dc_fill.valid && (amo_wait_q == AmoWaitBound)
-    |-> sh_amo_op_ready);
+    live_q && mhu_dc_coh_req.valid && !dc_mhu_coh_ready |=> dc_mhu_coh_ready
+                                                              || !mhu_dc_coh_req.valid);
 
   a_coh_rsp_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -190,8 +190,6 @@ module wd_dc_shared
   logic        fill_busy_q;
   logic        fill_last_q;
   logic        other_wants;
-  logic        amo_turn_q;
-  logic        amo_due;
   fill_state_e fill_state_q;
 
   // Banks the op now in S2 still needs in the next cycle
@@ -202,36 +200,20 @@ module wd_dc_shared
     return s2_next_all || (s2_next_one && (s2_q.dw[BANK_W-1:0] == bank));
   endfunction
 
-  // An atomic op that waited goes ahead of coherence requests and fills in
-  // the next cycle the pipe is free of fills. A stream of MSHR lookups that
-  // read whole lines holds the banks every cycle, so the atomic could
-  // otherwise wait past its install hold.
-  assign amo_due = amo_turn_q && amo_sh_op.valid && !fill_busy_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      amo_turn_q <= 1'b0;
-    end else begin
-      amo_turn_q <= amo_sh_op.valid && !amo_go;
-    end
-  end
-
-  // Coherence requests come next and wait at most three cycles for the banks
-  // and an atomic turn. The ready looks at no field of the request, so that
-  // the MHU may build its request from the stack cache's ready without a
-  // combinational loop.
-  assign coh_open = live_i && !s2_next_all && !s2_next_one && !amo_due;
+  // Coherence requests come first and wait at most one cycle for the banks.
+  // The ready looks at no field of the request, so that the MHU may build its
+  // request from the stack cache's ready without a combinational loop.
+  assign coh_open = live_i && !s2_next_all && !s2_next_one;
   assign coh_go = mhu_dc_coh_req.valid && coh_open;
 
   // Fills and core ops take turns, so that a stream of fills cannot hold off the
   // commit buffer or an atomic.
   assign other_wants = amo_sh_op.valid || cb_dc_wr_req.valid;
   assign fill_go  = live_i && !mhu_dc_coh_req.valid && mhu_dc_fill.valid && !fill_busy_q
-                 && !(fill_last_q && other_wants) && !amo_due;
+                 && !(fill_last_q && other_wants);
   assign other_ok = live_i && !mhu_dc_coh_req.valid && !fill_busy_q
                  && (!mhu_dc_fill.valid || fill_last_q);
-  assign amo_go = (other_ok || (live_i && amo_due)) && amo_sh_op.valid
-               && !bank_clash(amo_sh_op.dw[BANK_W-1:0]);
+  assign amo_go = other_ok && amo_sh_op.valid && !bank_clash(amo_sh_op.dw[BANK_W-1:0]);
   assign cb_go = other_ok && !amo_sh_op.valid && cb_dc_wr_req.valid && !bank_clash(
       cb_dc_wr_req.paddr[4:3]
   );
