@@ -331,6 +331,9 @@ Test                               Stimulus
 ``spec_tlbsys_rd``                 satp writes with a destination register,
                                    with addi of that register before and
                                    after the core's writeback
+``amo_lookup_flood``               amoadd.d misses granted in M while two
+                                   younger loads of its line and the next
+                                   replay and 24 younger stack loads miss
 ``amo_spin_progress``              AMOs and LR/SC pairs on lines the second
                                    agent downgrades in every cycle
 ``lrsc_progress``                  constrained LR/SC increment loops while the
@@ -1312,7 +1315,7 @@ Run                Build  Seeds  Passed  Failed  Wall time  CPU time   Evictions
 ``random_system``  000    1-10   10      0       53-76 s    49-56 s    833-1,120    11-26
 =================  =====  =====  ======  ======  =========  =========  ===========  ==========
 
-Seed 9 of build 111 stops in cycle 6047 on ``a_atomic_done_in_hold`` of
+Seed 9 of build 111 stopped in cycle 6047 on ``a_atomic_done_in_hold`` of
 ``wd_mhu_checker``, in the first call of the program, before any sweep. An
 amoadd.d to heap address 0x80020fb0 (trace record 1805) sends GetM for its
 line, which is granted in M in cycle 6007 and installed, and 32 cycles after
@@ -1320,8 +1323,21 @@ the install the atomic has not completed (Interface Specification, section
 7.1, install hold). Meanwhile two younger loads are replayed in every cycle,
 an ld of gp + 16 (record 1853) from cycle 6012 and an ld through a heap
 pointer (record 1819) from cycle 6029. The seed is listed in
-``dv/tests/seeds.txt`` and ``dv/tests/known_failures.txt``. The cause was not
-isolated, because that needs a reading of the RTL.
+``dv/tests/seeds.txt`` and ``dv/tests/known_failures.txt``. A trace isolated
+the cause. The atomic's read waited on the data cache's shared
+pipe from cycle 6018 to 6041, first behind a fill and then behind three
+snoops and eight MSHR lookups of stack-cache misses, because coherence
+requests take the pipe ahead of an atomic in every cycle and each lookup
+holds the banks for two cycles. ``amo_lookup_flood`` rebuilds the case with
+23 amoadd.d rounds, each followed by a load of its line, a load of the next
+line and 24 loads of lines that have left the stack cache, released 8 to 96
+cycles after the atomic. On build 111 it stops on ``a_atomic_done_in_hold``,
+and it is listed as a known failure on every build. A rule that gives a
+refused atomic the next free cycle of the shared pipe passed both tests on
+the RTL before snoops were accepted beside fills, and with that change it
+stopped ``random_system`` on ``a_held_not_dc_victim``, so it was not taken.
+Since snoops were accepted beside fills, seed 9 passes by its changed timing
+and stays listed.
 
 The runs below used the earlier length of 100 calls. They used
 ``dv/tb/run.sh`` with the binaries built at ``OPT_FAST=-O0``, one build at a

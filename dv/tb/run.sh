@@ -57,7 +57,7 @@ review_tests="review_walk_end_load review_walk_end_store review_ninth_cross"
 review_tests="$review_tests review_squash_l2_error review_squash_snoop review_squash_wait_data"
 review_tests="$review_tests review_squash_pregrant review_second_lr"
 snoopgap_tests="snoop_gap_sweep amo_release_order"
-amospin_tests="amo_spin_progress"
+amospin_tests="amo_spin_progress amo_lookup_flood"
 lrsc_tests="lrsc_progress snoop_behind_hold"
 # The snoop wait judged from the offer, on the stimulus of snoop_burst and snoop_stress
 offer_tests="snoop_burst_offer snoop_stress_offer"

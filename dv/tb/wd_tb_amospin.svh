@@ -71,6 +71,7 @@ class wd_tb_amospin extends wd_tb_spec;
   virtual task dispatch(string name);
     case (name)
       "amo_spin_progress": test_amo_spin_progress();
+      "amo_lookup_flood":  test_amo_lookup_flood();
       default:             super.dispatch(name);
     endcase
   endtask
@@ -82,7 +83,8 @@ class wd_tb_amospin extends wd_tb_spec;
   // x20 points at the word, x22 holds the operand. A line held in S is
   // brought in by a load, with the L2 granting only S, and the atomic then
   // upgrades it. A line not held is missed on by the atomic itself.
-  function void spin_round(wd_tb_gen gen, string name, int size, bit held);
+  function void spin_round(wd_tb_gen gen, string name, int size, bit held, int flood = 0,
+                           int flood_delay = 0);
     wd_tb_spin_round r = new();
     int              number = spin_rounds.size();
     logic [63:0]     word_va = SPIN_AREA + 64'(128 * number) + 64'(8 * (number % 8));
@@ -124,11 +126,38 @@ class wd_tb_amospin extends wd_tb_spec;
       spin_slot[r.entries[k]] = k;
     end
 
+    if (flood > 0) flood_loads(gen, flood, flood_delay);
+
     // The word read back through the core
     void'(gen.load(25, 20, 0, size));
     pause(gen);
     r.expected_memory = gen.memory.read_word({word_va[63:3], 3'b000});
     spin_rounds.push_back(r);
+  endfunction
+
+  // Two loads of the atomic's line and of the next one, then s0-based loads
+  // of lines that left the stack cache. s0 comes from a mul that writes back
+  // flood_delay cycles late, so the loads issue then. On a build with the
+  // stack cache each of their misses makes its MSHR read the line out of the
+  // data cache, two cycles of the shared pipe each.
+  localparam int FLOOD_SPAN = 192;
+
+  int flood_lines;
+
+  function void flood_loads(wd_tb_gen gen, int count, int flood_delay);
+    int offset;
+    int entry;
+    if (flood_lines % FLOOD_SPAN + count > FLOOD_SPAN)
+      flood_lines += FLOOD_SPAN - flood_lines % FLOOD_SPAN;
+    offset = 64 * (1 + flood_lines % FLOOD_SPAN);
+    void'(gen.load(26, 20, 8));
+    void'(gen.load(27, 20, 64));
+    move(gen, 2, -offset);
+    entry = gen.alu("mul", 8, 2, 30);
+    gen.trace.insns[entry].wb_delay = flood_delay;
+    for (int k = 0; k < count; k++) void'(gen.load(28 + k % 2, 8, -64 * k));
+    move(gen, 2, offset);
+    flood_lines += count;
   endfunction
 
   // ==========================================================================
@@ -423,6 +452,74 @@ class wd_tb_amospin extends wd_tb_spec;
     end
     measure("amo_spin_worst", $sformatf("%0d cycles from oldest to completion (%s), %0d from grant acknowledgement, %0d of %0d atomics completed, %0d GetM",
                                         worst, worst_round, worst_hold, completed, atomics, requests));
+    expect_at_least("atomics completed", completed, atomics);
+    expect_at_least("uops committed", core.committed, gen.trace.insns.size());
+    finish_counters();
+  endtask
+
+  // ==========================================================================
+  // Atomics behind a flood of MSHR lookups
+  // ==========================================================================
+
+  // Each amoadd.d misses on its own line and is granted it in M while two
+  // younger loads of the line and its neighbour replay and 24 younger stack
+  // loads miss, released at a delay swept from 8 to 96 cycles. The lookups of their MSHRs
+  // and the downgrades of the spin compete with the atomic for the data
+  // cache's shared pipe. The atomic must still complete within HOLD_BOUND
+  // cycles of its grant acknowledgement (Interface Specification, section
+  // 7.1), return the old value and leave the reference value in the L2.
+  task test_amo_lookup_flood();
+    wd_tb_gen gen = new("amo_lookup_flood");
+    int       completed = 0;
+    int       atomics = 0;
+    int       worst_hold = -1;
+    watchdog = 600000;
+    gen.setup();
+    seed_page(gen, SPIN_AREA);
+    seed_page(gen, OPERAND_AREA);
+    void'(gen.load_address(20, OPERAND_AREA + 64'hfc0));
+    void'(gen.load(16, 20, 0));
+    void'(gen.addi(30, 0, 1));
+    pause(gen);
+    flood_lines = 0;
+    for (int delay = 8; delay <= 96; delay += 4) spin_round(gen, "amoadd", 3, 0, 24, delay);
+
+    start_block();
+    busy_system(0);
+    load_program(gen.trace);
+    core.issue_delay_pct = 0;
+    l2.write_pct = 0;
+    l2.grant_e_pct = 0;
+    ptw.ready_percent = 100;
+    spin_watch = 1;
+    spin_drive = 1;
+    run_spin(200000);
+    settle_spun_lines();
+    spin_watch = 0;
+
+    foreach (spin_rounds[i]) begin
+      wd_tb_spin_round r = spin_rounds[i];
+      atomics++;
+      if (r.done[0] < 0) begin
+        log.error("flood", $sformatf("round %0d: never completed (%0d GetM, %0d grants)", r.number,
+                                     r.getm, r.grants));
+        continue;
+      end
+      if (r.fault[0]) begin
+        log.error("flood", $sformatf("round %0d: completed with an exception", r.number));
+        continue;
+      end
+      if (r.value[0] !== r.expected_rd[0])
+        log.error("flood", $sformatf("round %0d: returned %h, the reference model gives %h", r.number,
+                                     r.value[0], r.expected_rd[0]));
+      if (r.acks[0] != 1)
+        log.error("flood", $sformatf("round %0d: %0d grants of its line acknowledged before it completed",
+                                     r.number, r.acks[0]));
+      if (r.worst_hold > worst_hold) worst_hold = r.worst_hold;
+      completed++;
+    end
+    measure("amo_flood_worst", $sformatf("%0d cycles from grant acknowledgement to completion, bound %0d, %0d of %0d atomics completed",
+                                         worst_hold, HOLD_BOUND, completed, atomics));
     expect_at_least("atomics completed", completed, atomics);
     expect_at_least("uops committed", core.committed, gen.trace.insns.size());
     finish_counters();

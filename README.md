@@ -137,7 +137,7 @@ last clean-clone run of `.ci/run` (commit d84a58c). The Verification document de
 | loads against a line taken after every grant        | every load, no stall         | 144 of 144, worst 109 cycles from decode to result, worst snoop wait 15 cycles            | `make test` (`load_progress`)             |
 | eviction wait behind snoop answers                  | at most 80 ready cycles      | at most 15 on each build                                                                  | `make test` (`evict_under_snoops`)        |
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
-| `random_system`, 1,200 calls                        | every seed, every build      | default seed on all 8 builds (53 to 96 s, 50 of 50 kinds of system uop, 1,226 to 1,467 evictions, 22 to 27 SC outcomes decided by an eviction); seeds 1 to 10 pass on 111 and 000 (seed 9 on 111 failed until a waiting atomic was given its turn on the data cache's shared pipe) | `make test` (`random_system`), `dv/tb/run.sh` |
+| `random_system`, 1,200 calls                        | every seed, every build      | default seed on all 8 builds (53 to 96 s, 50 of 50 kinds of system uop, 1,226 to 1,467 evictions, 22 to 27 SC outcomes decided by an eviction); seeds 1 to 10: 10 of 10 on 000, and on 111 9 of 10 before snoops were accepted beside fills (seed 9 failed) | `make test` (`random_system`), `dv/tb/run.sh` |
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup +173.2 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,341,476 cells, RTL of commit d84a58c) | `make synth`                              |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +102.4 ps (`wd_lq`), commit 62f9629                       | `make synth`, then `syn/sta.tcl` per unit |
@@ -164,8 +164,7 @@ reason.
 - `snoop_burst_offer` fails on all eight builds and `snoop_stress_offer` on 111 and 011, after two attempts at the RTL (`make test`, worst 14 cycles from the offer): the fourth and fifth snoops of a burst of five wait while both snoop slots turn over, and a snoop of a line migrating between the caches waits for its fill's install (Interface Specification, section 7).
 - The testbench judges a snoop of a migrating line as not held, because a migration does not show at the L2 port.
 - `review_second_lr` fails on all eight builds: a second LR of a reserved line does not restart its hold (Interface Specification, section 7.1), so the SC of the pair fails when it starts more than 63 cycles after the first LR, though within condition 1 counted from the second; restarting at every LR would let an LR loop hold a snoop without bound, and the rule is not settled.
-- An atomic op that becomes ready while another MSHR's fill is in the data cache's shared pipe waits for that fill, whose steps give way to coherence lookups, so a long run of stack-miss lookups during the fill could hold the atomic past ATOMIC_HOLD (found by reading the RTL, not reproduced).
-- The data cache's coherence ready can now stay low for three cycles in a row, because a refused atomic op takes the next free cycle of the shared pipe so that it completes within its install hold (Interface Specification, section 7.1).
+- `amo_lookup_flood` fails on 111 and `random_system+9` failed before snoops were accepted beside fills (`a_atomic_done_in_hold`): coherence requests take the data cache's shared pipe ahead of an atomic in every cycle, so a run of stack-miss lookups can hold an installed atomic past ATOMIC_HOLD (Interface Specification, section 7.1); a rule giving the atomic a turn stopped `random_system` on `a_held_not_dc_victim` and was not taken.
 - No test counts a load in E1 or E2 in the cycle an older overlapping store resolves, so that meeting point rests on the data checks of the forwarding tests.
 - No test counts a store completion in the cycle its uop is squashed, so that rule rests on the core model's check of every completion.
 - A snoop of a held line, and every snoop behind it on the channel, can wait up to 145 cycles before it is accepted (Interface Specification, section 7.1), because the constrained LR/SC guarantee and load progress need the holds; the worst measured is 61 cycles from the offer (`random_system` on 000).
