@@ -2849,7 +2849,7 @@ Netlist        Test                                    Result       Wall time   
 =============  ======================================  ===========  ==========  =======
 ``wd_rvt``     ``four_sp_updates``                     pass         19.1 min    10.3 GB
 ``wd_sq``      ``forward_bytes``                       not built    8.7 min     4.9 GB
-``wd_lq``      ``snoop_replay``                        not run
+``wd_lq``      ``snoop_replay``                        pass         16 min      not kept
 =============  ======================================  ===========  ==========  =======
 
 ``four_sp_updates`` was chosen for the tracker because its groups hold four
@@ -2866,8 +2866,8 @@ the kernel for memory (signal 9 in Verilator, at 4.9 GB) after 8.7 minutes,
 when the detailed routing of a layout started beside it reached 15 GB. It
 was not run again. ``snoop_replay`` was chosen for the load queue because it
 replays a performed load on a snoop invalidation, the load queue's own
-ordering job. It was not run, because no memory was free for its build
-(about 8 GB) beside that layout.
+ordering job. It ran later, beside a CI run and no layout, and passed; its
+peak memory was not recorded.
 
 The earlier runs below used netlists of older RTL. The last three rows ran on
 the netlists of the earlier reset-check table, with the RTL of commit 1144937
