@@ -139,7 +139,7 @@ last clean-clone run of `.ci/run` (commit d84a58c). The Verification document de
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
 | `random_system`, 1,200 calls                        | every seed, every build      | default seed on all 8 builds (53 to 96 s, 50 of 50 kinds of system uop, 1,226 to 1,467 evictions, 22 to 27 SC outcomes decided by an eviction); seeds 1 to 10: 10 of 10 on 000, and on 111 9 of 10 before snoops were accepted beside fills (seed 9 failed) | `make test` (`random_system`), `dv/tb/run.sh` |
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
-| block clock, before placement                       | 2.5 ns                       | WC setup +173.2 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,341,476 cells, RTL of commit d84a58c) | `make synth`                              |
+| block clock, before placement                       | 2.5 ns                       | WC setup +173.2 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,341,476 cells, RTL of commit d84a58c, before snoops were accepted beside fills in the MHU) | `make synth`                              |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +102.4 ps (`wd_lq`), commit 62f9629                       | `make synth`, then `syn/sta.tcl` per unit |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_lq` (reduced) meets every target, WC setup +33.4 ps; `wd_mhu` (reduced) meets every target, WC setup +68.7 ps, on its RTL before snoops were accepted beside fills; `wd_dc` (reduced) misses BC hold by 2.2 ps, meets the rest | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | every output classed by the port tables (Interface Specification, sections 3 and 10); the reduced sizes of all 8 laid-out units and full-size `wd_lq` and `wd_regs` pass on the RTL of d84a58c; the other full-size passes and routed `wd_regs`, `wd_sc` are on older RTL | `make synth`, then `syn/run.sh gate`      |
