@@ -1332,7 +1332,8 @@ holds the banks for two cycles. ``amo_lookup_flood`` rebuilds the case with
 23 amoadd.d rounds, each followed by a load of its line, a load of the next
 line and 24 loads of lines that have left the stack cache, released 8 to 96
 cycles after the atomic. On build 111 it stops on ``a_atomic_done_in_hold``,
-and it is listed as a known failure on every build. A rule that gives a
+and on the other builds with the stack cache it fails the same way and is
+listed as a known failure. The builds without the stack cache pass it. A rule that gives a
 refused atomic the next free cycle of the shared pipe passed both tests on
 the RTL before snoops were accepted beside fills, and with that change it
 stopped ``random_system`` on ``a_held_not_dc_victim``, so it was not taken.
@@ -1969,7 +1970,9 @@ the hit count of every cover point, and writes the uncovered lines and the
 exclusions to ``coverage/report.txt`` in the build folder. It fails when a
 unit is below 90 % of its lines or branches, when a cover point is never hit,
 when a test wrote no coverage file, and when an exclusion no longer matches
-the source line it names.
+the source line it names. A test listed in ``dv/tests/known_failures.txt``
+that stopped without a coverage file is reported and does not fail the
+target, as in ``make test``.
 
 An exclusion is allowed only for code that cannot be reached. Each one is
 listed in ``dv/coverage/exclusions.tsv`` with the text of its first line and

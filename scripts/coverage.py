@@ -145,9 +145,15 @@ def main():
     out_dir.mkdir(parents=True, exist_ok=True)
     runs = collect(tb_dir, combos)
 
+    # A listed known failure that stopped on an assertion writes no database.
+    # It is reported here and does not fail the target, as in make test.
+    known = {line.strip() for line in (root / "dv/tests/known_failures.txt").read_text().splitlines()
+             if line.strip() and not line.startswith("#")}
     failed = False
     for spec, verdict, data in runs:
-        if not data.exists():
+        if not data.exists() and spec in known and verdict != "PASS":
+            print(f"coverage: {spec} wrote no coverage ({verdict}), a listed known failure")
+        elif not data.exists():
             print(f"coverage: {spec} wrote no coverage ({verdict})")
             failed = True
         elif verdict != "PASS":

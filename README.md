@@ -164,7 +164,7 @@ reason.
 - `snoop_burst_offer` fails on all eight builds and `snoop_stress_offer` on 111 and 011, after two attempts at the RTL (`make test`, worst 14 cycles from the offer): the fourth and fifth snoops of a burst of five wait while both snoop slots turn over, and a snoop of a line migrating between the caches waits for its fill's install (Interface Specification, section 7).
 - The testbench judges a snoop of a migrating line as not held, because a migration does not show at the L2 port.
 - `review_second_lr` fails on all eight builds: a second LR of a reserved line does not restart its hold (Interface Specification, section 7.1), so the SC of the pair fails when it starts more than 63 cycles after the first LR, though within condition 1 counted from the second; restarting at every LR would let an LR loop hold a snoop without bound, and the rule is not settled.
-- `amo_lookup_flood` fails on 111 and `random_system+9` failed before snoops were accepted beside fills (`a_atomic_done_in_hold`): coherence requests take the data cache's shared pipe ahead of an atomic in every cycle, so a run of stack-miss lookups can hold an installed atomic past ATOMIC_HOLD (Interface Specification, section 7.1); a rule giving the atomic a turn stopped `random_system` on `a_held_not_dc_victim` and was not taken.
+- `amo_lookup_flood` fails on the four builds with the stack cache and `random_system+9` failed before snoops were accepted beside fills (`a_atomic_done_in_hold`): coherence requests take the data cache's shared pipe ahead of an atomic in every cycle, so a run of stack-miss lookups can hold an installed atomic past ATOMIC_HOLD (Interface Specification, section 7.1); a rule giving the atomic a turn stopped `random_system` on `a_held_not_dc_victim` and was not taken.
 - No test counts a load in E1 or E2 in the cycle an older overlapping store resolves, so that meeting point rests on the data checks of the forwarding tests.
 - No test counts a store completion in the cycle its uop is squashed, so that rule rests on the core model's check of every completion.
 - A snoop of a held line, and every snoop behind it on the channel, can wait up to 145 cycles before it is accepted (Interface Specification, section 7.1), because the constrained LR/SC guarantee and load progress need the holds; the worst measured is 61 cycles from the offer (`random_system` on 000).
