@@ -2409,7 +2409,17 @@ elaboration runs at most three at once. Test builds run ``nproc / 2`` at a
 time with two compile jobs each, and every build goes through a compiler
 cache (ccache). The proofs and the mutants run side by side at the end.
 
-The last complete ``.ci/run`` on a clean clone, with the suite at 96 tests a
+The last ``.ci/run`` on a clean clone (commit 103a30a, 1,013 top-level and
+unit runs) took 1,545 s on the 8-core machine beside one netlist test: lint
+14 s (72 CPU s), elab 265 s (803 CPU s), test 937 s (5,565 CPU s), coverage
+46 s (49 CPU s), formal 48 s (101 CPU s) and mutants 235 s (565 CPU s),
+about 7,150 CPU s in all. Every stage passed except coverage, which failed
+because the four known failures of ``amo_lookup_flood`` stop on an assertion
+and write no database. After ``coverage.py`` was changed to report a listed
+known failure without a database and not fail on it, the coverage stage
+passed on the same build folder. The full run was not repeated.
+
+An earlier complete ``.ci/run`` on a clean clone, with the suite at 96 tests a
 build, took 2,351 s on the 8-core machine, with little else running: lint
 19 s (133 CPU s), elab 689 s (2,075 CPU s), test 1,264 s (6,822 CPU s),
 coverage 36 s (36 CPU s), formal 48 s (121 CPU s) and mutants 287 s

@@ -118,7 +118,7 @@ simulator.
 The figures below were measured in this tree by the make target named, on
 the full build unless a row says otherwise, and `make test` prints each of
 its figures as a `MEASURE` line. The figures of the CI targets come from the
-last clean-clone run of `.ci/run` (commit d84a58c). The Verification document describes every run.
+last clean-clone run of `.ci/run` (commit 103a30a). The Verification document describes every run.
 
 | Figure                                              | Target                       | Measured                                                                                  | Make target                               |
 |-----------------------------------------------------|------------------------------|-------------------------------------------------------------------------------------------|-------------------------------------------|
@@ -148,7 +148,7 @@ last clean-clone run of `.ci/run` (commit d84a58c). The Verification document de
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
 | mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived                                                           | `make mutants`                            |
 | protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 2,367,733 states; 9 of 9 fault runs report an error                  | `make model`                              |
-| CI run time                                         | about 30 minutes             | 1,177 s wall, about 5,100 CPU s, on 8 cores beside a layout and a synthesis; every stage passed except the elaboration of 111, stopped for memory and passed alone | `make ci`                                 |
+| CI run time                                         | about 30 minutes             | 1,545 s wall, about 7,150 CPU s, on 8 cores beside a netlist test; 991 passed and the 22 known failures failed; every stage passed except coverage, which failed on the known failures of `amo_lookup_flood` that write no database, and passed on the same build once `coverage.py` reported them without failing | `make ci`                                 |
 
 ## 5. Known issues
 
