@@ -1300,7 +1300,7 @@ between the caches 11,978 to 12,357 times, as steering implies. Alone on the mac
 testbench build, the default seed of build 111 took 68.6 s and 73.0 s, at
 a load average of 5 it took 70.9 s (70.4 CPU s), and
 the copy with PB7 below, whose run takes the same course, 70.7 s,
-against 59.7 s for the run without the sweeps in the same session. The sweeps and the port monitor
+against 59.7 s for the run without the sweeps. The sweeps and the port monitor
 therefore add about 15 to 25 % to a run. The 95.8 s of build 111 and the
 85.2 s of build 110 were taken under load and exceed or approach the 90 s
 that the run may take.
