@@ -2861,7 +2861,7 @@ those of the same RTL snapshot.
 Netlist        Test                                    Result       Wall time   Memory
 =============  ======================================  ===========  ==========  =======
 ``wd_rvt``     ``four_sp_updates``                     pass         19.1 min    10.3 GB
-``wd_sq``      ``forward_bytes``                       not built    8.7 min     4.9 GB
+``wd_sq``      ``forward_bytes``                       pass         16 min      not kept
 ``wd_lq``      ``snoop_replay``                        pass         16 min      not kept
 =============  ======================================  ===========  ==========  =======
 
@@ -2876,8 +2876,8 @@ same binary then also passed ``early_stack_d6``, ``recover_sp_unknown`` and
 of older stores, some crossing a doubleword, which is the store queue's own
 search and the path of the earlier rotation fault. Its build was stopped by
 the kernel for memory (signal 9 in Verilator, at 4.9 GB) after 8.7 minutes,
-when the detailed routing of a layout started beside it reached 15 GB. It
-was not run again. ``snoop_replay`` was chosen for the load queue because it
+when the detailed routing of a layout started beside it reached 15 GB. A
+second run, beside a CI run and no layout, passed. ``snoop_replay`` was chosen for the load queue because it
 replays a performed load on a snoop invalidation, the load queue's own
 ordering job. It ran later, beside a CI run and no layout, and passed; its
 peak memory was not recorded.

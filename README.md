@@ -143,7 +143,7 @@ last clean-clone run of `.ci/run` (commit 103a30a). The Verification document de
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +102.4 ps (`wd_lq`), commit 62f9629                       | `make synth`, then `syn/sta.tcl` per unit |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_lq` (reduced) meets every target, WC setup +33.4 ps; `wd_mhu` (reduced) meets every target, WC setup +68.7 ps, on its RTL before snoops were accepted beside fills; `wd_dc` (reduced) misses BC hold by 2.2 ps, meets the rest | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | every output classed by the port tables (Interface Specification, sections 3 and 10); the reduced sizes of all 8 laid-out units and full-size `wd_lq` and `wd_regs` pass on the RTL of d84a58c; the other full-size passes and routed `wd_regs`, `wd_sc` are on older RTL | `make synth`, then `syn/run.sh gate`      |
-| one top-level test on a unit netlist                | every unit                   | 9 of 9 units pass; `wd_rvt` (`four_sp_updates`) and `wd_lq` (`snoop_replay`) pass on the RTL of d84a58c, the other 7 on netlists of older RTL | `make synth`, then `syn/run.sh gate-test` |
+| one top-level test on a unit netlist                | every unit                   | 9 of 9 units pass; `wd_rvt` (`four_sp_updates`), `wd_lq` (`snoop_replay`) and `wd_sq` (`forward_bytes`) pass on the RTL of d84a58c, the other 6 on netlists of older RTL | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.0 %, stack-cache lines 99.1 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
 | mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived                                                           | `make mutants`                            |
@@ -181,7 +181,7 @@ reason.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
 - The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB) or on a routed netlist of the reduced tracker, which is not kept.
 - The store queue's byte rotation read lanes out of range in synthesis (Verilator hid it), so its netlist lost the wrapped bytes of stores crossing a doubleword; it is fixed, and the store-queue netlist with the fix passes `forward_bytes` and the reset check and is in the block run at commit 62f9629.
-- The `wd_sq` netlist of the current RTL has run no top-level test, because its build was stopped for memory beside a layout; the passes of the units other than `wd_rvt` and `wd_lq` are on netlists of older RTL.
+- The top-level tests on the netlists of `wd_regs`, `wd_dc`, `wd_dtlb`, `wd_eau`, `wd_sc` and `wd_mhu` are on older RTL, because the large netlist builds could run only while no layout was running.
 - The reduced miss-handling netlist has 52,036 cells, above the 40,000 of one layout (`syn/config.mk` lists 33,009 from an older RTL); the cause has not been looked into.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
 - `make regress` has run its release scope only for `random_quiet`, `random_squash`, `reset_traffic`, `snoop_burst`, `forward_bytes` and `lrsc_progress` on 111 and for the first five on 000 (`forward_bytes` to seed 154), because of time; `snoop_stress`, `random_stream` and the tracker unit testbench ran on older RTL, and the other six builds have not run.
