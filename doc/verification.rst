@@ -2861,7 +2861,7 @@ those of the same RTL snapshot.
 Netlist        Test                                    Result       Wall time   Memory
 =============  ======================================  ===========  ==========  =======
 ``wd_rvt``     ``four_sp_updates``                     pass         19.1 min    10.3 GB
-``wd_sq``      ``forward_bytes``                       pass         16 min      not kept
+``wd_sq``      ``forward_bytes``                       pass         15 min      not kept
 ``wd_lq``      ``snoop_replay``                        pass         16 min      not kept
 =============  ======================================  ===========  ==========  =======
 
