@@ -146,8 +146,9 @@ def main():
     runs = collect(tb_dir, combos)
 
     # A listed known failure that stopped on an assertion writes no database.
-    # It is reported here and does not fail the target, as in make test.
-    known = {line.strip() for line in (root / "dv/tests/known_failures.txt").read_text().splitlines()
+    # It is reported here and does not fail the target. Its reason is judged
+    # by make test.
+    known = {line.split()[0] for line in (root / "dv/tests/known_failures.txt").read_text().splitlines()
              if line.strip() and not line.startswith("#")}
     failed = False
     for spec, verdict, data in runs:

@@ -5,8 +5,9 @@
 # Each line of dv/tests/suite.tsv is a group name and a command. A command
 # prints one "TEST <name> PASS" or "TEST <name> FAIL <reason>" line per test.
 # A command that exits non-zero, or a test that prints no verdict, fails.
-# Tests listed in dv/tests/known_failures.txt are reported but do not fail
-# the run.
+# Each line of dv/tests/known_failures.txt is a run and an extended regular
+# expression. A listed run whose FAIL line matches it is reported as a known
+# failure and does not fail the suite. Any other failure does.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -14,6 +15,17 @@ logdir=${BUILD:-build}/test
 mkdir -p "$logdir"
 suite=dv/tests/suite.tsv
 known=dv/tests/known_failures.txt
+
+# Known failures and their reasons
+declare -A reason
+while read -r run pattern; do
+  [[ -z "$run" || "$run" == \#* ]] && continue
+  if [[ -z "$pattern" ]]; then
+    echo "$known: $run has no reason"
+    exit 1
+  fi
+  reason[$run]=$pattern
+done < "$known" || exit 1
 
 passed=0
 failed=0
@@ -27,17 +39,21 @@ while IFS=$'\t' read -r group command; do
   status=$?
   grep -E '^(TEST |MEASURE )' "$log"
   verdicts=$(grep -cE '^TEST [^ ]+ (PASS|FAIL)' "$log")
-  if [[ $status -ne 0 && $verdicts -eq 0 ]] || [[ $verdicts -eq 0 ]]; then
+  if [[ $verdicts -eq 0 ]]; then
     echo "TEST $group FAIL command exited $status with no verdict (see $log)"
     failed=$((failed + 1)); unexpected+=("$group")
     continue
   fi
-  while read -r _ name verdict _; do
+  while read -r line; do
+    read -r _ name verdict _ <<<"$line"
+    listed=${reason[$name]+1}
     if [[ "$verdict" == PASS ]]; then
       passed=$((passed + 1))
-    elif grep -v '^#' "$known" 2>/dev/null | grep -qx "$name"; then
+      [[ -n $listed ]] && echo "note: $name passed and is still listed as a known failure"
+    elif [[ -n $listed ]] && grep -qE -- "${reason[$name]}" <<<"$line"; then
       known_failed=$((known_failed + 1))
     else
+      [[ -n $listed ]] && echo "note: $name failed for a reason other than its listed one"
       failed=$((failed + 1)); unexpected+=("$name")
     fi
   done < <(grep -E '^TEST [^ ]+ (PASS|FAIL)' "$log")
