@@ -66,12 +66,15 @@ Registers            fields at the reset values of section 9, counters zero
 ===================  ==========================================================
 
 RAM contents are not reset, and no RAM is read before a fill writes it. Ready
-outputs are driven from reset flops and rise in the first cycle after
-``rst_ni`` rises. A transfer presented in that cycle is accepted when its ready
-is high, so an access in the first cycle after reset is legal and completes
-normally. Because no state survives reset, the L2 must treat a reset of the
-block as the loss of every line it holds, and the core must not reset the
-block while it expects a result. The L2 and the walker must also drop every
+outputs are driven from reset flops, and ``lsu_l2_snp_ready`` also depends on
+its valid and the offered line (section 7). A ready that is high in idle cycles
+is high from the first rising edge of ``clk_i`` at which ``rst_ni`` is high,
+and a transfer presented before that edge is not accepted. A transfer
+presented in the first cycle after that edge is accepted when its ready is
+high, so an access in that cycle is legal and completes normally. Because no
+state survives reset, the L2 must treat a reset of the block as the loss of
+every line it holds, and the core must not reset the block while it expects
+a result. The L2 and the walker must also drop every
 transaction they have open with the block when it is reset. No response or
 walk response to a request made before the reset, and no snoop offered before
 it, is offered after it.
@@ -124,9 +127,9 @@ presents a transfer. The handshake of each port, its value while ``rst_ni`` is
 low and its value in idle cycles after reset are listed below. Data fields not
 named in the last two columns carry no meaning in reset.
 
-===============================================  ======================================  ============================  ===========================
+===============================================  ======================================  ============================  ==================================
 Ports                                            Handshake                               In reset                      Idle, after reset
-===============================================  ======================================  ============================  ===========================
+===============================================  ======================================  ============================  ==================================
 core_lsu_dec_valid_d, lsu_core_dec_ready_d       valid and ready                         ready low                     ready high
 core_lsu_dec_uop_d                               qualified by the decode transfer        ignored                       ignored
 lsu_core_alloc_d                                 meaningful only in a decode transfer    no meaning, ready is low      no meaning, no transfer
@@ -147,17 +150,17 @@ lsu_core_buserr_irq                              level                          
 lsu_ptw_req, ptw_lsu_req_ready                   ``valid`` field and ready               ``valid`` low, ready ignored  ``valid`` low
 ptw_lsu_rsp                                      ``valid`` for one cycle, no ready       ignored                       taken
 lsu_l2_req, l2_lsu_req_ready                     ``valid`` field and ready               ``valid`` low, ready ignored  ``valid`` low
-l2_lsu_snp, lsu_l2_snp_ready                     ``valid`` field and ready               ready low                     ready high
+l2_lsu_snp, lsu_l2_snp_ready                     ``valid`` field and ready               ready low                     ready low until a snoop is offered
 lsu_l2_srsp, l2_lsu_srsp_ready                   ``valid`` field and ready               ``valid`` low, ready ignored  ``valid`` low
 l2_lsu_rsp, lsu_l2_rsp_ready                     ``valid`` field and ready               ready low                     ready high
 lsu_l2_ack, l2_lsu_ack_ready                     ``valid`` field and ready               ``valid`` low, ready ignored  ``valid`` low
-===============================================  ======================================  ============================  ===========================
+===============================================  ======================================  ============================  ==================================
 
-A ready that is high in idle cycles rises in the first cycle after ``rst_ni``
-rises (section 2.1). An idle cycle after reset shows no eliminations, claims,
-results, replays, requests or walks, because none of them arises without a
-transfer, and ``lsu_core_buserr_irq`` stays low until a committed store is
-dropped (section 9).
+Section 2.1 gives the first cycle in which a ready can be high. An idle cycle
+after reset shows no eliminations, claims, results, replays, requests or
+walks, because none of them arises without a transfer, and
+``lsu_core_buserr_irq`` stays low until a committed store is dropped (section
+9).
 
 3.1 Decode and allocation
 -------------------------
@@ -253,8 +256,9 @@ The store port carries every store-queue uop that has an address (stores,
 AMOs, LR, SC), each once, with rs2 data (zero for LR). Fences are never issued.
 A uop is issued no earlier than its dispatch at D+6.
 The store port's ready is low while the completion of an AMO, LR, SC or
-non-cacheable store waits for the ``lsu_core_st_done`` port, and the stores
-already issued leave that port to it within five cycles.
+non-cacheable store waits for the ``lsu_core_st_done`` port. The waiting
+completion takes the port within five cycles, and a store still waiting for
+its walk completes after it.
 A load port's ready is low in a cycle in which the load queue reissues a
 waiting load on that pipe. The core may drop an issue valid, without a
 transfer, for a uop squashed in that cycle. A uop that is offered and
@@ -276,7 +280,8 @@ lsu_core_st_done          out  wd_st_done_t  149       store completion, AMO, LR
 
 Result ports 0 and 1 carry early stack-cache hits only, port p in D+6 for the
 load that read stack-cache port p in D+4. Ports 2 and 3 carry every other
-result, in I+4 for a hit of an issued load. Every load gets exactly one result: data, or an exception with cause and tval.
+result, in I+4 for a hit of an issued load. Port 2 + p carries the results
+that leave back-end pipe p. Every load gets exactly one result: data, or an exception with cause and tval.
 32-bit FP loads are NaN-boxed.
 Every store-queue uop gets exactly one store completion, no earlier than the
 cycle after its issue transfer (a fence has none), and the core commits it
@@ -313,7 +318,8 @@ lsu_core_replay        out  wd_replay_t   9         request to flush from a load
 
 ``core_lsu_commit`` counts loads (``ld_count``) and store-queue uops
 (``st_count``, fences included) committed in the cycle, in order, and gives the
-ROB tag of the oldest uop still uncommitted after those commits. The core
+ROB tag of the oldest uop still uncommitted after those commits. The report
+of cycle t names only uops accepted before cycle t. The core
 commits at most four uops a cycle, so the two counts add up to at most 4. A
 uop other than a store-queue uop can complete and commit in one cycle, and a
 recovering branch can commit in its own recovery cycle, so ages inside the
@@ -455,6 +461,8 @@ after E                                    not held off
 =========================================  ========================================
 
 A claim is held off when it falls inside the bounds of any ``OP_TLBSYS`` uop.
+An early store resolution (section 5.2) is held off when its D+3 falls within
+the same bounds.
 The loads of the uop's own decode group, in older and younger slots alike,
 are decided at S+4, so each of them is held off unless E comes before S+4.
 A done ends the hold-off of every ``OP_TLBSYS`` uop decoded before it, the
@@ -492,10 +500,12 @@ ptw_lsu_rsp         in   wd_ptw_rsp_t  69        leaf PTE and level, or page or 
 
 At most one walk is outstanding, and the walker gives exactly one response for
 each request it accepts, at the earliest in the cycle after it accepts the
-request. A walk is never cancelled. When the load that needed
+request. A walk starts in the cycle its miss is picked, before its request is
+offered. A walk is never cancelled. When the load that needed
 it is squashed, or the DTLB is flushed while it is in flight, the response is
 still taken. The walk of a squashed load installs its entry as for a live
-load, and a walk that started before a DTLB flush installs nothing. The walker reads memory through its own path,
+load. A walk that meets a DTLB flush, a satp write or a change of privilege
+after its start cycle, up to the cycle of its response, installs nothing. The walker reads memory through its own path,
 so it never sees the store queue or the commit buffer, and section 3.7 makes the
 sfence.vma wait for both.
 
@@ -577,7 +587,8 @@ wd_result_t      lq_idx        6      payload                  LQ index of the l
 wd_result_t      data          64     payload                  loaded value, extended by ``size`` and ``mem_unsigned``
 wd_result_t      exc           1      payload                  the load raised an exception and ``data`` is not written
 wd_result_t      cause         4      payload                  exception code, table below
-wd_result_t      tval          64     payload                  virtual address of the access (base plus immediate)
+wd_result_t      tval          64     payload                  virtual address of the access (base plus immediate),
+                                                               or of its faulting part (section 8)
 wd_st_done_t     valid         1      valid                    a store-queue uop completes
 wd_st_done_t     rob_tag       8      payload                  ROB tag of the uop
 wd_st_done_t     sq_idx        6      payload                  SQ index of the uop
@@ -585,7 +596,8 @@ wd_st_done_t     has_data      1      payload                  ``data`` is an rd
 wd_st_done_t     data          64     payload                  rd value
 wd_st_done_t     exc           1      payload                  the uop raised an exception
 wd_st_done_t     cause         4      payload                  exception code
-wd_st_done_t     tval          64     payload                  virtual address of the access
+wd_st_done_t     tval          64     payload                  virtual address of the access, or of its faulting part
+                                                               (section 8)
 wd_learn_t       valid         1      valid                    an integer result is written back
 wd_learn_t       rob_tag       8      payload                  ROB tag of the producer
 wd_learn_t       rd            5      payload                  destination register
@@ -785,7 +797,8 @@ written value plus its delta. The new state is visible to the first group
 accepted after the recovery. Learns from uops older than the branch that
 arrive in or after the recovery cycle apply to the restored state.
 
-A learn presented in cycle L is applied in L+1. A group whose T2 is in L+1 or
+A result or store completion that leaves in cycle L is a learn presented in
+L, and a learn presented in cycle L is applied in L+1. A group whose T2 is in L+1 or
 later sees it, and a checkpoint written in L+1 or later holds it. A uop
 executes no earlier than its dispatch at D+6, so its own writeback never
 meets its own T2.
@@ -875,6 +888,12 @@ conditions hold, and reads before the LR performs. The LR writes no byte, and
 a snoop invalidation of the line before the load commits replays the load
 (section 3.5).
 
+A store is resolved once its physical address is known. That is at D+3 when
+its address is formed at T2, its micro-TLB lookup hits without a fault, it
+crosses no page and it is not held off (section 3.7), and otherwise when the
+store pipe translates it without a fault. A store whose address or
+translation faults in the store pipe stays unresolved until it is squashed.
+
 FED-off builds compare no addresses, so in condition 7 every store-queue uop
 with an address counts as a store in flight, an LR included. A load dropped
 there counts in DROP_UNRESOLVED, whether or not the address of the uop in
@@ -885,10 +904,15 @@ The micro-TLB keeps every translation it takes from the DTLB, including one
 whose permissions fault the access and one of non-cacheable memory. A load to
 such a page counts in DROP_FAULT or DROP_NONCACHE once the page is in the
 micro-TLB, and in DROP_UTLB_MISS before. A walk that ends in a page fault or
-an access fault installs nothing.
+an access fault installs nothing. In Bare mode and with effective privilege M
+condition 4 always holds, and an address outside the physical address space
+fails condition 5. A non-canonical address fails condition 5.
 
 The disambiguator has 32 entries. A store-queue uop takes one at decode when
-one is free and gives it back when it leaves the store queue. A store-queue
+one is free and gives it back when it leaves the store queue. An AMO, LR, SC
+or fence leaves the store queue no earlier than the cycle after its commit, a
+fence only once the commit buffer is empty, and its entry counts as free from
+the cycle after it leaves. A store-queue
 uop decoded while all 32 are taken gets none, and the disambiguator is
 overflowed until every such uop has left the store queue or been squashed.
 While at most 32 store-queue uops are in the store queue, it never
@@ -896,7 +920,9 @@ overflows. Condition 9 is judged on the state of the disambiguator in the D+4
 cycle and not on age. A store-queue uop that gets no entry drops every load
 decided from the cycle after its decode until the overflow ends, including
 loads older than itself that are decided in that time. A load decided in the
-decode cycle of that uop is not dropped by it.
+decode cycle of that uop is not dropped by it. Conditions 7 and 8
+judge only the stores in the store queue that hold an entry, so a load held
+up only by a store without one counts in DROP_OVERFLOW.
 
 5.3 Back-end path
 -----------------
@@ -1141,8 +1167,9 @@ two loads on one data-cache bank             order free: one load reads the bank
                                              is replayed from the load queue
 load and store drain on one stack-cache      order free: a load that loses the bank is replayed
 bank                                         from the load queue
-``CNT_CLEAR`` write and a counter event      order free: events of that cycle may be counted or
-                                             lost, and counting restarts from zero
+``CNT_CLEAR`` write and a counter event      order free: events of that cycle and of the cycle
+                                             before may be counted or lost, and counting restarts
+                                             from zero
 ``BUSERR_STATUS`` clear and a dropped        ``PENDING`` stays set; ``BUSERR_ADDR`` holds either
 commit-buffer entry                          that entry's address or the one it held
 register write and a read in the next cycle  the read returns the written value (section 9)
@@ -1229,6 +1256,8 @@ not sent until that eviction is acknowledged. Without this rule a new request
 could reach the L2 ahead of the eviction, and the late eviction would remove
 this L1 from the directory while it still holds the line.
 
+``lsu_l2_snp_ready`` rises only in a cycle in which a snoop is offered, so the
+L2 offers a snoop without waiting for ready.
 The L1 answers every snoop within 8 cycles of accepting it, not counting cycles
 in which the L2 holds ``l2_lsu_srsp_ready`` low. To keep this bound,
 ``lsu_l2_snp_ready`` is low while two accepted snoops are unanswered, and snoop
@@ -1330,7 +1359,8 @@ An L2 error on a fill leaves the line uncached and fails every load waiting on
 it with an access fault, a claimed early load included. A committed store
 whose GetM fails cannot trap precisely, so its commit-buffer entry is dropped,
 its physical address is logged in ``BUSERR_ADDR`` and the bus-error interrupt is
-raised.
+raised. A committed store that waits on a fill whose grant has error is
+dropped and logged as for a failed GetM.
 
 An AMO, LR or SC whose fill returns an L2 error is not performed. It writes
 neither memory nor rd, clears the reservation whichever line it covers, and
@@ -1452,12 +1482,14 @@ and both make progress.
 =========
 
 Page faults and access faults are returned with their cause and tval on the
-result or store-completion port, and the core traps at commit. A PTE whose PPN
+result or store-completion port, and the core traps at commit. The tval is
+the virtual address of the access. When an access split at a line boundary
+faults in its second part only (a fault of the next page, or an L2 error on
+the next line's fill), tval is the address of that part's first byte. A PTE whose PPN
 does not fit in 44 bits, an L2 error on the fill of a load or an atomic, an
 error response to a non-cacheable read or write, and the non-cacheable
 accesses named in section 3.4 raise an access fault. The cause of an access
-fault depends on the uop, as listed below, and tval is always the virtual
-address of the access.
+fault depends on the uop, as listed below.
 
 ==================  =====  ======================
 Uop                 Cause  Exception
@@ -1485,8 +1517,9 @@ offset that is not a multiple of 8 is undefined. A
 write takes effect in the next cycle, so a read in that cycle returns the
 written value. Bits that the table does not define read as zero and are
 ignored on a write. A read returns the register as it stood at the start of
-the request cycle, so a counter event or a bus error of that cycle is seen
-only by a later read. The table is generated from the register list with the
+the request cycle, so a bus error of that cycle is seen only by a later read.
+The event counts are registered before the counters add them, so a read sees
+a counter event of cycle c (T2 or D+4) from c+2 on. The table is generated from the register list with the
 register header and the register constants.
 
 .. include:: registers.rst
