@@ -1323,7 +1323,7 @@ the install the atomic has not completed (Interface Specification, section
 7.1, install hold). Meanwhile two younger loads are replayed in every cycle,
 an ld of gp + 16 (record 1853) from cycle 6012 and an ld through a heap
 pointer (record 1819) from cycle 6029. The seed is listed in
-``dv/tests/seeds.txt`` and ``dv/tests/known_failures.txt``. A trace isolated
+``dv/tests/seeds.txt``. A trace isolated
 the cause. The atomic's read waited on the data cache's shared
 pipe from cycle 6018 to 6041, first behind a fill and then behind three
 snoops and eight MSHR lookups of stack-cache misses, because coherence
@@ -1337,8 +1337,7 @@ listed as a known failure. The builds without the stack cache pass it. A rule th
 refused atomic the next free cycle of the shared pipe passed both tests on
 the RTL before snoops were accepted beside fills, and with that change it
 stopped ``random_system`` on ``a_held_not_dc_victim``, so it was not taken.
-Since snoops were accepted beside fills, seed 9 passes by its changed timing
-and stays listed.
+Since snoops were accepted beside fills, seed 9 passes by its changed timing.
 
 The runs below used the earlier length of 100 calls. They used
 ``dv/tb/run.sh`` with the binaries built at ``OPT_FAST=-O0``, one build at a
@@ -1970,9 +1969,9 @@ the hit count of every cover point, and writes the uncovered lines and the
 exclusions to ``coverage/report.txt`` in the build folder. It fails when a
 unit is below 90 % of its lines or branches, when a cover point is never hit,
 when a test wrote no coverage file, and when an exclusion no longer matches
-the source line it names. A test listed in ``dv/tests/known_failures.txt``
+the source line it names. A run listed in ``dv/tests/known_failures.txt``
 that stopped without a coverage file is reported and does not fail the
-target, as in ``make test``.
+target. ``make test`` judges whether it failed for its listed reason.
 
 An exclusion is allowed only for code that cannot be reached. Each one is
 listed in ``dv/coverage/exclusions.tsv`` with the text of its first line and

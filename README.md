@@ -130,7 +130,7 @@ last clean-clone run of `.ci/run` (commit 103a30a). The Verification document de
 | 2 back-end loads, 1 store, 2 early loads, in bursts | no stall                     | 0 ready-low and 0 decode-stall cycles in 120 burst cycles                                 | `make test` (`throughput`)                |
 | the same mix offered for 2,000 cycles               | no refusal                   | 0 refusals                                                                                | `make test` (`sustained_throughput`)      |
 | worst snoop answer from acceptance                  | at most 8 cycles             | 6 cycles over 1,029 snoops                                                                | `make test` (`snoop_burst`)               |
-| worst snoop answer from the offer, line not held    | at most 8 cycles             | 8 to 14 cycles on the eight builds (111: 11 and 9), 0 to 7 snoops a run over 8             | `make test` (`snoop_burst_offer`, `snoop_stress_offer`) |
+| worst snoop answer from the offer, line not held (no hold of Interface Specification section 7.1 on the offered line or on the line of a snoop ahead of it on the channel) | at most 8 cycles             | 8 to 14 cycles on the eight builds (111: 11 and 9), 0 to 7 snoops a run over 8             | `make test` (`snoop_burst_offer`, `snoop_stress_offer`) |
 | snoop queued behind a snoop of a reserved line      | at most 136 cycles from offer | 46 to 53 cycles on the eight builds                                                      | `make test` (`snoop_behind_hold`)         |
 | worst migration round on one line                  | at most 400 cycles (test)    | 164 cycles                                                                                | `make test` (`migration_progress`)        |
 | LR/SC loops against a writing second agent          | every SC on its first try    | 48 of 48, worst lock-line snoop wait 35 cycles (bound 145)                                | `make test` (`lrsc_progress`)             |
@@ -141,7 +141,7 @@ last clean-clone run of `.ci/run` (commit 103a30a). The Verification document de
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup +173.2 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,341,476 cells, RTL of commit d84a58c, before snoops were accepted beside fills in the MHU) | `make synth`                              |
 | every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +102.4 ps (`wd_lq`), commit 62f9629                       | `make synth`, then `syn/sta.tcl` per unit |
-| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced), `wd_regs`, `wd_sc`, `wd_sq`, `wd_eau`, `wd_dtlb` (reduced) meet every target, worst WC setup +54.6 ps (`wd_eau`), 0 DRC; `wd_lq` (reduced) meets every target, WC setup +33.4 ps; `wd_mhu` (reduced) meets every target, WC setup +68.7 ps, on its RTL before snoops were accepted beside fills; `wd_dc` (reduced) misses BC hold by 2.2 ps, meets the rest | `make pnr`                                |
+| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced to sp and s0, 1 checkpoint, 2 decode slots and 3 learn ports), `wd_regs`, `wd_sc` (reduced to 8 of 32 sets), `wd_sq` (reduced to 4 entries and 1 commit-buffer entry), `wd_eau` (reduced to 4 micro-TLB, 8 EIQ and 8 disambiguator entries), `wd_dtlb` (reduced to 24 entries) meet every target, worst WC setup +31.3 ps (`wd_rvt`), 0 DRC; `wd_lq` (reduced to 8 entries) meets every target, WC setup +33.4 ps; `wd_mhu` (reduced to 1 MSHR and 2 writeback entries) meets every target, WC setup +68.7 ps, on its RTL before snoops were accepted beside fills; `wd_dc` (reduced to 4 of 8 ways) misses BC hold by 2.2 ps, meets the rest | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | every output classed by the port tables (Interface Specification, sections 3 and 10); the reduced sizes of all 8 laid-out units and full-size `wd_lq` and `wd_regs` pass on the RTL of d84a58c; the other full-size passes and routed `wd_regs`, `wd_sc` are on older RTL | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 9 of 9 units pass; `wd_rvt` (`four_sp_updates`), `wd_lq` (`snoop_replay`) and `wd_sq` (`forward_bytes`) pass on the RTL of d84a58c, the other 6 on netlists of older RTL | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.0 %, stack-cache lines 99.1 %      | `make coverage`                           |
@@ -152,10 +152,12 @@ last clean-clone run of `.ci/run` (commit 103a30a). The Verification document de
 
 ## 5. Known issues
 
-Tests listed in `dv/tests/known_failures.txt` fail and are reported by
-`make test` without failing it. Each line below gives an issue and its
-reason.
+The runs listed in `dv/tests/known_failures.txt` fail, each with the reason
+given beside it as a pattern that its FAIL line matches. `make test` reports
+such a failure without failing, and fails on any other failure of a listed
+run. Each line below gives an issue and its reason.
 
+- A listed run is judged by its FAIL line, which shows only its first error, so a later error of another kind in a run that fails for its listed reason does not fail `make test`.
 - Mutant M07 no longer fails its first four tests, because the L2 model's flood check draws a random number every cycle even at rate 0, which shifts the random sequence so that `fed_overflow_recover` never holds two same-side loads in the early-issue queue; `throughput`, added to its row, kills it.
 - A constrained LR/SC try can fail once after a hold of its line ended with a second agent's snoop still offered, because no hold of that line starts until that snoop is accepted (Interface Specification, section 7.1, condition 3); `lrsc_progress` saw none.
 - The LR/SC progress bound needs the SC to find its line in the data cache, so an SC whose line the core's own stack accesses moved can fail when the migration outlasts its 32 cycles (found by reasoning, not run).
@@ -164,7 +166,7 @@ reason.
 - `snoop_burst_offer` fails on all eight builds and `snoop_stress_offer` on 111 and 011, after two attempts at the RTL (`make test`, worst 14 cycles from the offer): the fourth and fifth snoops of a burst of five wait while both snoop slots turn over, and a snoop of a line migrating between the caches waits for its fill's install (Interface Specification, section 7).
 - The testbench judges a snoop of a migrating line as not held, because a migration does not show at the L2 port.
 - `review_second_lr` fails on all eight builds: a second LR of a reserved line does not restart its hold (Interface Specification, section 7.1), so the SC of the pair fails when it starts more than 63 cycles after the first LR, though within condition 1 counted from the second; restarting at every LR would let an LR loop hold a snoop without bound, and the rule is not settled.
-- `amo_lookup_flood` fails on the four builds with the stack cache and `random_system+9` failed before snoops were accepted beside fills (`a_atomic_done_in_hold`): coherence requests take the data cache's shared pipe ahead of an atomic in every cycle, so a run of stack-miss lookups can hold an installed atomic past ATOMIC_HOLD (Interface Specification, section 7.1); a rule giving the atomic a turn stopped `random_system` on `a_held_not_dc_victim` and was not taken.
+- `amo_lookup_flood` fails on the four builds with the stack cache (`a_atomic_done_in_hold`): coherence requests take the data cache's shared pipe ahead of an atomic in every cycle, so a run of stack-miss lookups can hold an installed atomic past ATOMIC_HOLD (Interface Specification, section 7.1); a rule giving the atomic a turn stopped `random_system` on `a_held_not_dc_victim` and was not taken. `random_system+9`, which stopped on the same assertion before snoops were accepted beside fills, passes on 111 by its changed timing and stays in `dv/tests/seeds.txt`.
 - No test counts a load in E1 or E2 in the cycle an older overlapping store resolves, so that meeting point rests on the data checks of the forwarding tests.
 - No test counts a store completion in the cycle its uop is squashed, so that rule rests on the core model's check of every completion.
 - A snoop of a held line, and every snoop behind it on the channel, can wait up to 145 cycles before it is accepted (Interface Specification, section 7.1), because the constrained LR/SC guarantee and load progress need the holds; the worst measured is 61 cycles from the offer (`random_system` on 000).
