@@ -1452,8 +1452,9 @@ and both make progress.
 =========
 
 Page faults and access faults are returned with their cause and tval on the
-result or store-completion port, and the core traps at commit. A PTE whose PPN
-does not fit in 44 bits, an L2 error on the fill of a load or an atomic, an
+result or store-completion port, and the core traps at commit. A leaf PTE
+whose PPN is wider than 32 bits, so that its page lies outside the 44-bit
+physical address space, an L2 error on the fill of a load or an atomic, an
 error response to a non-cacheable read or write, and the non-cacheable
 accesses named in section 3.4 raise an access fault. The cause of an access
 fault depends on the uop, as listed below, and tval is always the virtual
@@ -1473,6 +1474,14 @@ all equal to bit 47. The walk request carries only VA bits 47:12, so the fault
 on bits 63:48 is raised by the block and not by the walker. Translation faults
 never reach a claimed load, because a load that would fault is dropped to the
 normal path.
+
+The leaf checks of a PTE whose PPN is wider than 32 bits come before its
+access fault. An access that fails the U, SUM, MXR, R or W check, or finds A
+clear, or D clear on a store, raises a page fault, and only an access that
+passes them raises the access fault. The DTLB keeps such a translation like
+any other, so the checks use the privilege, SUM and MXR in force at each
+access. The micro-TLB never takes it, so an early load of its page is dropped
+in DROP_UTLB_MISS.
 
 9. Registers
 ============

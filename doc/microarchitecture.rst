@@ -604,6 +604,11 @@ pulses 2 cycles after the walk response. In bare mode or with effective
 privilege M the refill port answers with an identity 4 KB entry, and any
 change of privilege or satp flushes the micro-TLB and steps the generation.
 
+A leaf whose PPN is wider than ``PPN_W`` is installed with a flag beside its
+entry. A lookup that hits it runs the permission check and returns the access
+fault only when that check passes. The refill port answers a miss for it,
+because a micro-TLB entry has no place for the access fault.
+
 The number of entries is the parameter ``ENTRIES`` of ``wd_dtlb``, 48 at the
 block. The unit alone can be built with 2 to 48 entries for layout at reduced
 size, and the round-robin victim wraps at the last entry.

@@ -84,10 +84,12 @@ module wd_dtlb
   // ==========================================================================
 
   wd_tlb_entry_t [  ENTRIES-1:0] entry_q;
+  logic          [  ENTRIES-1:0] wide_ppn_q;
   logic          [  ENTRIES-1:0] valid_q;
   logic          [  ENTRIES-1:0] valid_d;
   logic                          install;
   wd_tlb_entry_t                 install_entry;
+  logic                          install_wide_ppn;
   logic          [  ENTRY_W-1:0] install_idx;
   logic          [  ENTRY_W-1:0] replace_ptr_q;
   logic          [  ENTRIES-1:0] flush_hit;
@@ -100,6 +102,7 @@ module wd_dtlb
   wd_dtlb_req_t  [NUM_PORTS-1:0] port_req;
   logic          [NUM_PORTS-1:0] port_tlb_hit;
   wd_tlb_entry_t [NUM_PORTS-1:0] port_entry;
+  logic          [NUM_PORTS-1:0] port_wide_ppn;
   logic          [NUM_PORTS-1:0] port_miss;
   wd_dtlb_rsp_t  [NUM_PORTS-1:0] port_rsp;
   wd_dtlb_rsp_t  [NUM_PORTS-1:0] port_rsp_q;
@@ -113,11 +116,12 @@ module wd_dtlb
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic       [VPN_W-1:0] vpn;
-    logic                   canonical;
-    logic                   rec_hit;
-    logic                   beyond_pa;
-    leaf_perm_t             perm;
+    logic       [  VPN_W-1:0] vpn;
+    logic                     canonical;
+    logic                     rec_hit;
+    logic                     beyond_pa;
+    logic       [ENTRIES-1:0] select;
+    leaf_perm_t               perm;
 
     assign perm.r = port_entry[port].r;
     assign perm.w = port_entry[port].w;
@@ -140,9 +144,12 @@ module wd_dtlb
         .valid_i(valid_q),
         .asid_i (cur_asid),
         .vpn_i  (vpn),
-        .hit_o  (port_tlb_hit[port]),
-        .entry_o(port_entry[port])
+        .hit_o   (port_tlb_hit[port]),
+        .select_o(select),
+        .entry_o (port_entry[port])
     );
+
+    assign port_wide_ppn[port] = |(select & wide_ppn_q);
 
     always_comb begin
       port_rsp[port]       = '0;
@@ -168,6 +175,9 @@ module wd_dtlb
         };
         port_rsp[port].page_fault = perm_fault(perm, port_req[port].is_store, core_dtlb_sys.priv,
                                                core_dtlb_sys.sum, core_dtlb_sys.mxr);
+
+        // The leaf checks rank above the access fault of a PPN past PALEN
+        port_rsp[port].access_fault = port_wide_ppn[port] && !port_rsp[port].page_fault;
 
         // faulting walk already done for this page
       end else if (rec_hit) begin
@@ -202,10 +212,11 @@ module wd_dtlb
   // Micro-TLB refill lookup
   // ==========================================================================
 
-  logic                refill_tlb_hit;
-  wd_tlb_entry_t       refill_entry;
-  wd_utlb_refill_rsp_t refill_rsp;
-  wd_utlb_refill_rsp_t refill_rsp_q;
+  logic                              refill_tlb_hit;
+  logic                [ENTRIES-1:0] refill_select;
+  wd_tlb_entry_t                     refill_entry;
+  wd_utlb_refill_rsp_t               refill_rsp;
+  wd_utlb_refill_rsp_t               refill_rsp_q;
 
   wd_dtlb_match #(
       .ENTRIES(ENTRIES)
@@ -214,13 +225,16 @@ module wd_dtlb
       .valid_i(valid_q),
       .asid_i (cur_asid),
       .vpn_i  (eau_dtlb_refill_req.vpn),
-      .hit_o  (refill_tlb_hit),
-      .entry_o(refill_entry)
+      .hit_o   (refill_tlb_hit),
+      .select_o(refill_select),
+      .entry_o (refill_entry)
   );
 
   // Without translation an identity 4 KB entry is handed out. Its U bit
   // follows the privilege so that the micro-TLB checks pass. A privilege or
   // satp change flushes the micro-TLB, so such entries never outlive the regime.
+  // A page whose PPN lies past PALEN is answered as a miss, because a
+  // micro-TLB entry cannot carry its access fault.
   always_comb begin
     refill_rsp       = '0;
     refill_rsp.valid = eau_dtlb_refill_req.valid;
@@ -239,7 +253,7 @@ module wd_dtlb
       refill_rsp.entry.a           = 1'b1;
       refill_rsp.entry.d           = 1'b1;
     end else begin
-      refill_rsp.hit   = refill_tlb_hit;
+      refill_rsp.hit   = refill_tlb_hit && !(|(refill_select & wide_ppn_q));
       refill_rsp.entry = refill_entry;
     end
   end
@@ -391,7 +405,9 @@ module wd_dtlb
   assign low_ppn_mask = ~PPN_W'(vpn_mask(ptw_dtlb_rsp.level));
 
   // A walk that ended in an access fault returns no PTE, so its contents are
-  // not checked and the access fault wins over any page fault.
+  // not checked and the access fault wins over any page fault. A leaf whose
+  // PPN lies past PALEN is installed, and each access checks its permissions
+  // before it takes the access fault.
   always_comb begin
     pte_page_fault = ptw_dtlb_rsp.page_fault;
     if (ptw_dtlb_rsp.access_fault) begin
@@ -404,8 +420,10 @@ module wd_dtlb
         || (!walk_sv48_q && (ptw_dtlb_rsp.level == PG_512G))) begin
       pte_page_fault = 1'b1;
     end
-    pte_access_fault = ptw_dtlb_rsp.access_fault || (|pte_ppn[PTE_PPN_W-1:PPN_W]);
+    pte_access_fault = ptw_dtlb_rsp.access_fault;
   end
+
+  assign install_wide_ppn = |pte_ppn[PTE_PPN_W-1:PPN_W];
 
   assign install     = walk_end && !walk_stale_q && !flush_apply && !regime_change
                      && !pte_page_fault && !pte_access_fault;
@@ -466,7 +484,8 @@ module wd_dtlb
 
   always_ff @(posedge clk_i) begin
     if (install) begin
-      entry_q[install_idx] <= install_entry;
+      entry_q[install_idx]    <= install_entry;
+      wide_ppn_q[install_idx] <= install_wide_ppn;
     end
   end
 

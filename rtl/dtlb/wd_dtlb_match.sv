@@ -12,6 +12,7 @@ module wd_dtlb_match
     input  logic          [ ASID_W-1:0] asid_i,
     input  logic          [  VPN_W-1:0] vpn_i,
     output logic                        hit_o,
+    output logic          [ENTRIES-1:0] select_o,
     output wd_tlb_entry_t               entry_o
 );
 
@@ -48,6 +49,7 @@ module wd_dtlb_match
     end
   end
 
-  assign hit_o = |match;
+  assign hit_o    = |match;
+  assign select_o = first;
 
 endmodule
