@@ -77,9 +77,8 @@ module wd_dc_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) coh_fire |-> ##3 dc_mhu_coh_rsp.valid);
 
   a_coh_rsp_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_mhu_coh_rsp.valid |-> $past(
-      coh_fire, 3
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dc_mhu_coh_rsp.valid |-> $past(coh_fire && rst_ni, 3) && $past(rst_ni, 2) && $past(rst_ni));
 
   a_coh_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -98,7 +97,8 @@ module wd_dc_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) cb_fire |-> ##2 dc_cb_wr_rsp.valid);
 
   a_cb_rsp_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dc_cb_wr_rsp.valid |-> $past(cb_fire, 2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dc_cb_wr_rsp.valid |-> $past(cb_fire && rst_ni, 2) && $past(rst_ni));
 
   a_cb_rsp_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -114,7 +114,8 @@ module wd_dtlb_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_end |-> ##2 dtlb_all_wake);
 
   a_wake_only_after_walk :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dtlb_all_wake |-> $past(walk_end, 2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dtlb_all_wake |-> $past(walk_end && rst_ni, 2) && $past(rst_ni));
 
   a_install_at_walk_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) install |-> walk_end && !flush_apply);

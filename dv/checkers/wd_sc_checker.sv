@@ -284,14 +284,24 @@ module wd_sc_checker
   // Coherence port
   // ==========================================================================
 
-  logic coh_accept;
+  logic                      coh_accept;
+  logic [SC_COH_LATENCY-1:0] coh_accept_q;
 
   assign coh_accept = mhu_sc_coh_req.valid && sc_mhu_coh_ready;
 
+  // Accepts still owed an answer. Reset clears them as it clears the coherence
+  // pipeline, however short the reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coh_accept_q <= '0;
+    end else begin
+      coh_accept_q <= (coh_accept_q << 1) | SC_COH_LATENCY'(coh_accept);
+    end
+  end
+
   a_coh_fixed_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sc_mhu_coh_rsp.valid == $past(
-      coh_accept && rst_ni, SC_COH_LATENCY
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sc_mhu_coh_rsp.valid == coh_accept_q[SC_COH_LATENCY-1]);
 
   a_coh_state_on_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
