@@ -284,6 +284,30 @@ Test                               Stimulus
                                    second LR, with an invalidation of the
                                    line offered behind it (Design Review,
                                    row C7)
+``review_nc_after_store``          a store to a line that no cache holds,
+                                   then a non-cacheable load or store, with
+                                   the L2 answering in 30 to 40 cycles; the
+                                   start request must follow the store's
+                                   grant
+``review_replay_stands``           a load with a KNOWN base behind a slow uop,
+                                   its line invalidated 1 to 7 cycles after
+                                   its decode; a shown replay must stay
+                                   shown until the load is squashed
+``review_atomic_claim``            amoadd.d and sc.d with a KNOWN base and
+                                   late data, in the group of sp-based loads
+                                   or the group before them
+``review_flush_fed``               a full flush with 16 committed stores
+                                   waiting for their lines and 4 younger
+                                   stores, then 24 sp-based loads
+``review_fence_claim``             a fence held uncommitted with no store in
+                                   flight, then sp-based loads
+``review_wide_ppn``                loads and stores to Sv39 leaves with PPN
+                                   2^32, each permission check failing or
+                                   passing, in S-mode, with SUM and in U-mode
+``review_reset_one_edge``          random traffic with a reset of one rising
+                                   edge just after a snoop accept, a fill
+                                   beat or a decode group, 12 times, with
+                                   accesses in the first cycle after reset
 ``kill_sc_other_line``             SC of the line after the reserved one
                                    (section 5.2)
 ``kill_walk_across_sfence``        walks accepted before an sfence.vma flush

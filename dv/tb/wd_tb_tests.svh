@@ -4,6 +4,7 @@
 
 typedef class wd_tb_review2;
 typedef class wd_tb_ordering;
+typedef class wd_tb_review3;
 
 class wd_tb_tests extends wd_tb_env;
 
@@ -70,6 +71,13 @@ class wd_tb_tests extends wd_tb_env;
       "spec_fault_reservation",
       "spec_amo_acquire",
       "spec_tlbsys_rd":         run_ordering(name);
+      "review_nc_after_store",
+      "review_replay_stands",
+      "review_atomic_claim",
+      "review_flush_fed",
+      "review_fence_claim",
+      "review_wide_ppn",
+      "review_reset_one_edge":  run_review3(name);
       default: log.error("test", $sformatf("no test named %s", name));
     endcase
   endtask
@@ -83,6 +91,11 @@ class wd_tb_tests extends wd_tb_env;
   task run_ordering(string name);
     wd_tb_ordering ordering = new(this);
     ordering.run(name);
+  endtask
+
+  task run_review3(string name);
+    wd_tb_review3 review = new(this);
+    review.run(name);
   endtask
 
   function void busy_system(bit busy);
