@@ -44,6 +44,7 @@ module wd_lq_checker
     input wd_replay_t                                       lq_core_replay,
     input wd_start_req_t                                    lq_core_start_req,
     input logic                                             core_lq_start_grant,
+    input logic                                             sq_lq_drained,
     input wd_nc_req_t                                       lq_mhu_nc_req,
     input logic                                             mhu_lq_nc_ready,
     input wd_nc_rsp_t                                       mhu_lq_nc_rsp,
@@ -373,6 +374,11 @@ module wd_lq_checker
   owed_replay_shown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     |(owed & ~commit_mask) |-> lq_core_replay.valid && owed_older_than_shown == '0);
+
+  // Every older store is written before a non-cacheable load starts
+  nc_start_after_stores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lq_core_start_req.valid |-> sq_lq_drained);
 
   commit_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_lq_commit.ld_count <= 3'(DEC_WIDTH));

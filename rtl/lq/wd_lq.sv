@@ -50,6 +50,7 @@ module wd_lq
     input  wd_fwd_rsp_t    [NUM_LD_PIPES-1:0] sq_lq_fwd_rsp_e4,
     input  wd_st_resolve_t                    sq_lq_resolve,
     input  wd_st_data_t                       sq_lq_data,
+    input  logic                              sq_lq_drained,
 
     // Miss handling
     input  wd_mshr_wake_t                                  mhu_lq_wake,
@@ -460,6 +461,7 @@ module wd_lq
       .lq_nc_kill         (kill_mask),
       .lq_nc_flush        (rvt_lq_kill.flush),
       .core_nc_commit     (core_lq_commit),
+      .sq_nc_drained      (sq_lq_drained),
       .nc_core_start_req  (lq_core_start_req),
       .core_nc_start_grant(core_lq_start_grant),
       .nc_mhu_req         (lq_mhu_nc_req),

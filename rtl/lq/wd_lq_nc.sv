@@ -20,6 +20,7 @@ module wd_lq_nc
     input logic          [ENTRIES-1:0] lq_nc_kill,
     input logic                        lq_nc_flush,
     input wd_commit_t                  core_nc_commit,
+    input logic                        sq_nc_drained,
 
     output wd_start_req_t nc_core_start_req,
     input  logic          core_nc_start_grant,
@@ -57,11 +58,13 @@ module wd_lq_nc
   logic      nc_candidate;
   entry_t    head_idx;
 
-  // the oldest load is at the head
+  // The oldest load is at the head. Stores committed in this cycle are not
+  // yet counted by the store queue, so they hold the start for a cycle.
   assign head_idx = lq_nc_head[ENTRY_W-1:0];
   assign nc_candidate = lq_nc_ctrl[head_idx].valid && lq_nc_ctrl[head_idx].state == ST_NC
                      && core_nc_commit.oldest_valid
                      && core_nc_commit.oldest_tag == lq_nc_static[head_idx].rob_tag
+                     && sq_nc_drained && core_nc_commit.st_count == '0
                      && !lq_nc_kill[head_idx];
 
   always_comb begin

@@ -41,6 +41,7 @@ module wd_sq
     output wd_fwd_rsp_t    [NUM_LD_PIPES-1:0] sq_lq_fwd_rsp_e4,
     output wd_st_resolve_t                    sq_all_resolve,
     output wd_st_data_t                       sq_lq_data,
+    output logic                              sq_lq_drained,
 
     // Early address unit
     output logic         [          1:0] sq_eau_to_cb,
@@ -719,5 +720,6 @@ module wd_sq
   assign sq_eau_inflight = occupancy;
   assign sq_eau_empty    = (occupancy == '0) & cb_empty;
   assign sq_dtlb_drained = (committed_count == '0) & cb_empty;
+  assign sq_lq_drained   = (committed_count == '0) & cb_empty;
 
 endmodule

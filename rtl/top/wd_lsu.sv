@@ -152,6 +152,7 @@ module wd_lsu
   logic [TLB_GEN_W-1:0]              dtlb_eau_gen;
   logic                              dtlb_all_wake;
   logic                              sq_dtlb_drained;
+  logic                              sq_lq_drained;
 
   // load pipes and caches
   wd_dc_rd_index_t [NUM_LD_PIPES-1:0]  lq_dc_index_e2;
@@ -319,6 +320,7 @@ module wd_lsu
     .sq_lq_fwd_rsp_e4        (sq_lq_fwd_rsp_e4),
     .sq_lq_resolve           (sq_all_resolve),
     .sq_lq_data              (sq_lq_data),
+    .sq_lq_drained           (sq_lq_drained),
     .mhu_lq_wake             (mhu_all_wake),
     .mhu_lq_mshr_free        (mhu_all_mshr_free),
     .mhu_lq_inval            (mhu_all_inval),
@@ -366,6 +368,7 @@ module wd_lsu
     .sq_lq_fwd_rsp_e4        (sq_lq_fwd_rsp_e4),
     .sq_all_resolve          (sq_all_resolve),
     .sq_lq_data              (sq_lq_data),
+    .sq_lq_drained           (sq_lq_drained),
     .sq_eau_to_cb            (sq_eau_to_cb),
     .sq_eau_inflight         (sq_eau_inflight),
     .sq_eau_empty            (sq_eau_empty),
