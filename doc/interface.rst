@@ -350,8 +350,9 @@ A load performs when a read returns its data. A claimed load counts as
 performed from its claim at D+4, because its stack-cache read may be in that
 cycle. A read that returns no data (a miss, a bank conflict, or no free MSHR)
 leaves the load not performed, and a mark it took since the claim is dropped in
-the cycle of that read's answer. A mark shown before that answer stands, and
-the core replays the load as for any shown load. The load then owes nothing to
+the cycle of that read's answer. A mark shown in or before the cycle of that
+answer stands, and the core replays the load as for any shown load. Otherwise
+the load owes nothing to
 events while it waits, and its reissue reads the line after them. Without this
 rule every invalidation of the line during the miss would replay a claimed
 load, and the load, claimed again after the replay, could miss again each time.

@@ -487,7 +487,12 @@ eight places. A load counts as marked there when it performed before E4 (the
 first part of a line-crossing load, for example) or performs in E4. These results, the head, the cycle's ``ld_count`` and
 the kill mask are registered. In the next cycle the oldest of the far result
 and the two E4 loads, by place from the registered head, fills the ninth
-slot. The load shown for a commit count k is the first one of the nine slots
+slot. The load shown in a cycle is registered as well and placed in the next
+cycle at its own place, or in the ninth slot when it is the oldest there, so
+a load whose read returns no data in the cycle it is first shown stays
+shown. A load once shown has a stand bit that keeps its mark, performed or
+not, until it commits or is squashed. The load shown for a commit count k is
+the first one of the nine slots
 that is still live and at least the registered count plus k places behind
 the registered head, so the replay output is a 5-input multiplexer behind
 logic that reads only flops. Neither the kill nor the

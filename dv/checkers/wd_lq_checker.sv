@@ -108,15 +108,25 @@ module wd_lq_checker
     end
   end
 
-  // A replay names a live, performed load. It may name one squashed in this
-  // cycle, which the core ignores.
+  // A replay names a live load that is performed or was shown before. It may
+  // name one squashed in this cycle, which the core ignores.
   logic [ENTRIES-1:0] replay_match;
+  logic [ENTRIES-1:0] shown_before_q;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       replay_match[entry] = entry_valid[entry] && !commit_mask[entry]
-                         && entry_ctrl_q[entry].perf
+                         && (entry_ctrl_q[entry].perf || shown_before_q[entry])
                          && entry_static_q[entry].rob_tag == lq_core_replay.rob_tag;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_before_q <= '0;
+    end else begin
+      shown_before_q <= (shown_before_q | (replay_match & {ENTRIES{lq_core_replay.valid}}))
+                      & ~commit_mask & ~kill_mask;
     end
   end
 
@@ -374,6 +384,39 @@ module wd_lq_checker
   owed_replay_shown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     |(owed & ~commit_mask) |-> lq_core_replay.valid && owed_older_than_shown == '0);
+
+  // A shown load stays shown until it is squashed, unless an older load is
+  // shown in its place
+  logic [ENTRIES-1:0] shown_prev_q;
+  logic [ENTRIES-1:0] shown_withdrawn;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_prev_q <= '0;
+    end else begin
+      shown_prev_q <= replay_match & {ENTRIES{lq_core_replay.valid}} & ~kill_mask;
+    end
+  end
+
+  always_comb begin
+    entry_t shown_place;
+    shown_place = '1;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (lq_core_replay.valid && replay_match[entry]) begin
+        shown_place = entry_t'(entry) - head_q[ENTRY_W-1:0];
+      end
+    end
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_t place;
+      place = entry_t'(entry) - head_q[ENTRY_W-1:0];
+      shown_withdrawn[entry] = shown_prev_q[entry] && entry_valid[entry] && !kill_mask[entry]
+                            && !commit_mask[entry]
+                            && (!lq_core_replay.valid || shown_place > place);
+    end
+  end
+
+  replay_stays_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shown_withdrawn == '0);
 
   // Every older store is written before a non-cacheable load starts
   nc_start_after_stores :

@@ -49,6 +49,9 @@ module wd_lq_order
   logic       [  ENTRIES-1:0] marked;
   logic       [  ENTRIES-1:0] pending_d;
   logic       [  ENTRIES-1:0] pending_q;
+  logic       [  ENTRIES-1:0] stand_d;
+  logic       [  ENTRIES-1:0] stand_q;
+  logic       [  ENTRIES-1:0] shown_now;
   logic       [  ENTRIES-1:0] at_or_after_head;
 
   // ==========================================================================
@@ -159,7 +162,8 @@ module wd_lq_order
   // commits or is squashed, so no number of marked loads can lose a replay.
   // A mark on a load that has not performed is kept only while the load is
   // in E3 and dropped in E4 unless the load performs there, since a reissue
-  // reads the line again.
+  // reads the line again. A mark that has been shown on the port stands
+  // even when the load's read then returns no data.
   logic [ENTRIES-1:0] performed_before;
   logic [ENTRIES-1:0] performed_e4;
   logic [ENTRIES-1:0] performed_now;
@@ -191,8 +195,10 @@ module wd_lq_order
   // flops, so neither the kill nor the commit count sits in front of the
   // search. The kill is applied to the pending marks here and to the picks
   // in the next cycle.
-  assign marked    = (pending_q | inval_hit | resolve_hit | inflight_hit) & performed_now;
-  assign pending_d = (marked | e3_hit) & ~lq_order_kill & ~lq_order_commit;
+  assign marked    = ((pending_q | inval_hit | resolve_hit | inflight_hit) & performed_now)
+                   | (pending_q & stand_q);
+  assign pending_d = (marked | e3_hit | shown_now) & ~lq_order_kill & ~lq_order_commit;
+  assign stand_d   = (stand_q | shown_now) & ~lq_order_kill & ~lq_order_commit;
 
   // Whether a load in E4 performs is known only late in the cycle, behind the
   // store queue's forwarding answer. The far search therefore leaves this
@@ -201,14 +207,17 @@ module wd_lq_order
   // fall on E4 loads only, so they are not read here.
   logic [ENTRIES-1:0] search_marked;
 
-  assign search_marked = (pending_q | inval_hit | resolve_hit)
-                       & performed_before & ~lq_order_sc_empty & ~in_e4;
+  assign search_marked = (((pending_q | inval_hit | resolve_hit)
+                          & performed_before & ~lq_order_sc_empty)
+                         | (pending_q & stand_q)) & ~in_e4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
+      stand_q   <= '0;
     end else begin
       pending_q <= pending_d;
+      stand_q   <= stand_d;
     end
   end
 
@@ -311,6 +320,10 @@ module wd_lq_order
   // Picks of the previous cycle
   // ==========================================================================
 
+  // The load shown in this cycle is carried into the next cycle's picks in a
+  // slot of its own. A mark first shown in the cycle its read returns no
+  // data is missing from this cycle's searches, and this slot keeps it shown.
+
   logic                        far_found_q;
   entry_t                      far_idx_q;
   rob_tag_t                    far_tag_q;
@@ -322,6 +335,10 @@ module wd_lq_order
   logic     [NUM_LD_PIPES-1:0] e4_found_q;
   entry_t   [NUM_LD_PIPES-1:0] e4_idx_q;
   rob_tag_t [NUM_LD_PIPES-1:0] e4_tag_q;
+  logic                        keep_valid_q;
+  entry_t                      keep_idx_q;
+  rob_tag_t                    keep_tag_q;
+  entry_t                      shown_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,6 +348,7 @@ module wd_lq_order
       commit_prev_q <= '0;
       kill_prev_q   <= '0;
       e4_found_q    <= '0;
+      keep_valid_q  <= 1'b0;
     end else begin
       far_found_q   <= far_found;
       near_marked_q <= near_marked;
@@ -338,6 +356,7 @@ module wd_lq_order
       commit_prev_q <= lq_order_commit_count;
       kill_prev_q   <= lq_order_kill;
       e4_found_q    <= e4_found;
+      keep_valid_q  <= order_core_replay.valid;
     end
   end
 
@@ -357,6 +376,10 @@ module wd_lq_order
         e4_tag_q[pipe] <= lq_order_static[e4_idx[pipe]].rob_tag;
       end
     end
+    if (order_core_replay.valid) begin
+      keep_idx_q <= shown_idx;
+      keep_tag_q <= order_core_replay.rob_tag;
+    end
   end
 
   // A pick squashed in the previous cycle is dropped here. The kill takes
@@ -364,22 +387,32 @@ module wd_lq_order
   // pick are squashed too and nothing else is owed in its place.
   logic     [SLOTS-1:0] slot_live;
   rob_tag_t [SLOTS-1:0] slot_tag;
+  entry_t   [SLOTS-1:0] slot_idx;
   logic     [PICKS-1:0] pick_found;
   rob_tag_t [PICKS-1:0] pick_tag;
+  entry_t   [PICKS-1:0] pick_idx;
 
   always_comb begin
     logic   far_seen;
     entry_t far_place;
+    entry_t keep_place;
+    keep_place = keep_idx_q - head_prev_q;
     for (int place = 0; place < NEAR; place++) begin
       slot_live[place] = near_marked_q[place] && !kill_prev_q[head_prev_q+entry_t'(place)];
       slot_tag[place]  = near_tag_q[place];
+      slot_idx[place]  = head_prev_q + entry_t'(place);
+      if (keep_valid_q && keep_place == entry_t'(place)) begin
+        slot_live[place] = !kill_prev_q[keep_idx_q];
+        slot_tag[place]  = keep_tag_q;
+      end
     end
 
-    // oldest of the far pick and the E4 slots
+    // oldest of the far pick, the E4 slots and the kept load
     far_seen        = far_found_q;
     far_place       = far_idx_q - head_prev_q;
     slot_live[NEAR] = far_found_q && !kill_prev_q[far_idx_q];
     slot_tag[NEAR]  = far_tag_q;
+    slot_idx[NEAR]  = far_idx_q;
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
       entry_t place;
       place = e4_idx_q[pipe] - head_prev_q;
@@ -388,7 +421,13 @@ module wd_lq_order
         far_place       = place;
         slot_live[NEAR] = !kill_prev_q[e4_idx_q[pipe]];
         slot_tag[NEAR]  = e4_tag_q[pipe];
+        slot_idx[NEAR]  = e4_idx_q[pipe];
       end
+    end
+    if (keep_valid_q && 32'(keep_place) >= NEAR && (!far_seen || keep_place < far_place)) begin
+      slot_live[NEAR] = !kill_prev_q[keep_idx_q];
+      slot_tag[NEAR]  = keep_tag_q;
+      slot_idx[NEAR]  = keep_idx_q;
     end
 
     for (int pick = 0; pick < PICKS; pick++) begin
@@ -396,10 +435,12 @@ module wd_lq_order
       first            = {1'b0, commit_prev_q} + 4'(pick);
       pick_found[pick] = 1'b0;
       pick_tag[pick]   = '0;
+      pick_idx[pick]   = '0;
       for (int slot = SLOTS - 1; slot >= 0; slot--) begin
         if (slot_live[slot] && 4'(slot) >= first) begin
           pick_found[pick] = 1'b1;
           pick_tag[pick]   = slot_tag[slot];
+          pick_idx[pick]   = slot_idx[slot];
         end
       end
     end
@@ -419,6 +460,14 @@ module wd_lq_order
     order_core_replay         = '0;
     order_core_replay.valid   = pick_found[shown];
     order_core_replay.rob_tag = pick_tag[shown];
+    shown_idx                 = pick_idx[shown];
+  end
+
+  always_comb begin
+    shown_now = '0;
+    if (order_core_replay.valid) begin
+      shown_now[shown_idx] = 1'b1;
+    end
   end
 
 endmodule
