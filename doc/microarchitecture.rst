@@ -417,8 +417,11 @@ tag (T1, T2, registers written since the checkpoint and the rows of younger
 branches). The group in T2 in L+1 sees it through the bypass, and the LVT and
 the checkpoints hold it at the end of L+1. ``rvt_eau_mem_t2.fed_ptr`` is the
 disambiguator tail after the slot, so a store's own entry is ``fed_ptr - 1``. AMO, LR and SC appear on
-``rvt_eau_mem_t2`` with ``addr_known`` low and ``RES_INELIGIBLE``. Fences do
-not appear. ``rvt_regs_evt`` is registered and counts the loads of the T2
+``rvt_eau_mem_t2`` with ``RES_INELIGIBLE``. An AMO or SC whose base is KNOWN
+has ``addr_known`` high and its base as ``vaddr``, so the early address unit
+resolves its disambiguator entry in D+3 like a store's. An LR writes no byte
+and keeps ``addr_known`` low. Only a load with a resolution cause other than
+``RES_INELIGIBLE`` is an early-load candidate. Fences do not appear. ``rvt_regs_evt`` is registered and counts the loads of the T2
 group in D+3.
 
 Each checkpoint holds an 8-bit version for every register, the full state of

@@ -78,10 +78,16 @@ module wd_rvt_checker
                      rvt_core_elim_t2[slot].valid |->
                      (regs_rvt_ctrl.elim_en && (rvt_core_elim_t2[slot].rd != '0) && !kill));
 
+    // An AMO or SC has no resolution cause but may have an address
     assert_mem_cause :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rvt_eau_mem_t2[slot].valid |->
-                     (rvt_eau_mem_t2[slot].addr_known == (rvt_eau_mem_t2[slot].res_cause == RES_EARLY)));
+                     (rvt_eau_mem_t2[slot].valid && (rvt_eau_mem_t2[slot].res_cause != RES_INELIGIBLE))
+                     |-> (rvt_eau_mem_t2[slot].addr_known == (rvt_eau_mem_t2[slot].res_cause == RES_EARLY)));
+
+    assert_mem_atomic_addr :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (rvt_eau_mem_t2[slot].valid && (rvt_eau_mem_t2[slot].res_cause == RES_INELIGIBLE)
+                      && rvt_eau_mem_t2[slot].addr_known) |-> rvt_eau_mem_t2[slot].is_store);
 
     assert_mem_untracked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

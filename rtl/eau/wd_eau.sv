@@ -212,6 +212,7 @@ module wd_eau
   logic         [DEC_WIDTH-1:0]                 live_d3;
   logic         [DEC_WIDTH-1:0]                 valid_d3;
   logic         [DEC_WIDTH-1:0]                 known_d3;
+  logic         [DEC_WIDTH-1:0]                 ld_known_d3;
   logic         [DEC_WIDTH-1:0]                 line_cross_d3;
   logic         [DEC_WIDTH-1:0][LINE_END_W-1:0] end_off_d3;
   wd_dtlb_req_t [DEC_WIDTH-1:0]                 utlb_req_d3;
@@ -228,6 +229,9 @@ module wd_eau
       live_d3[slot] = rvt_eau_mem_t2[slot].valid && dec_d3[slot].valid;
       valid_d3[slot] = live_d3[slot] && !kill_any;
       known_d3[slot] = live_d3[slot] && rvt_eau_mem_t2[slot].addr_known;
+      // AMO and LR leave T2 as loads, and an AMO may carry an address
+      ld_known_d3[slot] = known_d3[slot] && rvt_eau_mem_t2[slot].is_load &&
+                          (rvt_eau_mem_t2[slot].res_cause != RES_INELIGIBLE);
       end_off_d3[slot]    = LINE_END_W'(rvt_eau_mem_t2[slot].vaddr[LINE_OFF_W-1:0]) +
                             LINE_END_W'(size_bytes(rvt_eau_mem_t2[slot].size));
       line_cross_d3[slot] = end_off_d3[slot] > LINE_END_W'(LINE_BYTES);
@@ -267,7 +271,7 @@ module wd_eau
     avail = ~lq_eau_sc_busy & ~eiq_sc_pick;
     rank  = '0;
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      port_cand_d3[slot]  = STACK_CACHE && known_d3[slot] && rvt_eau_mem_t2[slot].is_load &&
+      port_cand_d3[slot]  = STACK_CACHE && ld_known_d3[slot] &&
                             rvt_eau_mem_t2[slot].stack_base && !line_cross_d3[slot] &&
                             regs_eau_ctrl.early_en && !holdoff_q;
       port_valid_d3[slot] = 1'b0;
@@ -282,7 +286,7 @@ module wd_eau
         avail[port_idx_d3[slot]] = 1'b0;
       end
       eiq_rank_d3[slot] = rank;
-      if (known_d3[slot] && rvt_eau_mem_t2[slot].is_load && !port_valid_d3[slot]) begin
+      if (ld_known_d3[slot] && !port_valid_d3[slot]) begin
         rank = rank + RANK_W'(1);
       end
     end
@@ -450,7 +454,7 @@ module wd_eau
     // Load ranges
     always_comb begin
       for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-        fed_ld_valid_d3[slot] = known_d3[slot] && rvt_eau_mem_t2[slot].is_load;
+        fed_ld_valid_d3[slot] = ld_known_d3[slot];
         fed_ld_tail_d3[slot] = dec_d3[slot].fed_tail;
 
         ld_range_d4[slot].valid = checked_live_d4[slot];

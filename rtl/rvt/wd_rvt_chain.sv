@@ -38,7 +38,8 @@ module wd_rvt_chain
       has_src[slot] = t1_uop[slot].valid &&
                       ((t1_uop[slot].kind == KIND_LINK) ||
                        (t1_uop[slot].kind == KIND_LOAD) ||
-                       (t1_uop[slot].kind == KIND_STORE));
+                       (t1_uop[slot].kind == KIND_STORE) ||
+                       ((t1_uop[slot].kind == KIND_ATOMIC) && t1_uop[slot].is_store));
       src_searched[slot] = has_src[slot] && is_tracked(t1_uop[slot].src, TRACK_ALL_GPRS);
       prod_found[slot] = 1'b0;
       prod_slot[slot] = '0;

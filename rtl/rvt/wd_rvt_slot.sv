@@ -105,9 +105,13 @@ module wd_rvt_slot
   // ==========================================================================
 
   logic mem_addr;
+  logic atomic_addr;
 
+  // AMOs and SCs get an address for the disambiguator but no resolution
+  // cause, which counts loads and stores only. An LR writes no byte.
   assign mem_addr      = (t2_uop.kind == KIND_LOAD) || (t2_uop.kind == KIND_STORE);
-  assign t2_addr_known = mem_addr && (sum_state == RS_KNOWN);
+  assign atomic_addr   = (t2_uop.kind == KIND_ATOMIC) && t2_uop.is_store;
+  assign t2_addr_known = (mem_addr || atomic_addr) && (sum_state == RS_KNOWN);
 
   always_comb begin
     t2_res_cause = RES_PENDING;

@@ -325,7 +325,12 @@ package wd_rvt_env_pkg;
         x_mem_next[slot].sq_idx       = rec[seq].sq_idx;
         x_mem_next[slot].fed_ptr      = rec[seq].tails.fed;
         if (kind == K_ATOMIC) begin
+          // AMO and SC addresses are formed like a store's, with no offset
           x_mem_next[slot].res_cause = RES_INELIGIBLE;
+          if ((u.op != OP_LR) && ((src == 0) || tracked(src)) && (b_st == M_KNOWN)) begin
+            x_mem_next[slot].addr_known = 1'b1;
+            x_mem_next[slot].vaddr      = b_val;
+          end
         end else if ((src != 0) && !tracked(src)) begin
           x_mem_next[slot].res_cause = RES_UNTRACKED;
         end else if (b_st == M_KNOWN) begin
