@@ -100,7 +100,12 @@ is valid in the recovery or flush cycle. On ``recover`` every unit drops entries
 younger than ``rob_tag`` and restores its tail from ``tails``. Every entry in
 T1, T2, D+3 and D+4 is younger than a recovering branch, because a branch
 resolves no earlier than D+7. On ``flush`` every uncommitted entry is dropped.
-Commits presented in the flush cycle are applied first.
+Commits presented in the flush cycle are applied first. The disambiguator
+keeps the entries of committed stores, which stay in the store queue. It
+follows the store-queue commit index from ``core_lsu_commit.st_count`` as it
+follows the head, matches each cycle's commits against the up to four entries
+after its own commit pointer and restores its tail to that pointer on a
+flush.
 
 The load queue, store queue and disambiguator find their younger entries from
 the restored tails. Only the tracker's learns and the early address unit's EIQ,

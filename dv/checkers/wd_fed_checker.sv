@@ -25,6 +25,7 @@ module wd_fed_checker
 
     // Internal
     input fed_ptr_t                       head_q,
+    input fed_ptr_t                       cmt_q,
     input fed_ptr_t                       occupancy,
     input logic         [FED_ENTRIES-1:0] valid_q,
     input logic         [FED_ENTRIES-1:0] resolved_q,
@@ -70,6 +71,10 @@ module wd_fed_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q == ring)
   else $error("disambiguator valid bits do not match head and tail");
 
+  a_commit_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fed_ptr_t'(cmt_q - head_q) <= occupancy)
+  else $error("disambiguator commit pointer outside the ring");
+
   a_ring_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= fed_ptr_t'(ENTRIES))
   else $error("disambiguator occupancy past its size");
@@ -84,9 +89,12 @@ module wd_fed_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_second |-> pop_first)
   else $error("second release without the first");
 
-  a_flush_empties :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) eau_fed_flush |=> (valid_q == '0))
-  else $error("entries left after a flush");
+  // With an entry for every store-queue uop, the committed ones keep theirs
+  a_flush_keeps_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    eau_fed_flush && (sq_fed_inflight == (SQ_IDX_W + 1)'(occupancy))
+      |=> (sq_fed_inflight == (SQ_IDX_W + 1)'(occupancy)))
+  else $error("entries of committed stores lost in a flush");
 
   a_resolved_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (high_valid_q & ~low_valid_q) == '0)

@@ -481,6 +481,7 @@ module wd_eau
         .sq_fed_resolve       (sq_eau_resolve),
         .sq_fed_to_cb         (sq_eau_to_cb),
         .sq_fed_inflight      (sq_eau_inflight),
+        .eau_fed_st_commit    (core_eau_commit.st_count),
         .eau_fed_recover      (rvt_eau_kill.recover),
         .eau_fed_flush        (rvt_eau_kill.flush),
         .eau_fed_restore_tail (rvt_eau_kill.tails.fed),

@@ -30,6 +30,7 @@ module wd_fed
     // Release, occupancy and kill
     input logic     [       1:0] sq_fed_to_cb,
     input logic     [SQ_IDX_W:0] sq_fed_inflight,
+    input logic     [       2:0] eau_fed_st_commit,
     input logic                  eau_fed_recover,
     input logic                  eau_fed_flush,
     input fed_ptr_t              eau_fed_restore_tail,
@@ -81,13 +82,27 @@ module wd_fed
     return (idx == sq_idx_t'(SQ_ENTRIES - 1)) ? '0 : idx + sq_idx_t'(1);
   endfunction
 
+  function automatic sq_idx_t sq_idx_add(sq_idx_t idx, logic [2:0] count);
+    logic [SQ_IDX_W:0] sum;
+    sum = (SQ_IDX_W + 1)'(idx) + (SQ_IDX_W + 1)'(count);
+    return (sum >= (SQ_IDX_W + 1)'(SQ_ENTRIES)) ? sq_idx_t'(sum - (SQ_IDX_W + 1)'(SQ_ENTRIES)) :
+                                                  sq_idx_t'(sum);
+  endfunction
+
+  // Places from base to idx in store-queue order
+  function automatic sq_idx_t sq_idx_offset(sq_idx_t idx, sq_idx_t base);
+    return (idx >= base) ? idx - base : idx + sq_idx_t'(SQ_ENTRIES) - base;
+  endfunction
+
   // ==========================================================================
   // State
   // ==========================================================================
 
   fed_ptr_t                                     head_q;
   fed_ptr_t                                     tail_q;
+  fed_ptr_t                                     cmt_q;
   sq_idx_t                                      sq_head_q;
+  sq_idx_t                                      sq_cmt_q;
   fed_mask_t                                    valid_q;
   fed_mask_t                                    resolved_q;
   fed_mask_t                                    low_valid_q;
@@ -183,6 +198,36 @@ module wd_fed
   assign head_next = head_q + fed_ptr_t'(pop_first) + fed_ptr_t'(pop_second);
 
   // ==========================================================================
+  // Commit pointer
+  // ==========================================================================
+
+  // Committed stores stay in the store queue through a full flush, and so do
+  // their entries. The store-queue commit index is followed like its head,
+  // and this cycle's commits are matched against the entries after the
+  // commit pointer, which are in store-queue order.
+  fed_ptr_t cmt_step;
+  fed_ptr_t cmt_next;
+  sq_idx_t  sq_cmt_next;
+
+  always_comb begin
+    logic run;
+    run      = 1'b1;
+    cmt_step = '0;
+    for (int place = 0; place < DEC_WIDTH; place++) begin
+      fed_ptr_t ptr;
+      ptr = cmt_q + fed_ptr_t'(place);
+      run = run && (ptr != tail_q) && valid_q[entry_of(ptr)] &&
+            (sq_idx_offset(sq_idx_q[entry_of(ptr)], sq_cmt_q) < sq_idx_t'(eau_fed_st_commit));
+      if (run) begin
+        cmt_step = cmt_step + fed_ptr_t'(1);
+      end
+    end
+  end
+
+  assign cmt_next    = cmt_q + cmt_step;
+  assign sq_cmt_next = sq_idx_add(sq_cmt_q, eau_fed_st_commit);
+
+  // ==========================================================================
   // Pointers and valid bits
   // ==========================================================================
 
@@ -191,8 +236,8 @@ module wd_fed
 
   always_comb begin
     if (eau_fed_flush) begin
-      tail_next  = head_next;
-      valid_next = '0;
+      tail_next  = cmt_next;
+      valid_next = valid_q & ~pop_mask & ring_mask(head_next, cmt_next);
     end else if (eau_fed_recover) begin
       tail_next  = eau_fed_restore_tail;
       valid_next = valid_q & ~pop_mask & ring_mask(head_next, eau_fed_restore_tail);
@@ -206,12 +251,16 @@ module wd_fed
     if (!rst_ni) begin
       head_q    <= '0;
       tail_q    <= '0;
+      cmt_q     <= '0;
       sq_head_q <= '0;
+      sq_cmt_q  <= '0;
       valid_q   <= '0;
     end else begin
       head_q    <= head_next;
       tail_q    <= tail_next;
+      cmt_q     <= cmt_next;
       sq_head_q <= sq_head_next;
+      sq_cmt_q  <= sq_cmt_next;
       valid_q   <= valid_next;
     end
   end
