@@ -230,11 +230,12 @@ of a wait on that index.
 ``sq_eau_to_cb`` counts store-queue entries freed at the head this cycle. The
 store-queue head resets to 0 and advances only by these counts.
 ``sq_eau_inflight`` is the store-queue occupancy. ``sq_eau_empty`` is high when
-the store queue and the commit buffer are both empty. ``sq_lq_drained`` is
-high when the store queue holds no committed entry and the commit buffer is
-empty. The load queue starts a non-cacheable load only while it is high and
-no store-queue uop commits in that cycle, because a store committed in that
-cycle is not yet counted. ``eau_cb_probe_d4`` asks,
+the store queue holds no entry other than fences and the commit buffer is
+empty. A fence has no address and holds no early load in builds without the
+disambiguator. ``sq_lq_drained`` is high when the store queue holds no
+committed entry and the commit buffer is empty. The load queue starts a
+non-cacheable load only while it is high and no store-queue uop commits in
+that cycle, because a store committed in that cycle is not yet counted. ``eau_cb_probe_d4`` asks,
 in D+4, whether any commit-buffer byte overlaps a claimable load, and
 ``cb_eau_probe_hit_d4`` answers in the same cycle.
 

@@ -138,11 +138,12 @@ module wd_eau
 
   always_comb begin
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      dec_info[slot].valid     = core_eau_dec_uop_d[slot].valid;
-      dec_info[slot].sq_uop    = dec_sq_uop[slot];
-      dec_info[slot].sq_idx    = dec_sq_idx[slot];
-      dec_info[slot].fed_entry = dec_fed_alloc[slot];
-      dec_info[slot].fed_tail  = dec_fed_tail[slot];
+      dec_info[slot].valid        = core_eau_dec_uop_d[slot].valid;
+      dec_info[slot].sq_uop       = dec_sq_uop[slot];
+      dec_info[slot].sq_addressed = dec_sq_uop[slot] && (core_eau_dec_uop_d[slot].op != OP_FENCE);
+      dec_info[slot].sq_idx       = dec_sq_idx[slot];
+      dec_info[slot].fed_entry    = dec_fed_alloc[slot];
+      dec_info[slot].fed_tail     = dec_fed_tail[slot];
     end
   end
 
@@ -363,7 +364,7 @@ module wd_eau
       d4_d[slot].port_valid  = port_valid_d3[slot];
       d4_d[slot].eiq_rank    = eiq_rank_d3[slot];
       d4_d[slot].group_store = group_store;
-      group_store            = group_store || dec_d3[slot].sq_uop;
+      group_store            = group_store || dec_d3[slot].sq_addressed;
     end
   end
 

@@ -15,6 +15,7 @@ package wd_eau_pkg;
   typedef struct packed {
     logic          valid;
     logic          sq_uop;
+    logic          sq_addressed;
     sq_idx_t       sq_idx;
     wd_fed_alloc_t fed_entry;
     fed_ptr_t      fed_tail;

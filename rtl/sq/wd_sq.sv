@@ -716,9 +716,18 @@ module wd_sq
   // Status
   // ==========================================================================
 
+  // A fence has no address, so it holds no early load
+  logic [ENTRIES-1:0] live_addressed;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      live_addressed[entry] = live[entry] & (entry_q[entry].kind != SQ_FENCE);
+    end
+  end
+
   assign sq_eau_to_cb    = {1'b0, entry_free};
   assign sq_eau_inflight = occupancy;
-  assign sq_eau_empty    = (occupancy == '0) & cb_empty;
+  assign sq_eau_empty    = (live_addressed == '0) & cb_empty;
   assign sq_dtlb_drained = (committed_count == '0) & cb_empty;
   assign sq_lq_drained   = (committed_count == '0) & cb_empty;
 
