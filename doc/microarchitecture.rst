@@ -100,7 +100,12 @@ is valid in the recovery or flush cycle. On ``recover`` every unit drops entries
 younger than ``rob_tag`` and restores its tail from ``tails``. Every entry in
 T1, T2, D+3 and D+4 is younger than a recovering branch, because a branch
 resolves no earlier than D+7. On ``flush`` every uncommitted entry is dropped.
-Commits presented in the flush cycle are applied first.
+Commits presented in the flush cycle are applied first. The disambiguator
+keeps the entries of committed stores, which stay in the store queue. It
+follows the store-queue commit index from ``core_lsu_commit.st_count`` as it
+follows the head, matches each cycle's commits against the up to four entries
+after its own commit pointer and restores its tail to that pointer on a
+flush.
 
 The load queue, store queue and disambiguator find their younger entries from
 the restored tails. Only the tracker's learns and the early address unit's EIQ,
@@ -225,7 +230,12 @@ of a wait on that index.
 ``sq_eau_to_cb`` counts store-queue entries freed at the head this cycle. The
 store-queue head resets to 0 and advances only by these counts.
 ``sq_eau_inflight`` is the store-queue occupancy. ``sq_eau_empty`` is high when
-the store queue and the commit buffer are both empty. ``eau_cb_probe_d4`` asks,
+the store queue holds no entry other than fences and the commit buffer is
+empty. A fence has no address and holds no early load in builds without the
+disambiguator. ``sq_lq_drained`` is high when the store queue holds no
+committed entry and the commit buffer is empty. The load queue starts a
+non-cacheable load only while it is high and no store-queue uop commits in
+that cycle, because a store committed in that cycle is not yet counted. ``eau_cb_probe_d4`` asks,
 in D+4, whether any commit-buffer byte overlaps a claimable load, and
 ``cb_eau_probe_hit_d4`` answers in the same cycle.
 
@@ -413,8 +423,11 @@ tag (T1, T2, registers written since the checkpoint and the rows of younger
 branches). The group in T2 in L+1 sees it through the bypass, and the LVT and
 the checkpoints hold it at the end of L+1. ``rvt_eau_mem_t2.fed_ptr`` is the
 disambiguator tail after the slot, so a store's own entry is ``fed_ptr - 1``. AMO, LR and SC appear on
-``rvt_eau_mem_t2`` with ``addr_known`` low and ``RES_INELIGIBLE``. Fences do
-not appear. ``rvt_regs_evt`` is registered and counts the loads of the T2
+``rvt_eau_mem_t2`` with ``RES_INELIGIBLE``. An AMO or SC whose base is KNOWN
+has ``addr_known`` high and its base as ``vaddr``, so the early address unit
+resolves its disambiguator entry in D+3 like a store's. An LR writes no byte
+and keeps ``addr_known`` low. Only a load with a resolution cause other than
+``RES_INELIGIBLE`` is an early-load candidate. Fences do not appear. ``rvt_regs_evt`` is registered and counts the loads of the T2
 group in D+3.
 
 Each checkpoint holds an 8-bit version for every register, the full state of
@@ -483,7 +496,12 @@ eight places. A load counts as marked there when it performed before E4 (the
 first part of a line-crossing load, for example) or performs in E4. These results, the head, the cycle's ``ld_count`` and
 the kill mask are registered. In the next cycle the oldest of the far result
 and the two E4 loads, by place from the registered head, fills the ninth
-slot. The load shown for a commit count k is the first one of the nine slots
+slot. The load shown in a cycle is registered as well and placed in the next
+cycle at its own place, or in the ninth slot when it is the oldest there, so
+a load whose read returns no data in the cycle it is first shown stays
+shown. A load once shown has a stand bit that keeps its mark, performed or
+not, until it commits or is squashed. The load shown for a commit count k is
+the first one of the nine slots
 that is still live and at least the registered count plus k places behind
 the registered head, so the replay output is a 5-input multiplexer behind
 logic that reads only flops. Neither the kill nor the

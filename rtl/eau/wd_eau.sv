@@ -138,11 +138,12 @@ module wd_eau
 
   always_comb begin
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      dec_info[slot].valid     = core_eau_dec_uop_d[slot].valid;
-      dec_info[slot].sq_uop    = dec_sq_uop[slot];
-      dec_info[slot].sq_idx    = dec_sq_idx[slot];
-      dec_info[slot].fed_entry = dec_fed_alloc[slot];
-      dec_info[slot].fed_tail  = dec_fed_tail[slot];
+      dec_info[slot].valid        = core_eau_dec_uop_d[slot].valid;
+      dec_info[slot].sq_uop       = dec_sq_uop[slot];
+      dec_info[slot].sq_addressed = dec_sq_uop[slot] && (core_eau_dec_uop_d[slot].op != OP_FENCE);
+      dec_info[slot].sq_idx       = dec_sq_idx[slot];
+      dec_info[slot].fed_entry    = dec_fed_alloc[slot];
+      dec_info[slot].fed_tail     = dec_fed_tail[slot];
     end
   end
 
@@ -212,6 +213,7 @@ module wd_eau
   logic         [DEC_WIDTH-1:0]                 live_d3;
   logic         [DEC_WIDTH-1:0]                 valid_d3;
   logic         [DEC_WIDTH-1:0]                 known_d3;
+  logic         [DEC_WIDTH-1:0]                 ld_known_d3;
   logic         [DEC_WIDTH-1:0]                 line_cross_d3;
   logic         [DEC_WIDTH-1:0][LINE_END_W-1:0] end_off_d3;
   wd_dtlb_req_t [DEC_WIDTH-1:0]                 utlb_req_d3;
@@ -228,6 +230,9 @@ module wd_eau
       live_d3[slot] = rvt_eau_mem_t2[slot].valid && dec_d3[slot].valid;
       valid_d3[slot] = live_d3[slot] && !kill_any;
       known_d3[slot] = live_d3[slot] && rvt_eau_mem_t2[slot].addr_known;
+      // AMO and LR leave T2 as loads, and an AMO may carry an address
+      ld_known_d3[slot] = known_d3[slot] && rvt_eau_mem_t2[slot].is_load &&
+                          (rvt_eau_mem_t2[slot].res_cause != RES_INELIGIBLE);
       end_off_d3[slot]    = LINE_END_W'(rvt_eau_mem_t2[slot].vaddr[LINE_OFF_W-1:0]) +
                             LINE_END_W'(size_bytes(rvt_eau_mem_t2[slot].size));
       line_cross_d3[slot] = end_off_d3[slot] > LINE_END_W'(LINE_BYTES);
@@ -267,7 +272,7 @@ module wd_eau
     avail = ~lq_eau_sc_busy & ~eiq_sc_pick;
     rank  = '0;
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      port_cand_d3[slot]  = STACK_CACHE && known_d3[slot] && rvt_eau_mem_t2[slot].is_load &&
+      port_cand_d3[slot]  = STACK_CACHE && ld_known_d3[slot] &&
                             rvt_eau_mem_t2[slot].stack_base && !line_cross_d3[slot] &&
                             regs_eau_ctrl.early_en && !holdoff_q;
       port_valid_d3[slot] = 1'b0;
@@ -282,7 +287,7 @@ module wd_eau
         avail[port_idx_d3[slot]] = 1'b0;
       end
       eiq_rank_d3[slot] = rank;
-      if (known_d3[slot] && rvt_eau_mem_t2[slot].is_load && !port_valid_d3[slot]) begin
+      if (ld_known_d3[slot] && !port_valid_d3[slot]) begin
         rank = rank + RANK_W'(1);
       end
     end
@@ -359,7 +364,7 @@ module wd_eau
       d4_d[slot].port_valid  = port_valid_d3[slot];
       d4_d[slot].eiq_rank    = eiq_rank_d3[slot];
       d4_d[slot].group_store = group_store;
-      group_store            = group_store || dec_d3[slot].sq_uop;
+      group_store            = group_store || dec_d3[slot].sq_addressed;
     end
   end
 
@@ -450,7 +455,7 @@ module wd_eau
     // Load ranges
     always_comb begin
       for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-        fed_ld_valid_d3[slot] = known_d3[slot] && rvt_eau_mem_t2[slot].is_load;
+        fed_ld_valid_d3[slot] = ld_known_d3[slot];
         fed_ld_tail_d3[slot] = dec_d3[slot].fed_tail;
 
         ld_range_d4[slot].valid = checked_live_d4[slot];
@@ -477,6 +482,7 @@ module wd_eau
         .sq_fed_resolve       (sq_eau_resolve),
         .sq_fed_to_cb         (sq_eau_to_cb),
         .sq_fed_inflight      (sq_eau_inflight),
+        .eau_fed_st_commit    (core_eau_commit.st_count),
         .eau_fed_recover      (rvt_eau_kill.recover),
         .eau_fed_flush        (rvt_eau_kill.flush),
         .eau_fed_restore_tail (rvt_eau_kill.tails.fed),
