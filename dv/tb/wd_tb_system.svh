@@ -359,8 +359,9 @@ class wd_tb_system extends wd_tb_victim;
 
   virtual task dispatch(string name);
     case (name)
-      "random_system": test_random_system();
-      default:         super.dispatch(name);
+      "random_system":           test_random_system(0);
+      "random_system_slow_walk": test_random_system(1);
+      default:                   super.dispatch(name);
     endcase
   endtask
 
@@ -783,10 +784,16 @@ class wd_tb_system extends wd_tb_victim;
     end
   endfunction
 
-  task test_random_system();
+  // With slow_walk the page walker answers 10 to 80 cycles after a request
+  // and is ready in three cycles of ten, so that many loads wait for walks
+  // and misses while atomics are granted their lines in M. The run then has
+  // half the calls, which keeps it inside the test time-out.
+  task test_random_system(bit slow_walk);
     wd_tb_gen    gen = new("random_system");
     logic [63:0] value;
     int          seed;
+    bit          required;
+    if (slow_walk) system_calls = SYSTEM_CALLS / 2;
     void'($value$plusargs("SYSTEM_CALLS=%d", system_calls));
     watchdog = longint'(CALL_CYCLES) * system_calls + 600000;
     gen.amo_pct = 2;
@@ -796,6 +803,11 @@ class wd_tb_system extends wd_tb_victim;
     system_program(gen);
     start_block();
     busy_system(1);
+    if (slow_walk) begin
+      ptw.min_latency = 10;
+      ptw.max_latency = 80;
+      ptw.ready_percent = 30;
+    end
     l2.race_hint_pct = 30;
     l2.pregrant_upgrade_pct = 8;
     l2.pregrant_pct = 8;
@@ -816,9 +828,11 @@ class wd_tb_system extends wd_tb_victim;
     sys_judge.finish();
     $display("measure: commit in the result cycle %0d", core.commit_on_result);
 
-    report_reach(!$value$plusargs("SEED=%d", seed));
+    // The reach of the default seed is required of the plain run only
+    required = !slow_walk && !$value$plusargs("SEED=%d", seed);
+    report_reach(required);
     sys_judge.report();
-    report_evictions(!$value$plusargs("SEED=%d", seed));
+    report_evictions(required);
     l2.report_offer("random_system");
     $display("measure: L2 errors sent %0d, upgrade races %0d, snoops before a grant %0d (%0d of them upgrades), traps %0d, exceptions checked %0d",
              l2.errors_sent, l2.races, l2.pregrant_snoops, l2.pregrant_upgrades, core.traps,
