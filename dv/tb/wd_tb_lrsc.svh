@@ -2,6 +2,26 @@
 // wd_tb_lrsc.svh  LR/SC loop progress against a writing second agent
 // ============================================================================
 
+// The SC of a second-LR round may fail once the first LR's hold has run
+// out, so either outcome is taken here and the round's check decides
+class wd_tb_second_judge extends wd_tb_judge;
+
+  wd_tb_log log;
+  bit       sc_entry[int];
+
+  function new(wd_tb_log log);
+    this.log = log;
+  endfunction
+
+  virtual function bit store_done(wd_tb_uop uop, wd_st_done_t done, longint cycle);
+    if (!sc_entry.exists(uop.index) || done.exc) return 0;
+    if (!done.has_data || done.data > 1) log.error("second", $sformatf("SC data %h: %s", done.data, uop.describe()));
+    uop.insn.rd_value = done.data;
+    return 1;
+  endfunction
+
+endclass
+
 class wd_tb_lrsc extends wd_tb_amospin;
 
   localparam logic [63:0] LOCK_AREA = wd_tb_ptw::RAM_VA + 64'h0009_c000;
@@ -477,11 +497,12 @@ class wd_tb_lrsc extends wd_tb_amospin;
   // ==========================================================================
 
   // LR, LR of the same word, SC. The second LR and the SC form a constrained
-  // pair (Interface Specification, section 7.1), and the second LR finds its
-  // line already held, which does not restart the hold. Each park multiply
-  // gets its writeback a set time after the LR before it completes, so the
-  // SC's start falls about 15 to 50 cycles after the second LR and on either
-  // side of the end of the first LR's reservation hold.
+  // pair, and the second LR finds its line held by the first LR's
+  // reservation hold, which it neither restarts nor extends. Condition 1 of
+  // the Interface Specification, section 7.1, therefore counts from the
+  // first LR. Each park multiply gets its writeback a set time after the LR
+  // before it completes, so the SC's start falls about 15 to 50 cycles after
+  // the second LR and on either side of the end of the first LR's hold.
   function int second_delay(int round);
     return 10 + 5 * round;
   endfunction
@@ -559,16 +580,24 @@ class wd_tb_lrsc extends wd_tb_amospin;
   endfunction
 
   // A round is within the pair's conditions when the SC's start is granted
-  // within LRSC_HOLD - 1 cycles of the second LR's completion, less a margin
+  // within LRSC_HOLD - 1 cycles of the first LR's completion, less a margin
   // for the LR performing before it completes, and the SC completes within
   // ATOMIC_HOLD cycles of its grant. Such an SC must succeed, and no snoop
-  // of its line may be accepted before its start grant.
+  // of its line may be accepted before its start grant. In every round the
+  // invalidation must be accepted once the first LR's hold has run out: 2 +
+  // LRSC_HOLD cycles after that LR performs, or ATOMIC_HOLD cycles after the
+  // third cycle from the SC's start grant when the SC starts inside the
+  // hold, plus SECOND_SLACK for the end cycle and snoop ready.
+  localparam int SECOND_SLACK = 4;
+
   function void check_second();
     int in_pair = 0;
     int reached = 0;
+    int worst_late = -1000;
     foreach (second_line[r]) begin
       int     snoop = -1;
       longint accepted = -1;
+      longint hold_end;
       bit     pair_kept;
       foreach (l2.offer_kept[k])
         if (snoop < 0 && l2.offer_kept[k].line == second_line[r] &&
@@ -581,37 +610,57 @@ class wd_tb_lrsc extends wd_tb_amospin;
                                       second_sc_done[r]));
         continue;
       end
-      pair_kept = second_sc_grant[r] - second_lr2_done[r] <= LRSC_HOLD - 1 - SECOND_MARGIN &&
+      hold_end = second_lr1_done[r] + 2 + LRSC_HOLD;
+      if (second_sc_grant[r] <= hold_end && second_sc_grant[r] + 3 + ATOMIC_HOLD > hold_end)
+        hold_end = second_sc_grant[r] + 3 + ATOMIC_HOLD;
+      pair_kept = second_sc_grant[r] - second_lr1_done[r] <= LRSC_HOLD - 1 - SECOND_MARGIN &&
                   second_sc_done[r] - second_sc_grant[r] <= ATOMIC_HOLD;
-      $display("measure: round %0d: line %h, LRs completed %0d and %0d, SC granted %0d (%0d after the first LR, %0d after the second), completed %0d, %s; invalidation offered %0d, accepted %0d",
+      $display("measure: round %0d: line %h, LRs completed %0d and %0d, SC granted %0d (%0d after the first LR, %0d after the second), completed %0d, %s; invalidation offered %0d, accepted %0d, first LR's hold out by %0d",
                r, second_line[r], second_lr1_done[r], second_lr2_done[r], second_sc_grant[r],
                second_sc_grant[r] - second_lr1_done[r], second_sc_grant[r] - second_lr2_done[r],
-               second_sc_done[r], second_sc_ok[r] ? "succeeded" : "failed", second_inject_at[r], accepted);
+               second_sc_done[r], second_sc_ok[r] ? "succeeded" : "failed", second_inject_at[r], accepted,
+               hold_end);
+      if (accepted < 0)
+        log.error("second", $sformatf("round %0d: invalidation of line %h offered in %0d never accepted", r,
+                                      second_line[r], second_inject_at[r]));
+      else begin
+        if (accepted - hold_end > worst_late) worst_late = int'(accepted - hold_end);
+        if (accepted > hold_end + SECOND_SLACK)
+          log.error("second", $sformatf("round %0d: invalidation of line %h accepted in %0d, after the first LR's hold ran out in %0d",
+                                        r, second_line[r], accepted, hold_end));
+      end
+      if (second_sc_grant[r] - second_lr1_done[r] > LRSC_HOLD - 1 &&
+          second_sc_grant[r] - second_lr2_done[r] <= LRSC_HOLD - 1 - SECOND_MARGIN)
+        reached++;
       if (!pair_kept) continue;
       in_pair++;
-      if (second_sc_grant[r] - second_lr1_done[r] > LRSC_HOLD - 1) reached++;
       if (accepted >= 0 && accepted < second_sc_grant[r])
-        log.error("second", $sformatf("round %0d: invalidation of line %h accepted in %0d, %0d cycles after the second LR completed and before the SC start grant in %0d",
-                                      r, second_line[r], accepted, accepted - second_lr2_done[r],
+        log.error("second", $sformatf("round %0d: invalidation of line %h accepted in %0d, %0d cycles after the first LR completed and before the SC start grant in %0d",
+                                      r, second_line[r], accepted, accepted - second_lr1_done[r],
                                       second_sc_grant[r]));
       if (!second_sc_ok[r])
-        log.error("second", $sformatf("round %0d: SC of a constrained pair failed, granted %0d cycles after the second LR completed",
-                                      r, second_sc_grant[r] - second_lr2_done[r]));
+        log.error("second", $sformatf("round %0d: SC of a constrained pair failed, granted %0d cycles after the first LR completed",
+                                      r, second_sc_grant[r] - second_lr1_done[r]));
     end
-    expect_at_least("rounds within conditions 1 and 2 of section 7.1", in_pair, SECOND_ROUNDS / 2);
-    expect_at_least("rounds whose SC starts beyond condition 1 counted from the first LR", reached,
-                    SECOND_REACHED);
+    measure("review_second_lr_accept_after_hold_max", $sformatf("%0d", worst_late));
+    expect_at_least("rounds within conditions 1 and 2 of section 7.1", in_pair, SECOND_ROUNDS / 4);
+    // These rounds show that the second LR does not extend the hold
+    expect_at_least("rounds whose SC starts beyond condition 1 but within it counted from the second LR",
+                    reached, SECOND_REACHED);
   endfunction
 
   task test_second_lr();
-    wd_tb_gen gen = new("review_second_lr");
+    wd_tb_gen          gen = new("review_second_lr");
+    wd_tb_second_judge judge = new(log);
     watchdog = 100000;
     gen.setup();
     seed_page(gen, LOCK_AREA);
     for (int r = 0; r < SECOND_ROUNDS; r++) second_round(gen, r);
+    foreach (second_sc[entry]) judge.sc_entry[entry] = 1;
     start_block();
     busy_system(0);
     load_program(gen.trace);
+    core.judge = judge;
     core.issue_delay_pct = 0;
     l2.write_pct = 0;
     ptw.ready_percent = 100;
