@@ -282,8 +282,9 @@ Test                               Stimulus
 ``review_second_lr``               LR, a second LR of the same word and the
                                    SC, started 15 to 50 cycles after the
                                    second LR, with an invalidation of the
-                                   line offered behind it (Design Review,
-                                   row C7)
+                                   line offered behind it, condition 1 of
+                                   the constrained pair counted from the
+                                   first LR (Design Review, row C7)
 ``kill_sc_other_line``             SC of the line after the reserved one
                                    (section 5.2)
 ``kill_walk_across_sfence``        walks accepted before an sfence.vma flush
@@ -356,6 +357,20 @@ Test                               Stimulus
 ``evict_load_held_line``           as above, with two load misses, the
                                    second filling the set while the first
                                    one's line is held for its load
+``random_system_slow_walk``        ``random_system`` with half its calls,
+                                   walks answered 10 to 80 cycles after the
+                                   request and the walker ready in three
+                                   cycles of ten
+``fill_snoop_flood``               loads of the data and stack sides that
+                                   miss while the L2 offers snoops of absent
+                                   lines back to back
+``store_snoop_after_ack``          a store to an uncached line, then a fence
+                                   or three loads of the line, while the L2
+                                   snoops the line in the cycle after each
+                                   grant acknowledgement
+``lr_run_hold``                    240 LRs of one line with no SC, each
+                                   behind a store to a line granted 20 to 44
+                                   cycles after its request
 =================================  ===========================================
 
 ``amo_spin_progress`` and ``lrsc_progress`` check the snoop holds of the
@@ -531,6 +546,61 @@ next cycle, no snoop of a held line is accepted, a hold lasts at most
 LOAD_HOLD cycles and only while its first waiter is the load, and no hold of
 either kind returns to a line whose snoop a load hold refused while that
 snoop is still offered.
+
+``fill_snoop_flood`` checks the fill priority of the Interface Specification,
+section 7. From 40 cycles before each of ten loads misses (six on lines of a
+data page, four sp-based, which go to the stack cache where it is built) the
+L2 model offers a snoop of a line this L1 does not hold whenever no snoop
+waits, with the snoop-response channel always ready, so that both snoop
+slots stay busy. The grant acknowledgement must be offered within 33 cycles
+of the last grant beat (a lone line installs within 32), the load must
+return within 64 cycles of that beat, and every snoop must be answered within
+8 cycles of its acceptance. The stream stops 1,500 cycles after the grant if
+the load has not returned, so that later rounds still run.
+
+``store_snoop_after_ack`` checks the store install hold of section 7.1. Each
+of 16 rounds stores to a line that is not cached, then runs a fence (eight
+rounds) or three loads of other doublewords of the line with a base that
+writes back 8 to 32 cycles late (eight rounds). Whenever the L2 takes a
+request for the line, it queues a snoop of it, an invalidation in even rounds
+and a downgrade in odd ones, which it offers in the cycle after the grant
+acknowledgement. In the fence rounds the line must be requested by exactly
+one GetM, the first snoop accepted after that grant must come within 25
+cycles of its offer (17 for the hold and 8 for the other conditions of snoop
+ready) and its answer must carry the stored doubleword, and the fence must
+complete within 200 cycles of the acknowledgement. In the load rounds each
+load must return within 200 cycles of its issue or of the line's first
+acknowledgement, whichever is later. A round stops drawing snoops after 16
+grants of its line or 1,500 cycles.
+
+``lr_run_hold`` checks that a start on a held line changes nothing (section
+7.1). It runs 240 LRs of one word with no SC, each behind a store to a fresh
+line, while the L2 grants every request 20 to 44 cycles after taking it. No
+snoop is offered during the first 120 LRs. After them an invalidation, or a
+downgrade in one of three, of the LR's line is offered 40 to 160 cycles after
+the previous one was accepted, and each must be accepted within 136 cycles
+of its offer (the 128 cycles of the shared register and 8 for the store
+fills). The miss-handling checker's ``a_hold_bound`` checks the hold length
+in every cycle.
+
+``review_second_lr`` counts condition 1 of the constrained pair from the
+first LR, which started the line's hold. In the rounds whose SC is granted
+within 59 cycles of the first LR's completion (63 less a margin of 4 for the
+LR performing before it completes) the SC must succeed and no snoop of the
+line may be accepted before its start grant. In every round the invalidation
+offered after the second LR must be accepted within 4 cycles of the end of
+the first LR's hold, which is 66 cycles after that LR's completion, or 35
+cycles after the SC's start grant when the SC starts inside the hold. At
+least three rounds must start their SC more than 63 cycles after the first
+LR and within 59 of the second, so that a hold extended by the second LR
+would be seen. The SC of the other rounds may succeed or fail.
+
+``random_system_slow_walk`` runs ``random_system`` with half its calls and
+with the page walker answering 10 to 80 cycles after a request and ready in
+three cycles of ten, so that many loads wait for walks and misses while
+atomics are granted their lines in M. It checks what ``random_system``
+checks, except that its default seed is not required to reach every kind of
+uop and eviction.
 
 The ``killmeet`` tests hold each round's branch and place the recovery, the
 flush and the grant from what the ports show (the cycle the start request

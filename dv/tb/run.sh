@@ -63,7 +63,9 @@ lrsc_tests="lrsc_progress snoop_behind_hold"
 offer_tests="snoop_burst_offer snoop_stress_offer"
 evict_tests="evict_during_hold evict_under_snoops"
 loadhold_tests="load_progress"
-system_tests="random_system"
+system_tests="random_system random_system_slow_walk"
+# Fill, store and hold progress under snoops
+progress_tests="fill_snoop_flood store_snoop_after_ack lr_run_hold"
 victim_tests="evict_reserved_line evict_load_held_line"
 full_tests="$full_tests $closure_tests $kill_tests $recovery_tests $atomic_tests $killmeet_tests $rules_tests
   $review_tests $snoopgap_tests"
@@ -74,7 +76,7 @@ spec_tests="$spec_tests spec_fault_reservation spec_amo_acquire spec_tlbsys_rd s
   spec_squash_reservation"
 full_tests="$full_tests $spec_tests"
 full_tests="$full_tests $offer_tests $amospin_tests $lrsc_tests $evict_tests $loadhold_tests $victim_tests
-  $system_tests"
+  $system_tests $progress_tests"
 # Seeds that failed in make regress, run on the full build only
 seed_tests=$(grep -v '^#' dv/tests/seeds.txt 2>/dev/null)
 all_combos="111 110 101 100 011 010 001 000"

@@ -42,5 +42,6 @@ package wd_tb_pkg;
 `include "wd_tb_victim.svh"
 `include "wd_tb_system.svh"
 `include "wd_tb_ordering.svh"
+`include "wd_tb_progress.svh"
 
 endpackage

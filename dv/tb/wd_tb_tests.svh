@@ -4,6 +4,7 @@
 
 typedef class wd_tb_review2;
 typedef class wd_tb_ordering;
+typedef class wd_tb_progress;
 
 class wd_tb_tests extends wd_tb_env;
 
@@ -70,6 +71,9 @@ class wd_tb_tests extends wd_tb_env;
       "spec_fault_reservation",
       "spec_amo_acquire",
       "spec_tlbsys_rd":         run_ordering(name);
+      "fill_snoop_flood",
+      "store_snoop_after_ack",
+      "lr_run_hold":            run_progress(name);
       default: log.error("test", $sformatf("no test named %s", name));
     endcase
   endtask
@@ -83,6 +87,11 @@ class wd_tb_tests extends wd_tb_env;
   task run_ordering(string name);
     wd_tb_ordering ordering = new(this);
     ordering.run(name);
+  endtask
+
+  task run_progress(string name);
+    wd_tb_progress progress = new(this);
+    progress.run(name);
   endtask
 
   function void busy_system(bit busy);
