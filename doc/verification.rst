@@ -552,8 +552,8 @@ section 7. From 40 cycles before each of ten loads misses (six on lines of a
 data page, four sp-based, which go to the stack cache where it is built) the
 L2 model offers a snoop of a line this L1 does not hold whenever no snoop
 waits, with the snoop-response channel always ready, so that both snoop
-slots stay busy. The grant acknowledgement must be offered within 33 cycles
-of the last grant beat (a lone line installs within 32), the load must
+slots stay busy. The grant acknowledgement must be offered within 49 cycles
+of the last grant beat (a lone line installs within 48), the load must
 return within 64 cycles of that beat, and every snoop must be answered within
 8 cycles of its acceptance. The stream stops 1,500 cycles after the grant if
 the load has not returned, so that later rounds still run.

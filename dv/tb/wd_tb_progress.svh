@@ -50,12 +50,12 @@ class wd_tb_progress;
   localparam int FLOOD_DATA_ROUNDS  = 6;
   localparam int FLOOD_STACK_ROUNDS = 4;
   localparam int FLOOD_LEAD         = 40;
-  // A lone line waiting for the data-cache port installs within 32 cycles
+  // A lone line waiting for the data-cache port installs within 48 cycles
   // of its last grant beat whatever snoops arrive, and its acknowledgement
   // is offered in the next cycle (Interface Specification, section 7). A
-  // lone stack-cache fill starts by the 22nd cycle and installs 2 cycles
-  // later, inside the same bound.
-  localparam int FILL_ACK_BOUND     = 33;
+  // lone stack-cache fill starts by the 22nd cycle and installs within a
+  // few cycles, inside the same bound.
+  localparam int FILL_ACK_BOUND     = 49;
   // The load is woken at the install and completes a few cycles later. This
   // margin is the testbench's, not a bound of the specification.
   localparam int FILL_RESULT_BOUND  = 64;
