@@ -5,6 +5,7 @@
 typedef class wd_tb_review2;
 typedef class wd_tb_ordering;
 typedef class wd_tb_review3;
+typedef class wd_tb_progress;
 
 class wd_tb_tests extends wd_tb_env;
 
@@ -78,6 +79,9 @@ class wd_tb_tests extends wd_tb_env;
       "review_fence_claim",
       "review_wide_ppn",
       "review_reset_one_edge":  run_review3(name);
+      "fill_snoop_flood",
+      "store_snoop_after_ack",
+      "lr_run_hold":            run_progress(name);
       default: log.error("test", $sformatf("no test named %s", name));
     endcase
   endtask
@@ -96,6 +100,11 @@ class wd_tb_tests extends wd_tb_env;
   task run_review3(string name);
     wd_tb_review3 review = new(this);
     review.run(name);
+  endtask
+
+  task run_progress(string name);
+    wd_tb_progress progress = new(this);
+    progress.run(name);
   endtask
 
   function void busy_system(bit busy);
