@@ -1229,22 +1229,22 @@ not sent until that eviction is acknowledged. Without this rule a new request
 could reach the L2 ahead of the eviction, and the late eviction would remove
 this L1 from the directory while it still holds the line.
 
-The L1 answers every snoop within 8 cycles of accepting it, not counting cycles
-in which the L2 holds ``l2_lsu_srsp_ready`` low. To keep this bound,
-``lsu_l2_snp_ready`` is low while two accepted snoops are unanswered, and snoop
-answers take the snoop-response channel ahead of PutM and eviction notices at
-message boundaries. Snoop ready is also low for a cycle in which a cache's
-coherence port is busy, and while the offered snoop's line is on a fill port,
-from the cycle after its fill starts to the cycle of its install. The line is
-then in neither its cache nor a line buffer that a snoop probes. Only a line
-that migrates between the two caches can be snooped there, because the L2
-sends no snoop for a line between its grant and the acknowledgement. A snoop
-of any other line is accepted while fills are offered or in flight. Its
-lookups take each cache's tag, state and data arrays between the steps of the
-fill, which pauses for them. The detailed rules of the protocol, and the
-model runs behind them, are in the Coherence Protocol document.
-``lsu_l2_rsp_ready`` is always high outside reset, because every MSHR owns a
-fill buffer.
+The L1 answers every snoop within 8 cycles of accepting it, not counting
+cycles in which the L2 holds ``l2_lsu_srsp_ready`` low. To keep this bound,
+``lsu_l2_snp_ready`` is low while two accepted snoops are unanswered, and
+snoop answers take the snoop-response channel ahead of PutM and eviction
+notices at message boundaries. Snoop ready is also low for a cycle in which a
+cache's coherence port is busy, while a fill port has priority (below), and
+while the offered snoop's line is on a fill port, from the cycle after its
+fill starts to the cycle of its install. The line is then in neither its cache
+nor a line buffer that a snoop probes. Only a line that migrates between the
+two caches can be snooped there, because the L2 sends no snoop for a line
+between its grant and the acknowledgement. A snoop of any other line is
+accepted while fills are offered or in flight. Its lookups take each cache's
+tag, state and data arrays between the steps of the fill, which pauses for
+them. The detailed rules of the protocol, and the model runs behind them, are
+in the Coherence Protocol document. ``lsu_l2_rsp_ready`` is always high
+outside reset, because every MSHR owns a fill buffer.
 
 A snoop of a migrating line waits for the install of its fill, which takes
 the cycles given below, and then for any hold of section 7.1 that the
@@ -1285,9 +1285,34 @@ writeback buffer has no entry for the fill's victim. The stack-cache port
 needs two free entries unless a data-cache fill already holds one. A fill keeps
 its port for as long as its cache takes to install the line, which grows while
 coherence lookups and commit-buffer writes use the cache and while every way
-of its set is held (below), so the bound counts free cycles and not clock
-cycles. A snoop invalidation that cancels a migration ends the wait of its
-line.
+of its set is held (below). A snoop invalidation that cancels a migration ends
+the wait of its line.
+
+Snoops hold a fill port back for a bounded number of clock cycles, because
+each fill port gains priority over snoops when its fill has taken too long.
+Each port counts its fill cycles, which are the cycles in which a fill is
+offered or in flight on the port, and the cycles in which a line waits for the
+port while it is free and the writeback buffer has an entry for the fill's
+victim. The count is cleared in the cycle of each install on the port and in
+every cycle in which no line waits for the port and none is on it. Once the
+count reaches FILL_WAIT (16), the port has priority from the next cycle until
+its next install. ``lsu_l2_snp_ready`` is low while either port has priority,
+except in a cycle in which that port is free and its waiting line has no
+writeback entry, because the entry depends on an eviction acknowledgement from
+the L2. The snoops accepted before the priority end their cache lookups within
+5 cycles, after which snoops no longer hold the port back. A fill port with
+lines waiting therefore starts a fill no later than its 22nd fill cycle
+(FILL_WAIT + 6), counted from its last install or from the start of the wait.
+Once it has priority, the fill installs in the time the cache takes with no
+snoop, and this time still grows while commit-buffer writes and MSHR lookups
+use the cache and while every way of the set is held.
+
+As an example, take a single line waiting for the data-cache port, with no
+other fill waiting or in flight, an empty writeback buffer, no commit-buffer
+write, no held way in its set and no MSHR lookup of the data cache. Whatever
+snoops the L2 offers, the line is installed no later than 32 cycles after the
+last beat of its grant, and its grant acknowledgement is offered in the cycle
+after the install.
 
 Alone, a data-cache fill takes at least 5 cycles, 7 with a dirty victim,
 and a stack-cache fill installs 2 cycles after it is taken. Each snoop
@@ -1304,27 +1329,28 @@ in the cycle after its line is installed. It is taken no later than the 16th
 cycle, counted from that one, in which ``l2_lsu_ack_ready`` is high.
 
 While a line is held (section 7.1), by the shared hold register or by a
-load install hold, the cache that holds it never chooses it as the victim of a
-fill. No PutM or eviction notice of the line is therefore sent while the hold
-lasts, so an atomic completes on the line installed for it and a load
-completes on the install that started its hold. A fill to the set of a held
-line takes another way. The rule follows the hold itself, whatever started
-it. Atomics run only in the data cache (section 6.1), so the stack cache holds
-lines for loads only.
+load or store install hold, the cache that holds it never chooses it as the
+victim of a fill. No PutM or eviction notice of the line is therefore sent
+while the hold lasts, so an atomic completes on the line installed for it, a
+load completes on the install that started its hold and a commit-buffer
+write is performed on it. A fill to the set of a held line takes another way.
+The rule follows the hold itself, whatever started it. Atomics run only in
+the data cache (section 6.1), so the stack cache holds lines for loads and
+commit-buffer writes only.
 
 When every way of a fill's set is valid and held, the fill waits on its port
 and chooses its victim again once a way is no longer held. A fill that
 rewrites its own line held in S chooses no victim and never waits. The shared
 register holds one line, so a set of two or more ways is filled with holds
-only by load install holds. Each of these starts in the cycle after an
-install on the fill port of its cache and lasts at most LOAD_HOLD cycles, and
-the waiting fill keeps that port, so no new load install hold starts in that
-cache while it waits. The wait therefore ends no later than LOAD_HOLD (16)
-cycles after the last install on the same port, plus the cycles in which the
-cache's own pipe serves coherence lookups and commit-buffer writes ahead of the
-fill. The victim is chosen after this wait and reported before the install,
-so the eviction bound above, counted from the victim report or from the grant
-acknowledgement of the new line, is unchanged.
+only by load and store install holds. Each of these starts in the cycle after
+an install on the fill port of its cache and lasts at most LOAD_HOLD cycles,
+and the waiting fill keeps that port, so no new install hold of either kind
+starts in that cache while it waits. The wait therefore ends no later than
+LOAD_HOLD (16) cycles after the last install on the same port, plus the cycles
+in which the cache's own pipe serves coherence lookups and commit-buffer
+writes ahead of the fill. The victim is chosen after this wait and reported
+before the install, so the eviction bound above, counted from the victim
+report or from the grant acknowledgement of the new line, is unchanged.
 
 An L2 error on a fill leaves the line uncached and fails every load waiting on
 it with an access fault, a claimed early load included. A committed store
@@ -1345,18 +1371,19 @@ GetS of the line is legal.
 7.1 Snoop holds
 ---------------
 
-A line can be held against snoops for an atomic, for an LR reservation or
-for the load that missed on it. While a line is held, ``lsu_l2_snp_ready`` is
-low while the offered snoop is for that line. The snoop channel waits behind a
-snoop kept off this way, and a snoop of another line offered when none waits
-is accepted as usual. The 8-cycle answer bound counts from acceptance, so a
-snoop kept waiting by a hold does not count against it. The install, LR
-lookup and reservation holds share one register, so they hold one line at a
-time, and a hold of these kinds that starts on another line ends the current
-one. Every MSHR keeps a load install hold of its own, so any number of lines
-can be held for loads at once, beside the shared one. The holds are listed
-below. Each starts in the cycle given and ends in the cycle after its end
-event or after its cycle count, whichever comes first.
+A line can be held against snoops for an atomic, for an LR reservation, or for
+the load or commit-buffer write that missed on it. While a line is held,
+``lsu_l2_snp_ready`` is low while the offered snoop is for that line. The
+snoop channel waits behind a snoop kept off this way, and a snoop of another
+line offered when none waits is accepted as usual. The 8-cycle answer bound
+counts from acceptance, so a snoop kept waiting by a hold does not count
+against it. The install, LR lookup and reservation holds share one register,
+so they hold one line at a time, and a hold of these kinds that starts on
+another line ends the current one. Every MSHR keeps a load or store install
+hold of its own, so any number of lines can be held for loads and stores at
+once, beside the shared one. The holds are listed below. Each starts in the
+cycle given and ends in the cycle after its end event or after its cycle
+count, whichever comes first.
 
 =============  ======================================  ================================  =========================
 Hold           Starts                                  Ends after                        Cycle count
@@ -1373,7 +1400,16 @@ load install   the cycle after a line is installed in  the load completes or is 
                either cache for an MSHR whose first    (Coherence Protocol document,
                waiter is a load                        section 1.2, rule 8), or the
                                                        line leaves its cache
+store install  the cycle after a line is installed in  the write is performed, or the    LOAD_HOLD (16)
+               either cache in M or E for an MSHR      line leaves its cache
+               whose first waiter is a commit-buffer
+               write
 =============  ======================================  ================================  =========================
+
+A store install hold is kept by its MSHR exactly as a load install hold, with
+the same flag, count and registered match, and every rule below that names
+load install holds applies to store install holds as well. An MSHR has one
+first waiter, so it keeps at most one of the two.
 
 The match of the offered snoop against the load install holds is taken from
 a register, because ``l2_lsu_snp`` to ``lsu_l2_snp_ready`` is a path from
@@ -1390,20 +1426,22 @@ the install hold of that line and starts its count afresh. When the SC of the
 reserved line starts, the reservation hold restarts its count once with
 ATOMIC_HOLD cycles, counted from the third cycle after the SC's start is
 granted. A start of any hold on the line already held changes nothing else,
-so a second LR of the reserved line neither restarts nor extends the hold.
+also in the last cycle of that hold, so a second LR of the reserved line
+neither restarts nor extends the hold and starts no hold of its own when the
+current one ends.
 
 When a hold of any kind ends, for any reason, while a snoop of its line is
 offered, no hold of that line, of any kind, starts until that snoop is
-accepted. No hold of the shared register starts on a line while a load
-install hold of that line refuses an offered snoop, whether or not the load
-hold ends in that cycle. A snoop is therefore kept waiting by the shared register's holds
-for at most 128 cycles in a row (ATOMIC_HOLD, LRSC_HOLD and ATOMIC_HOLD), and
-by load install holds alone for at most LOAD_HOLD + 1 (17) cycles in a row,
-the first cycle of its offer included. A load install hold can overlap the
-holds of the shared register on the same line, so a snoop is kept waiting by
-holds of every kind for at most 145 cycles in a row (128 + LOAD_HOLD + 1),
-after which it waits only for the other conditions of ``lsu_l2_snp_ready``
-above.
+accepted. No hold of the shared register starts on a line while a load install
+hold of that line refuses an offered snoop, whether or not the load hold ends
+in that cycle. A snoop is therefore kept waiting by the shared register's
+holds for at most 128 cycles in a row (ATOMIC_HOLD, LRSC_HOLD and
+ATOMIC_HOLD), and by load and store install holds alone for at most LOAD_HOLD
++ 1 (17) cycles in a row, the first cycle of its offer included. A load or
+store install hold can overlap the holds of the shared register on the same
+line, so a snoop is kept waiting by holds of every kind for at most 145 cycles
+in a row (128 + LOAD_HOLD + 1), after which it waits only for the other
+conditions of ``lsu_l2_snp_ready`` above.
 
 A load that is the first waiter of its MSHR is woken at the install and
 normally completes within a few cycles, well inside LOAD_HOLD. It then
@@ -1414,6 +1452,13 @@ victim (section 7). A load that merged into
 the MSHR of another access is woken at the same install but has no hold of
 its own, so it can miss again and then becomes the first waiter of a new
 MSHR.
+
+A commit-buffer write that is the first waiter of its MSHR is woken at the
+install in the same way and is normally performed within a few cycles, well
+inside LOAD_HOLD. A committed store is therefore written on the first grant
+of its line in M or E, even while a snoop of the line is offered right after
+every grant acknowledgement. A write that merged into the MSHR of another
+access has no hold of its own, as for loads.
 
 An atomic performs its write and completes within ATOMIC_HOLD cycles of its
 install, so it completes on the first grant of its line in M even while a
@@ -1430,7 +1475,8 @@ does not count (section 6.1). The SC of such a pair succeeds on that try,
 whatever snoops the L2 offers, when all of the following hold:
 
 1. the SC's start is granted no later than LRSC_HOLD - 1 (63) cycles after
-   the cycle in which the LR performs,
+   the cycle in which the LR that started the line's current hold performs
+   (a later LR of the held line changes nothing, as above),
 2. the SC finds its line in the data cache and performs within ATOMIC_HOLD
    cycles of its start, as an SC that hits does,
 3. when the LR reached the data cache, no snoop of its line that an earlier
@@ -1438,8 +1484,8 @@ whatever snoops the L2 offers, when all of the following hold:
    still offered (the rules above).
 
 A held line is never chosen as a victim (section 7), so no eviction takes the
-line between the LR and the SC while the hold lasts, whatever load install
-holds the set carries.
+line between the LR and the SC while the hold lasts, whatever load and store
+install holds the set carries.
 
 A constrained LR/SC loop of up to 16 integer instructions between the LR and
 the SC meets the first two conditions when the SC reaches the head of the
@@ -1701,12 +1747,12 @@ mhu_all_nc_rsp      67       valid, payload  non-cacheable answer
 mhu_dc_coh_req      43       valid, payload  coherence request to the data cache
 mhu_dc_fill         557      valid, payload  fill of the data cache
 mhu_dc_hold         39       valid, payload  line of the shared hold register
-mhu_dc_load_hold    16 x 10  valid, payload  set and way of each MSHR's load install hold in the data
-                                             cache
+mhu_dc_load_hold    16 x 10  valid, payload  set and way of each MSHR's load or store install hold
+                                             in the data cache
 mhu_sc_coh_req      43       valid, payload  coherence request to the stack cache
 mhu_sc_fill         557      valid, payload  fill of the stack cache
-mhu_sc_load_hold    16 x 10  valid, payload  set and way of each MSHR's load install hold in the stack
-                                             cache
+mhu_sc_load_hold    16 x 10  valid, payload  set and way of each MSHR's load or store install hold
+                                             in the stack cache
 mhu_l2_req          119      valid, payload  L2 request channel (section 3.9)
 mhu_l2_snp_ready    1        ready           snoop accepted (section 7)
 mhu_l2_srsp         304      valid, payload  snoop-response channel
