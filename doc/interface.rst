@@ -1289,30 +1289,28 @@ of its set is held (below). A snoop invalidation that cancels a migration ends
 the wait of its line.
 
 Snoops hold a fill port back for a bounded number of clock cycles, because
-each fill port gains priority over snoops when its fill has taken too long.
-Each port counts its fill cycles, which are the cycles in which a fill is
-offered or in flight on the port, and the cycles in which a line waits for the
-port while it is free and the writeback buffer has an entry for the fill's
-victim. The count is cleared in the cycle of each install on the port and in
-every cycle in which no line waits for the port and none is on it. Once the
+a port that has waited too long gains priority over snoops. Each port counts
+the cycles in which a line waits for it while it is free and the writeback
+buffer has an entry for the fill's victim. The count starts afresh with each
+fill start on the port and is cleared while no line waits for it. Once the
 count reaches FILL_WAIT (16), the port has priority from the next cycle until
-its next install. ``lsu_l2_snp_ready`` is low while either port has priority,
-except in a cycle in which that port is free and its waiting line has no
-writeback entry, because the entry depends on an eviction acknowledgement from
-the L2. The snoops accepted before the priority end their cache lookups within
-5 cycles, after which snoops no longer hold the port back. A fill port with
-lines waiting therefore starts a fill no later than its 22nd fill cycle
-(FILL_WAIT + 6), counted from its last install or from the start of the wait.
-Once it has priority, the fill installs in the time the cache takes with no
-snoop, and this time still grows while commit-buffer writes and MSHR lookups
-use the cache and while every way of the set is held.
+a fill starts on it. ``lsu_l2_snp_ready`` is low while either port has
+priority, except in a cycle in which that port's waiting line has no
+writeback entry, because the entry depends on an eviction acknowledgement
+from the L2. The snoops accepted before the priority end their cache lookups
+within 5 cycles, after which snoops no longer hold the port back. A fill port
+with lines waiting therefore starts a fill no later than the 22nd counted
+cycle (FILL_WAIT + 6), counted from the start of the wait or from its last
+fill start. Once started, the fill installs in the time given below, which
+snoops of other lines can lengthen.
 
 As an example, take a single line waiting for the data-cache port, with no
 other fill waiting or in flight, an empty writeback buffer, no commit-buffer
 write, no held way in its set and no MSHR lookup of the data cache. Whatever
-snoops the L2 offers, the line is installed no later than 32 cycles after the
-last beat of its grant, and its grant acknowledgement is offered in the cycle
-after the install.
+snoops the L2 offers, its fill starts no later than 22 cycles after the last
+beat of its grant and, with two of every 6 cycles left for its steps, the
+line is installed no later than 48 cycles after that beat. The grant
+acknowledgement is offered in the cycle after the install.
 
 Alone, a data-cache fill takes at least 5 cycles, 7 with a dirty victim,
 and a stack-cache fill installs 2 cycles after it is taken. Each snoop
