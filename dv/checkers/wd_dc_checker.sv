@@ -36,6 +36,10 @@ module wd_dc_checker
 
     // internal
     input logic                                                   live_q,
+    input sh_op_t                                                 amo_sh_op,
+    input logic                                                   sh_amo_op_ready,
+    input logic                                                   amo_sh_fill_hold,
+    input wd_resv_t                                               dc_mhu_resv,
     input bank_mask_t                                             bank_sh_busy,
     input bank_mask_t                                             bank_sh_en,
     input bank_mask_t [NUM_LD_PIPES-1:0]                          ld_use_e3,
@@ -81,10 +85,25 @@ module wd_dc_checker
       coh_fire, 3
   ));
 
+  // A coherence request waits for a line read in S2, an atomic turn and a
+  // partial write in S2, in that order at most
+  localparam int unsigned CohWaitBound = 3;
+
+  int unsigned coh_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coh_wait_q <= 0;
+    end else if (live_q && mhu_dc_coh_req.valid && !dc_mhu_coh_ready) begin
+      coh_wait_q <= coh_wait_q + 1;
+    end else begin
+      coh_wait_q <= 0;
+    end
+  end
+
   a_coh_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    live_q && mhu_dc_coh_req.valid && !dc_mhu_coh_ready |=> dc_mhu_coh_ready
-                                                              || !mhu_dc_coh_req.valid);
+    live_q && mhu_dc_coh_req.valid && (coh_wait_q == CohWaitBound) |-> dc_mhu_coh_ready);
 
   a_coh_rsp_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -128,6 +147,41 @@ module wd_dc_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     u_shared.sh_amo_result.valid && u_shared.sh_amo_result.done && u_amo.req_q.is_lr
     |-> u_shared.s3_q.state inside {MESI_M, MESI_E});
+
+  // ==========================================================================
+  // Atomic turn on the shared pipe
+  // ==========================================================================
+
+  // With no fill in flight, an atomic op waits for at most the line read of a
+  // coherence request in S2 and the cycle that refused it
+  localparam int unsigned AmoWaitBound = 2;
+
+  int unsigned amo_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amo_wait_q <= 0;
+    end else if (live_q && amo_sh_op.valid && !sh_amo_op_ready && !u_shared.fill_busy_q) begin
+      amo_wait_q <= amo_wait_q + 1;
+    end else begin
+      amo_wait_q <= 0;
+    end
+  end
+
+  a_amo_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live_q && amo_sh_op.valid && !u_shared.fill_busy_q && (amo_wait_q == AmoWaitBound)
+    |-> sh_amo_op_ready);
+
+  a_no_fill_under_atomic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) amo_sh_fill_hold |-> !u_shared.fill_go);
+
+  // From the second cycle of an LR in the engine, when its snoop hold
+  // starts, its line is never reported as a victim
+  a_victim_not_lr_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dc_mhu_victim.valid && dc_mhu_resv.look && $past(dc_mhu_resv.look)
+    |-> dc_mhu_victim.line != dc_mhu_resv.look_line);
 
   // ==========================================================================
   // Fills and victims

@@ -154,6 +154,8 @@ module wd_dc
   sh_op_t                                    amo_sh_op;
   logic                                      sh_amo_op_ready;
   sh_result_t                                sh_amo_result;
+  logic                                      amo_sh_due;
+  logic                                      amo_sh_fill_hold;
   logic                                      amo_sh_res_valid;
   line_addr_t                                amo_sh_res_line;
   logic                                      amo_sh_lost;
@@ -471,6 +473,9 @@ module wd_dc
       .dc_cb_wr_rsp      (dc_cb_wr_rsp),
       .amo_sh_op         (amo_sh_op),
       .sh_amo_op_ready   (sh_amo_op_ready),
+      .amo_sh_due        (amo_sh_due),
+      .amo_sh_fill_hold  (amo_sh_fill_hold),
+      .amo_sh_lr         (dc_mhu_resv.look),
       .sh_amo_result     (sh_amo_result),
       .amo_sh_res_valid  (amo_sh_res_valid),
       .amo_sh_res_line   (amo_sh_res_line),
@@ -536,6 +541,10 @@ module wd_dc
       .sh_amo_snoop_inv  (sh_amo_snoop_inv),
       .sh_amo_line_change(sh_amo_line_change),
       .sh_amo_evict      (sh_amo_evict),
+      .amo_sh_due        (amo_sh_due),
+      .amo_sh_fill_hold  (amo_sh_fill_hold),
+      .sh_amo_fill_done  (dc_mhu_fill_done),
+      .mhu_amo_fill_state(mhu_dc_fill.state),
       .mhu_dc_inval      (mhu_dc_inval)
   );
 

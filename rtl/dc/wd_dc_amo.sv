@@ -5,6 +5,7 @@
 module wd_dc_amo
   import wd_pkg::*;
   import wd_dc_pkg::*;
+  import wd_mhu_pkg::ATOMIC_HOLD;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -29,6 +30,15 @@ module wd_dc_amo
     input  wd_line_inval_t sh_amo_snoop_inv,
     input  wd_line_inval_t sh_amo_line_change,
     input  wd_line_inval_t sh_amo_evict,
+
+    // Turn on the shared pipe and hold on fills. The engine does not need
+    // the way of an install.
+    output logic          amo_sh_due,
+    output logic          amo_sh_fill_hold,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wd_fill_done_t sh_amo_fill_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wd_mesi_e      mhu_amo_fill_state,
 
     // Invalidations reported by the MHU
     input wd_line_inval_t [NUM_INVAL-1:0] mhu_dc_inval
@@ -210,6 +220,73 @@ module wd_dc_amo
   end
 
   assign amo_sh_lost = lost_q;
+
+  // ==========================================================================
+  // Turn on the shared pipe
+  // ==========================================================================
+
+  // An op refused for a cycle takes the next one ahead of coherence requests.
+  // MSHR lookups that read whole lines can otherwise hold the pipe in every
+  // cycle and keep an installed atomic past ATOMIC_HOLD.
+  logic turn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= 1'b0;
+    end else begin
+      turn_q <= amo_sh_op.valid && !sh_amo_op_ready;
+    end
+  end
+
+  assign amo_sh_due = turn_q && amo_sh_op.valid;
+
+  // ==========================================================================
+  // Hold on fills
+  // ==========================================================================
+
+  // No fill starts while the engine holds an atomic, nor from the install of
+  // the line an atomic missed on until the engine takes that atomic back,
+  // because the fill's bank steps give way to coherence lookups and the
+  // atomic would wait behind them. The wait for the wake ends after
+  // ATOMIC_HOLD cycles, when the install hold is over in any case.
+  localparam int unsigned HOLD_W = $clog2(ATOMIC_HOLD);
+
+  logic                   miss_wait_q;
+  mshr_idx_t              miss_mshr_q;
+  logic                   own_install;
+  logic                   install_wait_q;
+  logic      [HOLD_W-1:0] install_count_q;
+
+  assign own_install = sh_amo_fill_done.valid && miss_wait_q
+                    && (sh_amo_fill_done.mshr == miss_mshr_q)
+                    && (mhu_amo_fill_state inside {MESI_M, MESI_E});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_wait_q     <= 1'b0;
+      miss_mshr_q     <= '0;
+      install_wait_q  <= 1'b0;
+      install_count_q <= '0;
+    end else begin
+      if (sh_amo_result.valid && sh_amo_result.miss_accepted) begin
+        miss_wait_q <= 1'b1;
+        miss_mshr_q <= sh_amo_result.mshr;
+      end else if (amo_accept || own_install) begin
+        miss_wait_q <= 1'b0;
+      end
+
+      if (own_install) begin
+        install_wait_q  <= 1'b1;
+        install_count_q <= HOLD_W'(ATOMIC_HOLD - 1);
+      end else if (amo_accept || (install_count_q == '0)) begin
+        install_wait_q <= 1'b0;
+      end else if (install_wait_q) begin
+        install_count_q <= install_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign amo_sh_fill_hold = (state_q != AMO_IDLE) || install_wait_q;
 
   // ==========================================================================
   // Reservation

@@ -37,6 +37,9 @@ module wd_dc_shared
     // Atomic engine
     input  sh_op_t         amo_sh_op,
     output logic           sh_amo_op_ready,
+    input  logic           amo_sh_due,
+    input  logic           amo_sh_fill_hold,
+    input  logic           amo_sh_lr,
     output sh_result_t     sh_amo_result,
     input  logic           amo_sh_res_valid,
     input  line_addr_t     amo_sh_res_line,
@@ -190,6 +193,7 @@ module wd_dc_shared
   logic        fill_busy_q;
   logic        fill_last_q;
   logic        other_wants;
+  logic        amo_due;
   fill_state_e fill_state_q;
 
   // Banks the op now in S2 still needs in the next cycle
@@ -200,20 +204,24 @@ module wd_dc_shared
     return s2_next_all || (s2_next_one && (s2_q.dw[BANK_W-1:0] == bank));
   endfunction
 
-  // Coherence requests come first and wait at most one cycle for the banks.
-  // The ready looks at no field of the request, so that the MHU may build its
-  // request from the stack cache's ready without a combinational loop.
-  assign coh_open = live_i && !s2_next_all && !s2_next_one;
-  assign coh_go = mhu_dc_coh_req.valid && coh_open;
+  // An atomic op on its turn goes first. Coherence requests come next and
+  // wait at most three cycles for the banks and that turn. The ready looks at
+  // no field of the request, so that the MHU may build its request from the
+  // stack cache's ready without a combinational loop.
+  assign amo_due  = amo_sh_due && !fill_busy_q;
+  assign coh_open = live_i && !s2_next_all && !s2_next_one && !amo_due;
+  assign coh_go   = mhu_dc_coh_req.valid && coh_open;
 
   // Fills and core ops take turns, so that a stream of fills cannot hold off the
-  // commit buffer or an atomic.
+  // commit buffer or an atomic. No fill starts while the atomic engine holds
+  // the pipe for an atomic.
   assign other_wants = amo_sh_op.valid || cb_dc_wr_req.valid;
   assign fill_go  = live_i && !mhu_dc_coh_req.valid && mhu_dc_fill.valid && !fill_busy_q
-                 && !(fill_last_q && other_wants);
+                 && !(fill_last_q && other_wants) && !amo_sh_fill_hold;
   assign other_ok = live_i && !mhu_dc_coh_req.valid && !fill_busy_q
-                 && (!mhu_dc_fill.valid || fill_last_q);
-  assign amo_go = other_ok && amo_sh_op.valid && !bank_clash(amo_sh_op.dw[BANK_W-1:0]);
+                 && (!mhu_dc_fill.valid || fill_last_q || amo_sh_fill_hold);
+  assign amo_go = (other_ok || (live_i && amo_due)) && amo_sh_op.valid
+               && !bank_clash(amo_sh_op.dw[BANK_W-1:0]);
   assign cb_go = other_ok && !amo_sh_op.valid && cb_dc_wr_req.valid && !bank_clash(
       cb_dc_wr_req.paddr[4:3]
   );
@@ -350,12 +358,16 @@ module wd_dc_shared
   assign s2_lru_way  = plru_victim(plru_i[s2_set]);
   assign s2_unpinned = ~pin_i[s2_set];
 
-  // Way of the line the MHU holds, compared beside the fill's own tag
+  // Ways of the line the MHU holds and of the atomic in the engine, compared
+  // beside the fill's own tag. An LR holds its line only from the second
+  // cycle after it enters the engine.
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      s2_held[way] = mhu_dc_hold.valid && (line_set(mhu_dc_hold.line) == s2_set)
-                  && s2_valid_ways[way]
-                  && (tag_sh_rdata[way*TAG_W+:TAG_W] == line_tag(mhu_dc_hold.line));
+      s2_held[way] = s2_valid_ways[way]
+                  && ((mhu_dc_hold.valid && (line_set(mhu_dc_hold.line) == s2_set)
+                       && (tag_sh_rdata[way*TAG_W+:TAG_W] == line_tag(mhu_dc_hold.line)))
+                   || (amo_sh_fill_hold && (line_set(amo_sh_op.line) == s2_set)
+                       && (tag_sh_rdata[way*TAG_W+:TAG_W] == line_tag(amo_sh_op.line))));
     end
   end
 
@@ -562,6 +574,7 @@ module wd_dc_shared
   fill_look_t              fill_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    fill_step_ok;
+  logic                    fill_drop;
   logic                    fill_step;
   logic                    tagw_pending_q;
   logic                    tagw_done_q;
@@ -578,7 +591,14 @@ module wd_dc_shared
   // Fill steps give way to a coherence lookup in S2 and to coherence reads
   assign fill_step_ok = !(s2_q.valid && (s2_q.kind == SH_COH))
                      && !(s3_q.op.valid && (s3_q.op.kind == SH_COH) && s3_q.op.read);
-  assign fill_step = fill_step_ok && (fill_state_q inside {FILL_RD0, FILL_RD1, FILL_WR0, FILL_WR1});
+  // A dirty victim that became the line of an LR after the compare stays in
+  // the set, because the LR's snoop hold starts before the victim would be
+  // reported. The fill leaves before its second read, as a fill with no
+  // victim does, and picks again once the LR is done.
+  assign fill_drop = amo_sh_lr && (fill_state_q inside {FILL_RD0, FILL_RD1})
+                  && (fill_q.victim_line == amo_sh_op.line);
+  assign fill_step = fill_step_ok && !fill_drop
+                  && (fill_state_q inside {FILL_RD0, FILL_RD1, FILL_WR0, FILL_WR1});
 
   assign tagw_fire    = tagw_pending_q && !coh_go
                      && (fill_state_q inside {FILL_WR0, FILL_WR1, FILL_DONE});
@@ -595,13 +615,15 @@ module wd_dc_shared
       rd0_fire_q <= (fill_state_q == FILL_RD0) && fill_step;
       if (fill_go) begin
         fill_busy_q <= 1'b1;
-      end else if (fill_install || s2_fill_wait) begin
+      end else if (fill_install || s2_fill_wait || fill_drop) begin
         fill_busy_q <= 1'b0;
       end
 
       if (s2_fill.valid) begin
         tagw_pending_q <= 1'b1;
         tagw_done_q    <= 1'b0;
+      end else if (fill_drop) begin
+        tagw_pending_q <= 1'b0;
       end else if (tagw_fire) begin
         tagw_pending_q <= 1'b0;
         tagw_done_q    <= 1'b1;
@@ -621,6 +643,9 @@ module wd_dc_shared
         FILL_DONE: if (fill_install) fill_state_q <= FILL_IDLE;
         default:   fill_state_q <= FILL_IDLE;
       endcase
+      if (fill_drop) begin
+        fill_state_q <= FILL_IDLE;
+      end
     end
   end
 
