@@ -552,7 +552,9 @@ at every size.
 --------------
 
 The coherence response is valid exactly 3 cycles after acceptance, and
-``dc_mhu_coh_ready`` is low for at most one cycle while a request waits. A
+``dc_mhu_coh_ready`` is low for at most three cycles in a row while a request
+waits: one for a line read in S2, one for the turn of an atomic op and one for
+the partial write of a word SC in S2. A
 fill must be held until ``dc_mhu_fill_ready``, which is given in the install
 cycle together with ``fill_done``. A fill takes at least 5 cycles, 7 with a
 dirty victim, and is sent only for a line absent from the data cache or held
@@ -573,10 +575,20 @@ buffer forwards the entry through the response cycle. An SC with no valid
 reservation fails at once. An MSHR that brings a line back is woken only after
 any ``mhu_all_inval`` for its earlier loss has been reported.
 
+An atomic op that was refused for a cycle takes the next cycle of the shared
+pipe ahead of coherence requests and fills, unless a fill is in flight. No
+fill enters the pipe while the atomic engine holds an AMO, LR or SC, nor from
+the install in M or E of the line an atomic missed on until the engine takes
+that atomic again, for at most ATOMIC_HOLD cycles. With no fill in flight an
+atomic op therefore waits at most 2 cycles for the pipe, so an installed
+atomic completes within its install hold (Interface Specification, section
+7.1) under any stream of coherence lookups.
+
 A fill's victim is an invalid way if the set has one. Otherwise it is the
 pseudo-LRU way, unless that way is pinned by a pending upgrade or held, in
 which case it is the lowest way that is neither. When every way that is not
-held is pinned, held ways are still skipped. The way of the shared hold is
+held is pinned, held ways are still skipped. The line of the atomic in the
+engine counts as held. The way of the shared hold is
 found in the fill's tag compare cycle by comparing the line on
 ``mhu_dc_hold`` with the tag row already read for the fill. The ways held
 for loads are looked up in S1 from ``mhu_dc_load_hold`` by the fill's set and
@@ -585,6 +597,12 @@ after its install and the next fill enters S1 two cycles after that install
 at the earliest. When every way of the set is valid and held, the fill leaves
 S2 with nothing written, its port stays busy and the MHU keeps offering it,
 so it takes its next turn on the shared pipe and chooses again.
+
+An LR holds its line from the second cycle after it enters the engine, which
+can be after a fill has chosen that line as a dirty victim. Such a fill gives
+up the victim before its second bank read and leaves the pipe as a waiting
+fill does. It chooses again once the LR has left the engine, when the hold
+covers the line, so no victim is reported while its line is held.
 
 The number of ways is the parameter ``WAYS`` of ``wd_dc``, 8 at the block.
 The unit alone can also be built with 2 or 4 ways for layout at reduced size.
@@ -660,9 +678,11 @@ Snoop-response channel    wd_mhu       answer first  at most two snoops are open
                                                      section 7)
 Snoop slot finish         wd_mhu       lowest slot   the two slots finish in acceptance order, and each
                                                      leaves the pick when it finishes
-Shared tag port           wd_dc        coherence     coherence as above; fills and commit-buffer writes
-                                       first         or atomics take turns, and an atomic starts only
-                                                     with the commit buffer empty
+Shared tag port           wd_dc        coherence     coherence as above, except that an atomic op
+                                       first         refused for a cycle goes first; fills and
+                                                     commit-buffer writes or atomics take turns, no
+                                                     fill starts while an atomic is in the engine, and
+                                                     an atomic starts only with the commit buffer empty
 Data banks                wd_dc        shared op,    the losing load is replayed; the shared-port ops
                                        then pipe 0   ahead of it are limited as above, and pipe 0
                                                      carries the oldest ready load
