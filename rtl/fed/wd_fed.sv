@@ -217,7 +217,7 @@ module wd_fed
       fed_ptr_t ptr;
       ptr = cmt_q + fed_ptr_t'(place);
       run = run && (ptr != tail_q) && valid_q[entry_of(ptr)] &&
-            (sq_idx_offset(sq_idx_q[entry_of(ptr)], sq_cmt_q) < sq_idx_t'(eau_fed_st_commit));
+          (sq_idx_offset(sq_idx_q[entry_of(ptr)], sq_cmt_q) < sq_idx_t'(eau_fed_st_commit));
       if (run) begin
         cmt_step = cmt_step + fed_ptr_t'(1);
       end

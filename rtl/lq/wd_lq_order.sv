@@ -198,7 +198,7 @@ module wd_lq_order
   assign marked    = ((pending_q | inval_hit | resolve_hit | inflight_hit) & performed_now)
                    | (pending_q & stand_q);
   assign pending_d = (marked | e3_hit | shown_now) & ~lq_order_kill & ~lq_order_commit;
-  assign stand_d   = (stand_q | shown_now) & ~lq_order_kill & ~lq_order_commit;
+  assign stand_d = (stand_q | shown_now) & ~lq_order_kill & ~lq_order_commit;
 
   // Whether a load in E4 performs is known only late in the cycle, behind the
   // store queue's forwarding answer. The far search therefore leaves this
