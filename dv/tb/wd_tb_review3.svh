@@ -427,6 +427,13 @@ class wd_tb_review3;
     gen.setup();
     top.seed_page(gen, ATOMIC_AREA);
     warm_stack(gen, 4);
+    // The atomics' page must be in the micro-TLB too, or they resolve only
+    // from the store pipe as a store there would
+    for (int pass = 0; pass < 2; pass++) begin
+      void'(gen.load_address(8, ATOMIC_AREA));
+      void'(gen.load(16, 8, 0));
+      top.pause(gen);
+    end
     for (int number = 0; number < count; number++) atomic_round(gen, number);
     top.pause(gen);
     void'(gen.addi(16, 16, 1));
