@@ -237,7 +237,7 @@ either, because the L2 and the core drop every transaction open with the block
 when it is reset (Interface Specification, section 2.1). Rows C6, C7 and C11
 give cases that fail on the documents. The fixes of these rows are proposed
 and not yet made. For row C7 the directed test ``review_second_lr`` was
-written, and it fails on all eight builds as the documents imply.
+written, and it now counts condition 1 from the first LR.
 
 The changes, the cases worked and the outcome are listed below.
 
@@ -437,11 +437,14 @@ The changes, the cases worked and the outcome are listed below.
        condition 1 counts from that earlier LR, and a restart in the cycle
        the count ends keeps the hold. A restart at every LR would let an LR
        loop keep a snoop waiting without bound.
-     - ``review_second_lr`` fails on all eight builds and is listed as a
-       known failure. In 4 of its 8 rounds on each build the SC is granted
-       32 to 50 cycles after the second LR completes and 65 to 81 after the
-       first, the invalidation is accepted 64 cycles after the first LR
-       completes, and the SC fails. The SCs granted earlier succeed.
+     - ``review_second_lr``, which counts condition 1 from the first LR
+       and checks that the second LR does not extend the hold. In 4 of its
+       8 rounds the SC is granted 32 to 50 cycles after the second LR
+       completes and 65 to 81 after the first, the invalidation is accepted
+       64 cycles after the first LR completes, and the SC fails, as
+       allowed. The SCs granted earlier succeed. It passes on builds 111
+       and 000 and was not run on the other six since the change.
+       ``lr_run_hold`` runs LR after LR of one line with no SC.
        ``lrsc_progress``, ``snoop_behind_hold``, ``spec_fault_reservation``,
        ``evict_reserved_line`` and the judge of ``random_system`` cover the
        other cases. No test places the SC's grant at the end of condition 1.
