@@ -728,7 +728,8 @@ class wd_tb_review3;
       top.core.reg_read_pending = 1;
       top.core.reg_read_done = 0;
       top.step();
-      if (!top.vif.lsu_l2_snp_ready || top.vif.lsu_core_ld_issue_ready != '1 ||
+      // Snoop ready rises only with a snoop offered (Interface Specification, section 7)
+      if ((top.vif.l2_lsu_snp.valid && !top.vif.lsu_l2_snp_ready) || top.vif.lsu_core_ld_issue_ready != '1 ||
           !top.vif.lsu_core_st_issue_ready || !top.vif.lsu_l2_rsp_ready || !top.vif.lsu_core_dec_ready_d)
         log.error("reset", $sformatf("position %0d: ready low in the first cycle after reset (snoop %0d, load %b, store %0d, response %0d, decode %0d)",
                                      round, top.vif.lsu_l2_snp_ready, top.vif.lsu_core_ld_issue_ready,
