@@ -2952,11 +2952,102 @@ with Verilator at 10.3 GB, and passed (first table of this section).
 ``make synth`` synthesizes each unit as its own top from ``syn/config.mk``
 and the block's ``syn/constraint.sdc``, joins the unit netlists under the
 block, and times the block before placement at the slow (WC) and fast (BC)
-corners, data pins only. Every port has a maximum delay of 30 % of the
-period and separate minimum delays (35 ps at inputs, -25 ps at outputs),
-each measured from the clock arrival at a flop of the unit.
-``syn/run.sh unit <top>`` synthesizes and times one unit alone with the same
-port budgets, and ``syn/run.sh sta`` times the last block netlist again.
+corners, data pins only. ``syn/run.sh unit <top>`` synthesizes and times one
+unit alone, and ``syn/run.sh sta`` times the last block netlist again.
+
+8.1.1 Port budgets
+~~~~~~~~~~~~~~~~~~
+
+Every net at a unit port has one boundary time, the time after the clock
+edge by which it has settled. The driving unit has the boundary time from
+its flops to the port, and every reading unit has the rest of the period, so
+the two shares of a path between units add up to exactly one period. A unit
+that passes a net from an input to an output in the same cycle is left the
+difference of the two boundary times. Port delays are measured from the
+clock arrival at a flop of the unit. The figures are listed below.
+
+=============================  ============================================================
+Item                           Value
+=============================  ============================================================
+boundary time, default         800 ps
+core, page walker and L2       inputs settle at 750 ps, outputs are due at 1,750 ps
+named port groups              180 ps to 2,050 ps, each with its reason in the constraint file
+minimum delay                  35 ps at every input, and every output held 35 ps
+driving cell                   ``BUFx2_ASAP7_75t_R`` at every input
+output load                    3.898 fF at every output
+=============================  ============================================================
+
+The named groups cover the nets that a unit forms late or passes through:
+the decode handshake and allocation (from the decode group at 750 ps), the
+kill (its recovery and ROB tag fields at 950 ps, its checkpoint tails at
+1,250 ps), the commit-buffer probe (600 ps out of the early address unit,
+1,350 ps back from the store queue), the early data-cache load and its
+index, the E3 requests formed from the DTLB response, the MHU's miss
+response, which passes the caches' miss requests through, and the
+coherence requests, which pass the L2 snoop through. The boundary times
+were chosen from the unit netlists of ``syn/run.sh unit``, each timed with
+zero port delays to give, per port bus, the latest arrival from a flop, the
+longest input cone to a flop and the longest path from each input to each
+output. That analysis was run by hand and is not kept in the tree. It works
+per bus, so a bus whose late bits and early bits go to different logic can
+miss its budget where the joined block meets timing.
+
+The units timed alone with these budgets are listed below. The netlists are
+of this session's RTL, on which the tracker, early address unit, load
+queue, store queue, caches, MHU and DTLB were still being changed. The
+store queue, MHU, stack cache, data cache, DTLB and ``wd_regs`` were timed
+with the file one revision before its commit, which gave the kill's
+recovery and ROB tag fields 900 ps, the early data-cache load 1,300 ps and
+the data-cache index 2,000 ps. Of these only the store queue reads one of
+the changed ports. Hold is met at WC and BC in every unit.
+
+============  =========  ==============  ==================================================
+Unit          Cells      WC setup        Worst path
+============  =========  ==============  ==================================================
+``wd_rvt``    383,820    +26.3 ps        ``core_rvt_flush`` to ``rvt_all_kill``, 4 levels
+``wd_lq``     297,136    -81.0 ps        ``sq_lq_fwd_rsp_e4`` to the near search
+                                         (``near_tag_q``), 36 levels
+``wd_sq``     198,269    -401.0 ps       ``rvt_sq_kill`` (tails field) to
+                                         ``sq_all_resolve``, 12 levels
+``wd_mhu``    206,202    -170.9 ps       ``sc_mhu_victim`` to ``load_owed_line_q``,
+                                         50 levels
+``wd_eau``    85,229     +44.6 ps        ``rvt_eau_kill`` to ``eau_lq_dc_req``, 7 levels
+``wd_sc``     69,274     +9.4 ps         ``mhu_sc_miss_rsp`` to ``sc_lq_rd_rsp``, 1 level
+``wd_dtlb``   55,639     +526.6 ps       flop to ``dtlb_sq_rsp``, 2 levels
+``wd_dc``     44,277     +9.4 ps         ``mhu_dc_miss_rsp`` to ``dc_lq_rsp_e4``, 1 level
+``wd_regs``   10,308     +140.7 ps       flop to ``regs_all_ctrl``, 2 levels
+============  =========  ==============  ==================================================
+
+Three units miss their budgets. The store queue forms ``sq_all_resolve``
+from the kill's checkpoint tails, which settle at 1,250 ps, while the load
+queue needs the resolution by 1,300 ps. The MHU passes the stack cache's
+victim into ``mhu_all_inval`` (-164.1 ps) and needs 2,271 ps after the port
+to reach ``load_owed_line_q``, while other bits of the victim bus leave the
+stack cache at 325 ps. The forwarding response leaves the store queue at
+989 ps and the load queue needs 1,581 ps after it. The joined block below
+meets timing on the same netlists, so each of the three is a path whose
+bits are later or earlier than the rest of their bus, and a budget that
+all units meet needs boundary times for fields of those buses.
+
+The joined block from ``make synth`` (units kept from the runs above,
+``SYNTH_KEEP=1``) has 1,350,180 cells and WC setup +34.6 ps, BC setup
++590.7 ps, WC hold +23.1 ps and BC hold +12.1 ps, at commit 6692aa4 less
+the last revision of the constraint file, which changed no block port. Its
+worst path runs from the stack cache's fill phase through the MHU to
+``load_owed_line_q`` (54 levels), and the next from the same flop into the
+load queue's near search (56 levels, +105.3 ps). The timing run was stopped
+for memory after its summary and per-unit lists, so its report lacks its
+last line and ``make synth`` counts it as failed. The joined block has not
+been timed after placement, because the units are laid out alone and at
+reduced sizes.
+
+8.1.2 Earlier runs
+~~~~~~~~~~~~~~~~~~
+
+The runs below used the earlier port budgets, in which every port had a
+maximum delay of 750 ps on each side, 3,500 ps for a path between two
+units, with minimum delays of 35 ps at inputs and -25 ps at outputs and no
+load or driving cell.
 
 The block figures below come from one ``make synth`` run at commit 62f9629,
 which holds every RTL change up to the held-victim rule for load holds and
@@ -3089,6 +3180,9 @@ register file. The data cache keeps 4 of its 8 ways (parameter ``WAYS``),
 with every RAM in the macro shape of the full size, so its tag macros keep
 their full width with the unused columns tied off and its layout places the
 full tag RAM.
+
+Every layout below used the earlier port budgets of section 8.1.2. No unit
+has been laid out with the boundary times of section 8.1.1.
 
 The reduced sizes and the layout runs so far are listed below.
 

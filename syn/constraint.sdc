@@ -67,8 +67,8 @@ set io_reference   [lindex [all_registers -clock_pins] 0]
 # Boundary times
 # ----------------------------------------------------------------------------
 
-# Nets between units settle by 800 ps unless listed below. Flop-driven unit
-# outputs reach their ports in 120 to 500 ps, and the deepest input cones
+# Nets between units settle by 800 ps unless listed below. Most flop-driven
+# unit outputs reach their ports in 120 to 500 ps, and the deepest input cones
 # (the load queue's ordering searches) need about 1,650 ps after the port.
 set_boundary 800  {*}
 
