@@ -3035,9 +3035,9 @@ The joined block from ``make synth`` (units kept from the runs above,
 the last revision of the constraint file, which changed no block port. Its
 worst path runs from the stack cache's fill phase through the MHU to
 ``load_owed_line_q`` (54 levels), and the next from the same flop into the
-load queue's near search (56 levels, +105.3 ps). The timing run was stopped
-for memory after its summary and per-unit lists, so its report lacks its
-last line and ``make synth`` counts it as failed. The joined block has not
+load queue's near search (56 levels, +105.3 ps). The timing inside
+``make synth`` was stopped for memory, and ``syn/run.sh sta`` on the same
+netlist then gave these figures with a complete report. The joined block has not
 been timed after placement, because the units are laid out alone and at
 reduced sizes.
 
