@@ -104,13 +104,14 @@ model run found a counterexample without them (section 4).
    is not held: the MSHR sends a GetM with the hint at once and wakes its
    waiters only after that grant, because a store could not complete on the S
    copy. A snoop of the held line, or its eviction, ends the hold, since the
-   line is gone or may no longer serve a store. A line installed for a
-   load's miss, in either cache, also keeps snoops of that line waiting on
-   the snoop channel until its first waiter completes or is gone, for
-   LOAD_HOLD cycles at most (Interface Specification, section 7.1). The
-   woken load replays a few cycles after the install, and a snoop offered
-   right after every grant acknowledgement would otherwise take the line
-   before that replay each time, so the load would miss for ever. No access
+   line is gone or may no longer serve a store. A line installed for the
+   miss of a load or a commit-buffer write, in either cache, also keeps
+   snoops of that line waiting on the snoop channel until its first waiter
+   completes or is gone, for LOAD_HOLD cycles at most (Interface
+   Specification, section 7.1). The woken load replays, and the woken write
+   is retried, a few cycles after the install, and a snoop offered right
+   after every grant acknowledgement would otherwise take the line before
+   that each time, so the access would miss for ever. No access
    waits on a held
    line for ever, because every first waiter completes or is squashed without
    needing the other cache, and two sides that share a line take turns, each
@@ -290,7 +291,11 @@ MHU keeps the ordering of the model with the rules below.
   takes the fill and neither cache nor probed buffer holds the line in
   flight. Snoops of other lines are accepted while fills are offered or in
   flight, and their lookups run between the fill's steps. No fill starts
-  while a snoop is between acceptance and its probe.
+  while a snoop is between acceptance and its probe. A fill port on which a
+  line has waited FILL_WAIT cycles holds new snoops off until a fill starts
+  (Interface Specification, section 7), so that a stream of snoops cannot
+  keep a fill from starting. This only delays acceptance, and
+  the models do not model it.
 * A victim that reaches the writeback buffer while a snoop of its line is
   unanswered is sent after that answer, so that the L2 sees a downgrade
   before the notice of the S copy it left.

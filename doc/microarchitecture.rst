@@ -307,11 +307,11 @@ GetM only after that answer. The hint is set when the answer was S and no
 snoop invalidation of the line has been seen since the lookup was sent, and
 it is cleared by such an invalidation until the GetM is first offered.
 
-The coherence port of each cache (``mhu_dc_coh_req``, ``mhu_sc_coh_req``) looks
-up one line. When it hits, the old state and, with ``read``, the line data are
-returned, and then the line is invalidated (``inv``) or taken to S (``down``).
-``snoop`` marks a request made for an L2 snoop. The cache gives the port
-priority over its own traffic and answers in order. A fill
+The coherence port of each cache (``mhu_dc_coh_req``, ``mhu_sc_coh_req``)
+looks up one line. When it hits, the old state and, with ``read``, the line
+data are returned, and then the line is invalidated (``inv``) or taken to S
+(``down``). ``snoop`` marks a request made for an L2 snoop. The cache gives
+the port priority over its own traffic and answers in order. A fill
 (``mhu_dc_fill``, ``mhu_sc_fill``) installs a whole line with its state. The
 cache picks the victim and reports a valid victim on its victim output, which
 the MHU always accepts because it reserves writeback space before the fill.
@@ -319,9 +319,9 @@ the MHU always accepts because it reserves writeback space before the fill.
 ``mhu_dc_hold`` gives the line of the shared hold register (section 3.10)
 while it holds, and the data cache never picks that line as a victim.
 ``mhu_dc_load_hold`` and ``mhu_sc_load_hold`` carry one record a MSHR, with
-the set and way of its install while the MSHR keeps a load install hold in
-that cache, and the cache never picks a way so named in that set. The records
-are driven from flops only.
+the set and way of its install while the MSHR keeps a load or store install
+hold in that cache, and the cache never picks a way so named in that set. The
+records are driven from flops only.
 
 The writeback buffer counts the snoop answers that start on the
 snoop-response channel while one of its entries waits to be sent, and clears
@@ -344,6 +344,15 @@ victim that reaches the writeback buffer while a snoop of its line is open
 is marked, and its notice is not started until that snoop is answered,
 because the snoop may have taken the line to S before the fill chose it.
 
+The fill priority of the Interface Specification (section 7) is kept in the
+snoop pipeline, with a 4-bit count and a priority flag for each fill port.
+The MSHR table reports whether any line waits for each port
+(``mshr_snoop_fill_dc_due``, ``mshr_snoop_fill_sc_due``), and the writeback
+buffer reports its room. The count and the flag are flops, and the flag is
+qualified only by the port's fill register and the writeback buffer's room,
+both of them flops, so the priority adds no input-to-output path to
+``lsu_l2_snp_ready``.
+
 3.10 Snoop holds
 ----------------
 
@@ -360,10 +369,11 @@ any other hold. Starts and hand-overs are decided in one cycle from the
 fields below, which the data cache's atomic engine drives from flops, so
 that the snoop ready never depends on the shared pipe.
 
-The load install hold is a flag and a 4-bit count in every MSHR. The flag is
-set in the cycle after a fill done on either cache port for an MSHR whose
-first waiter is a load, when the MSHR enters its hold phase with that waiter
-still in place. It is cleared in the cycle after the first waiter is gone,
+The load install hold is a flag and a 4-bit count in every MSHR, and the
+store install hold uses the same flag and count. The flag is set in the cycle
+after a fill done on either cache port for an MSHR whose first waiter is a
+load or a commit-buffer write, when the MSHR enters its hold phase with that
+waiter still in place. It is cleared in the cycle after the first waiter is gone,
 the MSHR leaves its hold phase or the count runs out. The way reported with
 the fill done is kept beside the flag for the victim records. A third
 register keeps

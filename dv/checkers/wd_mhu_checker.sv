@@ -236,6 +236,94 @@ module wd_mhu_checker
 
   assign dc_filling = mhu_dc_fill.valid;
   assign sc_filling = STACK_CACHE && u_mshr.sc_fill_active_q;
+
+  // ==========================================================================
+  // Fill priority
+  // ==========================================================================
+
+  // Fill cycles of each port: a line waiting while the port is free and has
+  // writeback room, counted from the start of the wait or the last fill
+  // start. From the cycle after the FILL_WAIT-th, the port has priority and
+  // snoops are held off until a fill starts, except in cycles without
+  // writeback room.
+  localparam int unsigned FillStartBound = FILL_WAIT + 6;
+
+  logic dc_line_waiting;
+  logic sc_line_waiting;
+  logic dc_fill_counted;
+  logic sc_fill_counted;
+  logic dc_fill_cleared;
+  logic sc_fill_cleared;
+  int   dc_fill_cycles_q;
+  int   sc_fill_cycles_q;
+  logic dc_priority_q;
+  logic sc_priority_q;
+  logic fill_priority;
+
+  always_comb begin
+    dc_line_waiting = 1'b0;
+    sc_line_waiting = 1'b0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (u_mshr.entry_q[idx].phase == MS_FILL) begin
+        if (u_mshr.entry_q[idx].to_stack) begin
+          sc_line_waiting = STACK_CACHE;
+        end else begin
+          dc_line_waiting = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign dc_fill_counted = live_q && dc_line_waiting && wb_mshr_fill_dc_ok;
+  assign sc_fill_counted = live_q && sc_line_waiting && wb_mshr_fill_sc_ok;
+  assign dc_fill_cleared = dc_filling || !dc_line_waiting;
+  assign sc_fill_cleared = sc_filling || !sc_line_waiting;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_fill_cycles_q <= 0;
+      sc_fill_cycles_q <= 0;
+      dc_priority_q    <= 1'b0;
+      sc_priority_q    <= 1'b0;
+    end else begin
+      if (dc_fill_cleared) begin
+        dc_fill_cycles_q <= 0;
+        dc_priority_q    <= 1'b0;
+      end else if (dc_fill_counted) begin
+        dc_fill_cycles_q <= dc_fill_cycles_q + 1;
+        if (dc_fill_cycles_q + 1 >= int'(FILL_WAIT)) begin
+          dc_priority_q <= 1'b1;
+        end
+      end
+      if (sc_fill_cleared) begin
+        sc_fill_cycles_q <= 0;
+        sc_priority_q    <= 1'b0;
+      end else if (sc_fill_counted) begin
+        sc_fill_cycles_q <= sc_fill_cycles_q + 1;
+        if (sc_fill_cycles_q + 1 >= int'(FILL_WAIT)) begin
+          sc_priority_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fill_priority = (dc_priority_q && !dc_filling && wb_mshr_fill_dc_ok)
+                      || (sc_priority_q && !sc_filling && wb_mshr_fill_sc_ok);
+
+  a_fill_priority_holds_snoops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_priority |-> !mhu_l2_snp_ready);
+
+  // A port with a line waiting, free and with writeback room starts a fill
+  // by its 22nd fill cycle, whatever snoops arrive
+  a_fill_start_dc_cycles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live_q && dc_line_waiting && !dc_filling && wb_mshr_fill_dc_ok
+      |-> dc_fill_cycles_q < int'(FillStartBound));
+
+  a_fill_start_sc_cycles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live_q && sc_line_waiting && !sc_filling && wb_mshr_fill_sc_ok
+      |-> sc_fill_cycles_q < int'(FillStartBound));
   assign fill_line_offered = l2_mhu_snp.valid
                           && ((dc_filling && (l2_mhu_snp.line == mhu_dc_fill.line))
                               || (sc_filling && (l2_mhu_snp.line == mhu_sc_fill.line)));
@@ -259,12 +347,12 @@ module wd_mhu_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snoop_all_busy || snoop_all_accept |-> !u_mshr.dc_fill_start && !u_mshr.sc_fill_start);
 
-  // A snoop with a free slot, no hold, no eviction due, no fill of its own
-  // line and both coherence ports ready is accepted, fills of other lines
-  // or not
+  // A snoop with a free slot, no hold, no eviction due, no fill priority,
+  // no fill of its own line and both coherence ports ready is accepted,
+  // fills of other lines or not
   assign snoop_free = live_q && l2_mhu_snp.valid && (open_q != 2'd2) && !wb_snoop_evict_due
                    && !(mshr_snoop_hold && (l2_mhu_snp.line == mshr_snoop_hold_line))
-                   && !mshr_snoop_load_hold && !fill_line_offered
+                   && !mshr_snoop_load_hold && !fill_priority && !fill_line_offered
                    && dc_mhu_coh_ready && (!STACK_CACHE || sc_mhu_coh_ready);
 
   a_snoop_taken_beside_fills :
@@ -315,8 +403,10 @@ module wd_mhu_checker
     snoop_all_inval.valid |-> !sc_mhu_victim.valid);
 
   // ==========================================================================
-  // Load install hold
+  // Install holds of loads and commit-buffer writes
   // ==========================================================================
+
+  // The load_ names below cover the holds of both kinds of first waiter
 
   logic [MSHR_ENTRIES-1:0] load_held;
   logic [MSHR_ENTRIES-1:0] load_held_offered;
@@ -332,9 +422,9 @@ module wd_mhu_checker
                                  && (dc_mhu_fill_done.mshr == mshr_idx_t'(idx)))
                                 || (sc_mhu_fill_done.valid
                                     && (sc_mhu_fill_done.mshr == mshr_idx_t'(idx))))
-                            && (u_mshr.entry_q[idx].waiter == WAITER_LOAD)
+                            && (u_mshr.entry_q[idx].waiter inside {WAITER_LOAD, WAITER_STORE})
                             && (u_mshr.entry_d[idx].phase == MS_HOLD)
-                            && (u_mshr.entry_d[idx].waiter == WAITER_LOAD);
+                            && (u_mshr.entry_d[idx].waiter == u_mshr.entry_q[idx].waiter);
     end
   end
 
@@ -360,10 +450,11 @@ module wd_mhu_checker
     end
   end
 
-  // An install for a load's miss starts the hold in the next cycle, unless
-  // a snoop of the line is offered in the install cycle, which only happens
-  // after a migration and may be owed by an ended hold. The hold lasts for
-  // LOAD_HOLD cycles at most and only while the first waiter is the load.
+  // An install for the miss of a load or a commit-buffer write starts the
+  // hold in the next cycle, unless a snoop of the line is offered in the
+  // install cycle, which only happens after a migration and may be owed by
+  // an ended hold. The hold lasts for LOAD_HOLD cycles at most and only while
+  // that first waiter is in place.
   for (genvar idx = 0; idx < MSHR_ENTRIES; idx++) begin : g_load_hold
     a_load_hold_starts :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -378,7 +469,7 @@ module wd_mhu_checker
     a_load_hold_waiter :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_held[idx] |-> (u_mshr.entry_q[idx].phase == MS_HOLD)
-                         && (u_mshr.entry_q[idx].waiter == WAITER_LOAD));
+                         && (u_mshr.entry_q[idx].waiter inside {WAITER_LOAD, WAITER_STORE}));
   end
 
   // A snoop refused by a load hold that has ended, still offered. Until it
@@ -576,7 +667,8 @@ module wd_mhu_checker
   // Hold starts: the reservation of a performed LR, an LR entering the data
   // cache and the install for an atomic's miss, in that order, each in the
   // next cycle unless its line is owed a snoop or was held with a snoop
-  // offered. A start on the line already held continues that hold.
+  // offered. A start on the line already held changes nothing, also in the
+  // last cycle of that hold, so it need not find the line held.
   logic       start_due;
   line_addr_t start_line;
   logic       start_due_q;
@@ -606,7 +698,8 @@ module wd_mhu_checker
       start_exempt_q <= (owed_offered && (owed_line == start_line))
                      || (offered_held && (mshr_snoop_hold_line == start_line))
                      || (load_owed_offered && (load_owed_line == start_line))
-                     || (load_line_offered && (l2_mhu_snp.line == start_line));
+                     || (load_line_offered && (l2_mhu_snp.line == start_line))
+                     || (mshr_snoop_hold && (mshr_snoop_hold_line == start_line));
     end
   end
 

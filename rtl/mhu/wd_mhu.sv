@@ -111,6 +111,8 @@ module wd_mhu
   logic                             mshr_wb_fill_sc_start;
   wd_line_inval_t                   mshr_snoop_fill_dc;
   wd_line_inval_t                   mshr_snoop_fill_sc;
+  logic                             mshr_snoop_fill_dc_due;
+  logic                             mshr_snoop_fill_sc_due;
   logic                             mshr_wb_dc_victim_silent;
   logic                             mshr_wb_sc_victim_silent;
   logic                             snoop_all_busy;
@@ -230,6 +232,8 @@ module wd_mhu
       .mshr_wb_fill_sc_start   (mshr_wb_fill_sc_start),
       .mshr_snoop_fill_dc      (mshr_snoop_fill_dc),
       .mshr_snoop_fill_sc      (mshr_snoop_fill_sc),
+      .mshr_snoop_fill_dc_due  (mshr_snoop_fill_dc_due),
+      .mshr_snoop_fill_sc_due  (mshr_snoop_fill_sc_due),
       .mhu_dc_fill             (mhu_dc_fill),
       .dc_mhu_fill_ready       (dc_mhu_fill_ready),
       .dc_mhu_fill_done        (dc_mhu_fill_done),
@@ -274,6 +278,10 @@ module wd_mhu
       .mshr_snoop_fill_dc      (mshr_snoop_fill_dc),
       .mshr_snoop_fill_sc      (mshr_snoop_fill_sc),
       .sc_snoop_victim         (sc_victim.valid),
+      .mshr_snoop_fill_dc_due  (mshr_snoop_fill_dc_due),
+      .mshr_snoop_fill_sc_due  (mshr_snoop_fill_sc_due),
+      .wb_snoop_fill_dc_ok     (wb_mshr_fill_dc_ok),
+      .wb_snoop_fill_sc_ok     (wb_mshr_fill_sc_ok),
       .mshr_snoop_hold         (mshr_snoop_hold),
       .mshr_snoop_hold_line    (mshr_snoop_hold_line),
       .mshr_snoop_load_hold    (mshr_snoop_load_hold),

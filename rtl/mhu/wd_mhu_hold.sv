@@ -145,8 +145,9 @@ module wd_mhu_hold
   assign hold_end = hold_q && !to_reserve && !sc_extend
                  && (kind_done || (hold_count_q == '0));
 
-  // New holds, one a cycle. A start on the held line changes nothing, so a
-  // second LR of the reserved line cannot stretch the hold.
+  // New holds, one a cycle. A start on the held line changes nothing, also
+  // in the hold's last cycle, so a second LR of the reserved line can neither
+  // stretch the hold nor chain a new one onto it.
   logic                    start_valid;
   hold_kind_e              start_kind;
   line_addr_t              start_line;
@@ -179,7 +180,7 @@ module wd_mhu_hold
                       || (load_refusing && (start_line == l2_hold_snp.line))
                       || (hold_end && offered_here && (start_line == hold_line_q));
   assign new_start     = start_valid && !start_blocked
-                      && !(hold_q && !hold_end && (start_line == hold_line_q));
+                      && !(hold_q && (start_line == hold_line_q));
   assign chain_end     = hold_end || (hold_q && new_start);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -228,15 +229,16 @@ module wd_mhu_hold
   assign hold_snoop_hold_line = hold_line_q;
 
   // ==========================================================================
-  // Snoop hold for a load's install
+  // Snoop hold for the install of a load or a commit-buffer write
   // ==========================================================================
 
-  // A line installed for the miss of a load, its first waiter, keeps snoops
-  // of that line waiting until the load completes or is gone, or for
-  // LOAD_HOLD cycles. Without it, a snoop offered right after every grant
-  // acknowledgement takes the line before the woken load replays, and the
-  // load misses for ever. Any number of entries can hold at once, so each
-  // keeps its own flag and count.
+  // A line installed for the miss of a load or a commit-buffer write, its
+  // first waiter, keeps snoops of that line waiting until the waiter is
+  // done or gone, or for LOAD_HOLD cycles. Without it, a snoop offered right
+  // after every grant acknowledgement takes the line before the woken access
+  // retries, and the access misses for ever. Any number of entries can hold
+  // at once, so each keeps its own flag and count. The load_ names cover
+  // both kinds.
   logic [MSHR_ENTRIES-1:0]                   load_hold_q;
   logic [MSHR_ENTRIES-1:0][LOAD_COUNT_W-1:0] load_count_q;
   logic [MSHR_ENTRIES-1:0]                   load_install;
@@ -259,14 +261,14 @@ module wd_mhu_hold
       load_install[idx] = (dc_hold_fill_done.valid && (dc_hold_fill_done.mshr == mshr_idx_t'(idx)))
                        || (sc_hold_fill_done.valid && (sc_hold_fill_done.mshr == mshr_idx_t'(idx)));
       load_start[idx] = (idx < ENTRIES) && load_install[idx]
-                     && (mshr_hold_entry[idx].waiter == WAITER_LOAD)
+                     && (mshr_hold_entry[idx].waiter inside {WAITER_LOAD, WAITER_STORE})
                      && !(mshr_hold_entry[idx].want_m && (mshr_hold_entry[idx].state == MESI_S))
                      && !(load_owed_offered && (mshr_hold_entry[idx].line == load_owed_line_q))
                      && !(offered_owed && (mshr_hold_entry[idx].line == owed_line_q))
                      && !(hold_end && offered_here && (mshr_hold_entry[idx].line == hold_line_q));
       load_end[idx] = load_hold_q[idx]
                    && ((mshr_hold_entry_next[idx].phase != MS_HOLD)
-                       || (mshr_hold_entry_next[idx].waiter != WAITER_LOAD)
+                       || (mshr_hold_entry_next[idx].waiter != mshr_hold_entry[idx].waiter)
                        || (load_count_q[idx] == '0));
     end
   end

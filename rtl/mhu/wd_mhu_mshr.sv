@@ -73,6 +73,8 @@ module wd_mhu_mshr
     output logic           mshr_wb_fill_sc_start,
     output wd_line_inval_t mshr_snoop_fill_dc,
     output wd_line_inval_t mshr_snoop_fill_sc,
+    output logic           mshr_snoop_fill_dc_due,
+    output logic           mshr_snoop_fill_sc_due,
     output wd_fill_req_t   mhu_dc_fill,
     input  logic           dc_mhu_fill_ready,
     input  wd_fill_done_t  dc_mhu_fill_done,
@@ -280,6 +282,8 @@ module wd_mhu_mshr
 
   assign mshr_wb_fill_dc_start = dc_fill_start;
   assign mshr_wb_fill_sc_start = sc_fill_start;
+  assign mshr_snoop_fill_dc_due = live_i && fill_dc_due;
+  assign mshr_snoop_fill_sc_due = live_i && STACK_CACHE && fill_sc_due;
   // The snoop acceptance compares the offered line with these copies, so
   // that no MSHR select sits on the path from the L2 input to its ready
   assign mshr_snoop_fill_dc.valid = dc_fill_active_q;

@@ -35,6 +35,11 @@ package wd_mhu_pkg;
   localparam int unsigned LOAD_HOLD = 16;
   localparam int unsigned LOAD_COUNT_W = 4;
 
+  // Cycles a line waits on a free fill port with writeback room before the
+  // port holds new snoops off until a fill starts
+  localparam int unsigned FILL_WAIT = 16;
+  localparam int unsigned FILL_COUNT_W = 4;
+
   // Commit-buffer writes in flight at one store port
   localparam int unsigned WR_TRACK_DEPTH = 4;
   localparam int unsigned WR_TRACK_W = 2;

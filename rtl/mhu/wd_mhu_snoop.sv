@@ -32,6 +32,12 @@ module wd_mhu_snoop
     output lookup_rsp_t  coh_mshr_lookup_dc_rsp,
     output lookup_rsp_t  coh_mshr_lookup_sc_rsp,
 
+    // Fill ports waiting, for the fill priority
+    input logic mshr_snoop_fill_dc_due,
+    input logic mshr_snoop_fill_sc_due,
+    input logic wb_snoop_fill_dc_ok,
+    input logic wb_snoop_fill_sc_ok,
+
     // Lines on the fill ports, a stack-cache victim, and the fill hold-back
     input  wd_line_inval_t mshr_snoop_fill_dc,
     input  wd_line_inval_t mshr_snoop_fill_sc,
@@ -69,9 +75,66 @@ module wd_mhu_snoop
   snoop_slot_t [SNOOP_SLOTS-1:0] slot_q;
   snoop_slot_t [SNOOP_SLOTS-1:0] slot_d;
   line_data_t  [SNOOP_SLOTS-1:0] data_q;
-  line_data_t                    data_d      [SNOOP_SLOTS];
+  line_data_t                    data_d  [SNOOP_SLOTS];
   logic        [SNOOP_SLOTS-1:0] data_we;
   slot_count_t                   count_q;
+
+  // ==========================================================================
+  // Fill priority
+  // ==========================================================================
+
+  // A stream of snoops keeps a lookup outstanding in nearly every cycle and
+  // would hold the fill ports back for ever. Each port counts the cycles in
+  // which a line waits for it while it is free and has writeback room, and
+  // after FILL_WAIT of them holds new snoops off until a fill starts. A port
+  // that waits for writeback room does not, because the room comes from an
+  // eviction acknowledgement of the L2.
+  typedef logic [FILL_COUNT_W-1:0] fill_count_t;
+
+  logic        dc_fill_counted;
+  logic        sc_fill_counted;
+  logic        dc_fill_clear;
+  logic        sc_fill_clear;
+  fill_count_t dc_fill_count_q;
+  fill_count_t sc_fill_count_q;
+  logic        dc_fill_first_q;
+  logic        sc_fill_first_q;
+  logic        dc_fill_first;
+  logic        sc_fill_first;
+
+  assign dc_fill_counted = mshr_snoop_fill_dc_due && wb_snoop_fill_dc_ok;
+  assign sc_fill_counted = STACK_CACHE && mshr_snoop_fill_sc_due && wb_snoop_fill_sc_ok;
+  assign dc_fill_clear   = mshr_snoop_fill_dc.valid || !mshr_snoop_fill_dc_due;
+  assign sc_fill_clear   = !STACK_CACHE || mshr_snoop_fill_sc.valid || !mshr_snoop_fill_sc_due;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_fill_count_q <= '0;
+      dc_fill_first_q <= 1'b0;
+    end else if (dc_fill_clear) begin
+      dc_fill_count_q <= '0;
+      dc_fill_first_q <= 1'b0;
+    end else if (dc_fill_counted && !dc_fill_first_q) begin
+      dc_fill_count_q <= dc_fill_count_q + 1'b1;
+      dc_fill_first_q <= (dc_fill_count_q == fill_count_t'(FILL_WAIT - 1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sc_fill_count_q <= '0;
+      sc_fill_first_q <= 1'b0;
+    end else if (sc_fill_clear) begin
+      sc_fill_count_q <= '0;
+      sc_fill_first_q <= 1'b0;
+    end else if (sc_fill_counted && !sc_fill_first_q) begin
+      sc_fill_count_q <= sc_fill_count_q + 1'b1;
+      sc_fill_first_q <= (sc_fill_count_q == fill_count_t'(FILL_WAIT - 1));
+    end
+  end
+
+  assign dc_fill_first = dc_fill_first_q && !mshr_snoop_fill_dc.valid && wb_snoop_fill_dc_ok;
+  assign sc_fill_first = sc_fill_first_q && !mshr_snoop_fill_sc.valid && wb_snoop_fill_sc_ok;
 
   // ==========================================================================
   // Acceptance and coherence requests
@@ -80,13 +143,13 @@ module wd_mhu_snoop
   // A snoop is taken only when both caches take its lookup in the same cycle.
   // The stack cache's ready does not depend on its valid, so it can gate the
   // data-cache request.
-  logic                          snoop_offer;
-  logic                          fill_line;
-  logic                          sc_open;
-  logic                          dc_snoop;
-  logic                          sc_snoop;
-  logic                          dc_take;
-  logic                          sc_take;
+  logic snoop_offer;
+  logic fill_line;
+  logic sc_open;
+  logic dc_snoop;
+  logic sc_snoop;
+  logic dc_take;
+  logic sc_take;
 
   // Fills of other lines go on under the snoop, which takes the cache arrays
   // between fill steps. A line on a fill port is in neither its cache nor a
@@ -98,7 +161,7 @@ module wd_mhu_snoop
   assign snoop_offer = live_i && l2_mhu_snp.valid && (count_q < slot_count_t'(SNOOP_SLOTS))
                     && !fill_line && !wb_snoop_evict_due
                     && !(mshr_snoop_hold && (l2_mhu_snp.line == mshr_snoop_hold_line))
-                    && !mshr_snoop_load_hold;
+                    && !mshr_snoop_load_hold && !dc_fill_first && !sc_fill_first;
   assign sc_open = !STACK_CACHE || sc_mhu_coh_ready;
   assign dc_snoop = snoop_offer && sc_open;
   assign sc_snoop = STACK_CACHE && dc_snoop && dc_mhu_coh_ready;
