@@ -1214,7 +1214,7 @@ same unbounded wait, though no hang was seen there. A round-robin pick cleared
 the hang in a probe and passed the affected tests, but with it
 ``recovery_positions`` on build 100 reached one of its recovery positions
 twice against the three it requires. The round-robin pick is now in the RTL,
-and the seed stays a listed known failure until it passes in ``make test``.
+and the seed stays in ``dv/tests/seeds.txt``.
 
 The first complete run, on older RTL, ran ``random_stream`` and
 ``random_quiet`` on the full build only, and the unit testbench. It gave the
@@ -1425,13 +1425,20 @@ requests take the pipe ahead of an atomic in every cycle and each lookup
 holds the banks for two cycles. ``amo_lookup_flood`` rebuilds the case with
 23 amoadd.d rounds, each followed by a load of its line, a load of the next
 line and 24 loads of lines that have left the stack cache, released 8 to 96
-cycles after the atomic. On build 111 it stops on ``a_atomic_done_in_hold``,
-and on the other builds with the stack cache it fails the same way and is
-listed as a known failure. The builds without the stack cache pass it. A rule that gives a
-refused atomic the next free cycle of the shared pipe passed both tests on
-the RTL before snoops were accepted beside fills, and with that change it
-stopped ``random_system`` on ``a_held_not_dc_victim``, so it was not taken.
-Since snoops were accepted beside fills, seed 9 passes by its changed timing.
+cycles after the atomic. Before the data cache gave a refused atomic the
+next cycle of its shared pipe, it stopped on ``a_atomic_done_in_hold`` on the
+four builds with the stack cache. That rule alone stopped ``random_system`` on
+``a_held_not_dc_victim``: an LR entered the atomic engine in the cycle a fill
+chose its line as a dirty victim, and the victim was reported after the LR's
+hold had started. The data cache now also starts no fill while the engine
+holds an atomic or from an atomic's install until the engine takes it, never
+picks the line of the atomic in the engine as a victim, and makes a fill whose
+dirty victim is the line of an LR in the engine choose again
+(Microarchitecture document, section 4.4). With these rules
+``amo_lookup_flood`` passes on builds 111, 110, 011 and 000 (worst 14 cycles
+from the acknowledgement, bound 31) and ``random_system``,
+``random_system+9`` and ``random_system_slow_walk`` pass on 111, 011 and 000,
+run with ``dv/tb/run.sh``.
 
 The runs below used the earlier length of 100 calls. They used
 ``dv/tb/run.sh`` with the binaries built at ``OPT_FAST=-O0``, one build at a

@@ -131,6 +131,8 @@ last clean-clone run of `.ci/run` (commit 103a30a). The Verification document de
 | the same mix offered for 2,000 cycles               | no refusal                   | 0 refusals                                                                                | `make test` (`sustained_throughput`)      |
 | worst snoop answer from acceptance                  | at most 8 cycles             | 6 cycles over 1,029 snoops                                                                | `make test` (`snoop_burst`)               |
 | worst snoop answer from the offer, line not held (no hold of Interface Specification section 7.1 on the offered line or on the line of a snoop ahead of it on the channel) | at most 8 cycles             | 8 to 14 cycles on the eight builds (111: 11 and 9), 0 to 7 snoops a run over 8             | `make test` (`snoop_burst_offer`, `snoop_stress_offer`) |
+| fill under a back-to-back stream of snoops          | fill starts within the bound of Interface Specification section 7 | acknowledgement at most 30 cycles after the last grant beat, result at most 36 (111 and 000) | `make test` (`fill_snoop_flood`)          |
+| store whose line is snooped right after each grant | written on its first grant in M | one GetM a round, fence done within 5 cycles (111 and 000)                                  | `make test` (`store_snoop_after_ack`)     |
 | snoop queued behind a snoop of a reserved line      | at most 136 cycles from offer | 46 to 53 cycles on the eight builds                                                      | `make test` (`snoop_behind_hold`)         |
 | worst migration round on one line                  | at most 400 cycles (test)    | 164 cycles                                                                                | `make test` (`migration_progress`)        |
 | LR/SC loops against a writing second agent          | every SC on its first try    | 48 of 48, worst lock-line snoop wait 35 cycles (bound 145)                                | `make test` (`lrsc_progress`)             |
@@ -139,9 +141,9 @@ last clean-clone run of `.ci/run` (commit 103a30a). The Verification document de
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
 | `random_system`, 1,200 calls                        | every seed, every build      | default seed on all 8 builds (53 to 96 s, 50 of 50 kinds of system uop, 1,226 to 1,467 evictions, 22 to 27 SC outcomes decided by an eviction); seeds 1 to 10: 10 of 10 on 000, and on 111 9 of 10 before snoops were accepted beside fills (seed 9 failed) | `make test` (`random_system`), `dv/tb/run.sh` |
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
-| block clock, before placement                       | 2.5 ns                       | WC setup +173.2 ps, BC setup +648.8 ps, hold +16.1 ps WC and +16.6 ps BC (1,341,476 cells, RTL of commit d84a58c, before snoops were accepted beside fills in the MHU) | `make synth`                              |
-| every unit alone, before placement                  | 2.5 ns                       | every unit meets, worst WC setup +102.4 ps (`wd_lq`), commit 62f9629                       | `make synth`, then `syn/sta.tcl` per unit |
-| layout, unit by unit                                | routed, 0 DRC, no neg. slack | `wd_rvt` (reduced to sp and s0, 1 checkpoint, 2 decode slots and 3 learn ports), `wd_regs`, `wd_sc` (reduced to 8 of 32 sets), `wd_sq` (reduced to 4 entries and 1 commit-buffer entry), `wd_eau` (reduced to 4 micro-TLB, 8 EIQ and 8 disambiguator entries), `wd_dtlb` (reduced to 24 entries) meet every target, worst WC setup +31.3 ps (`wd_rvt`), 0 DRC; `wd_lq` (reduced to 8 entries) meets every target, WC setup +33.4 ps; `wd_mhu` (reduced to 1 MSHR and 2 writeback entries) meets every target, WC setup +68.7 ps, on its RTL before snoops were accepted beside fills; `wd_dc` (reduced to 4 of 8 ways) misses BC hold by 2.2 ps, meets the rest | `make pnr`                                |
+| block clock, before placement                       | 2.5 ns                       | WC setup +34.6 ps, BC setup +590.7 ps, hold +23.1 ps WC and +12.1 ps BC (1,350,180 cells, unit netlists synthesized while the repairs of this commit were under way, so not all of this commit's RTL) | `make synth`, then `syn/run.sh sta`       |
+| every unit alone, before placement                  | 2.5 ns                       | with the port budgets of `syn/constraint.sdc`: 6 of 9 units meet (worst +9.4 ps, `wd_sc` and `wd_dc`); `wd_lq` -81.0 ps, `wd_sq` -401.0 ps, `wd_mhu` -170.9 ps, on the same netlists | `syn/run.sh unit` per unit                |
+| layout, unit by unit                                | routed, 0 DRC, no neg. slack | on RTL before the repairs of this commit and under the earlier port budgets: `wd_rvt` (reduced to sp and s0, 1 checkpoint, 2 decode slots and 3 learn ports), `wd_regs`, `wd_sc` (reduced to 8 of 32 sets), `wd_sq` (reduced to 4 entries and 1 commit-buffer entry), `wd_eau` (reduced to 4 micro-TLB, 8 EIQ and 8 disambiguator entries), `wd_dtlb` (reduced to 24 entries) meet every target, worst WC setup +31.3 ps (`wd_rvt`), 0 DRC; `wd_lq` (reduced to 8 entries) meets every target, WC setup +33.4 ps; `wd_mhu` (reduced to 1 MSHR and 2 writeback entries) meets every target, WC setup +68.7 ps, on its RTL before snoops were accepted beside fills; `wd_dc` (reduced to 4 of 8 ways) misses BC hold by 2.2 ps, meets the rest | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | every output classed by the port tables (Interface Specification, sections 3 and 10); the reduced sizes of all 8 laid-out units and full-size `wd_lq` and `wd_regs` pass on the RTL of d84a58c; the other full-size passes and routed `wd_regs`, `wd_sc` are on older RTL | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 9 of 9 units pass; `wd_rvt` (`four_sp_updates`), `wd_lq` (`snoop_replay`) and `wd_sq` (`forward_bytes`) pass on the RTL of d84a58c, the other 6 on netlists of older RTL | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.0 %, stack-cache lines 99.1 %      | `make coverage`                           |
@@ -163,15 +165,23 @@ run. Each line below gives an issue and its reason.
 - The LR/SC progress bound needs the SC to find its line in the data cache, so an SC whose line the core's own stack accesses moved can fail when the migration outlasts its 32 cycles (found by reasoning, not run).
 - No test reaches a fill whose set has every way held, so that wait rests on reasoning; in the data cache a fill sees at most five held ways of eight (one shared hold and four load holds, found by reading the RTL), so the wait is not reachable there.
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
-- `snoop_burst_offer` fails on all eight builds and `snoop_stress_offer` on 111 and 011, after two attempts at the RTL (`make test`, worst 14 cycles from the offer): the fourth and fifth snoops of a burst of five wait while both snoop slots turn over, and a snoop of a line migrating between the caches waits for its fill's install (Interface Specification, section 7).
+- `snoop_burst_offer` fails on all eight builds and `snoop_stress_offer` is listed on all eight (`make test`, worst 11 cycles from the offer on 111): the fourth and fifth snoops of a burst of five wait while both snoop slots turn over, a snoop of a line migrating between the caches waits for its fill's install, and snoop ready is low while a fill port that has waited FILL_WAIT cycles has priority or a store install hold is open (Interface Specification, sections 7 and 7.1).
+- `evict_during_hold` fails on all eight builds: the data cache starts no fill while its engine holds an atomic, so no other line of the AMO's set is filled during the hold and the test's count of such fills stays at 0; the test has not been reworked for that rule.
 - The testbench judges a snoop of a migrating line as not held, because a migration does not show at the L2 port.
-- `review_second_lr` fails on all eight builds: a second LR of a reserved line does not restart its hold (Interface Specification, section 7.1), so the SC of the pair fails when it starts more than 63 cycles after the first LR, though within condition 1 counted from the second; restarting at every LR would let an LR loop hold a snoop without bound, and the rule is not settled.
-- `amo_lookup_flood` fails on the four builds with the stack cache (`a_atomic_done_in_hold`): coherence requests take the data cache's shared pipe ahead of an atomic in every cycle, so a run of stack-miss lookups can hold an installed atomic past ATOMIC_HOLD (Interface Specification, section 7.1); a rule giving the atomic a turn stopped `random_system` on `a_held_not_dc_victim` and was not taken. `random_system+9`, which stopped on the same assertion before snoops were accepted beside fills, passes on 111 by its changed timing and stays in `dv/tests/seeds.txt`.
 - No test counts a load in E1 or E2 in the cycle an older overlapping store resolves, so that meeting point rests on the data checks of the forwarding tests.
 - No test counts a store completion in the cycle its uop is squashed, so that rule rests on the core model's check of every completion.
 - A snoop of a held line, and every snoop behind it on the channel, can wait up to 145 cycles before it is accepted (Interface Specification, section 7.1), because the constrained LR/SC guarantee and load progress need the holds; the worst measured is 61 cycles from the offer (`random_system` on 000).
 - The testbench cannot see the holds, so it classes a snoop as held from the loads and atomics of its line at the core ports, and a snoop refused only in its first offer cycle by another line's load hold counts as not held.
 - The data cache's reduced layout misses BC hold by 2.2 ps on an output port (`make pnr`), because hold was repaired to 10 ps at the WC corner only; a run with the 30 ps repair margin was stopped in detailed routing to free memory for a CI run, so it is not an attempt and the miss stands.
+- The repairs of this commit (fill priority over snoops, the store install hold, the held-line start rule, the atomic turn in the data cache, the non-cacheable start, replay marks, early AMO and SC addresses, the disambiguator across a full flush, fences without the disambiguator, the wide-PPN fault order) have not been laid out, and no gate-level check or netlist test has run on them, because the layouts take longer than the time left after the RTL changes.
+- The unit port budgets in `syn/constraint.sdc` give each bus one boundary time, so `wd_lq` (`sq_lq_fwd_rsp_e4`), `wd_sq` (`rvt_sq_kill` to `sq_all_resolve`) and `wd_mhu` (`sc_mhu_victim` to `load_owed_line_q`) miss them where the joined block meets timing (`syn/run.sh unit`); per-field boundary times on those buses are not written yet.
+- The joined block has not been timed after placement, because the units are laid out alone and at reduced sizes, and no layout has used the current port budgets.
+- The data cache's coherence ready can be low for up to 3 cycles in a row (Microarchitecture document, section 4.4), because an atomic refused for a cycle takes the next shared-pipe cycle ahead of coherence lookups.
+- The store install hold lasts at most LOAD_HOLD cycles, so a commit-buffer write queued behind other entries for longer can lose its line to a snoop and ask for it again (found by reasoning, not run).
+- An atomic that enters the data cache's engine with a fill already in flight waits for that fill, whose steps give way to coherence lookups, so only the atomic's own install is protected by the no-fill rule (found by reading the RTL).
+- A page whose leaf PPN is wider than the physical address space never enters the micro-TLB, so early loads of it are always dropped in DROP_UTLB_MISS.
+- A store or atomic whose page misses the micro-TLB stays unresolved until the store pipe translates it, so younger loads behind it are dropped in DROP_UNRESOLVED (Interface Specification, section 5.2).
+- `rtl/dc/wd_dc_shared.sv` and `rtl/lq/wd_lq.sv` hold 607 and 604 lines of logic, just past the 600-line guide for a module.
 - A planted fault in any one clear term of the data cache's reservation (snoop invalidation, reported invalidation or eviction) is not caught by `random_system`, because another term clears the reservation on the same events; the invalidation and eviction terms together are caught.
 - `random_system` takes 71 s alone on build 111 and up to 96 s with three runs at once, because of its set and stack sweeps, and at `OPT_FAST=-O0` it does not fit the 300 s `TEST_TIMEOUT`.
 - `make regress` takes about 88,000 CPU s, because each `random_system` seed runs about 60 s.
