@@ -193,6 +193,7 @@ module wd_fed_formal
       .sq_fed_resolve       (late_resolve),
       .sq_fed_to_cb         ({1'b0, release_v}),
       .sq_fed_inflight      ((SQ_IDX_W + 1)'(sh_count)),
+      .eau_fed_st_commit    ({2'b0, release_v}),
       .eau_fed_recover      (1'b0),
       .eau_fed_flush        (flush_v),
       .eau_fed_restore_tail ('0),
