@@ -214,4 +214,4 @@ run. Each line below gives an issue and its reason.
 - The core model dates a snoop invalidation from the first replay of a load of its line, so a store-load replay that it cannot attribute could date one too early.
 - The L2 model's second agent writes only doublewords the programs never store and reads only into dead registers, so that the traces stay valid.
 - `make elab` does not find an undriven variable, which the slang frontend drives with x, so `make lint` (Verilator `UNDRIVEN`) finds it instead.
-- Mutant rows M10, M12 and M17 name a unit parameter (`ENTRY_W`, `ENTRIES`) that replaced the identifier drawn, and M22 names the first part of its line after the line was split, each with the same fault.
+- Mutant rows M10, M12 and M17 name a unit parameter (`ENTRY_W`, `ENTRIES`) that replaced the identifier drawn, M22 names the first part of its line after the line was split, and M24 names its line as realigned by Verible, each with the same fault.
