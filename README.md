@@ -118,7 +118,7 @@ simulator.
 The figures below were measured in this tree by the make target named, on
 the full build unless a row says otherwise, and `make test` prints each of
 its figures as a `MEASURE` line. The figures of the CI targets come from the
-last clean-clone run of `.ci/run` (commit 103a30a). The Verification document describes every run.
+last clean-clone run of `.ci/run` (commit 581ae6f). The Verification document describes every run.
 
 | Figure                                              | Target                       | Measured                                                                                  | Make target                               |
 |-----------------------------------------------------|------------------------------|-------------------------------------------------------------------------------------------|-------------------------------------------|
@@ -129,8 +129,8 @@ last clean-clone run of `.ci/run` (commit 103a30a). The Verification document de
 | data-cache hit latency from issue                   | 4 cycles                     | 4 cycles                                                                                  | `make test` (`dcache_hit_latency`)        |
 | 2 back-end loads, 1 store, 2 early loads, in bursts | no stall                     | 0 ready-low and 0 decode-stall cycles in 120 burst cycles                                 | `make test` (`throughput`)                |
 | the same mix offered for 2,000 cycles               | no refusal                   | 0 refusals                                                                                | `make test` (`sustained_throughput`)      |
-| worst snoop answer from acceptance                  | at most 8 cycles             | 6 cycles over 1,029 snoops                                                                | `make test` (`snoop_burst`)               |
-| worst snoop answer from the offer, line not held (no hold of Interface Specification section 7.1 on the offered line or on the line of a snoop ahead of it on the channel) | at most 8 cycles             | 8 to 14 cycles on the eight builds (111: 11 and 9), 0 to 7 snoops a run over 8             | `make test` (`snoop_burst_offer`, `snoop_stress_offer`) |
+| worst snoop answer from acceptance                  | at most 8 cycles             | 6 cycles over 1,082 snoops, 6 on every build                                              | `make test` (`snoop_burst`)               |
+| worst snoop answer from the offer, line not held (no hold of Interface Specification section 7.1 on the offered line or on the line of a snoop ahead of it on the channel) | at most 8 cycles             | 9 to 13 cycles on the eight builds (111: 11 and 9) | `make test` (`snoop_burst_offer`, `snoop_stress_offer`) |
 | fill under a back-to-back stream of snoops          | fill starts within the bound of Interface Specification section 7 | acknowledgement at most 30 cycles after the last grant beat, result at most 36 (111 and 000) | `make test` (`fill_snoop_flood`)          |
 | store whose line is snooped right after each grant | written on its first grant in M | one GetM a round, fence done within 5 cycles (111 and 000)                                  | `make test` (`store_snoop_after_ack`)     |
 | snoop queued behind a snoop of a reserved line      | at most 136 cycles from offer | 46 to 53 cycles on the eight builds                                                      | `make test` (`snoop_behind_hold`)         |
@@ -146,11 +146,11 @@ last clean-clone run of `.ci/run` (commit 103a30a). The Verification document de
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | on RTL before the repairs of this commit and under the earlier port budgets: `wd_rvt` (reduced to sp and s0, 1 checkpoint, 2 decode slots and 3 learn ports), `wd_regs`, `wd_sc` (reduced to 8 of 32 sets), `wd_sq` (reduced to 4 entries and 1 commit-buffer entry), `wd_eau` (reduced to 4 micro-TLB, 8 EIQ and 8 disambiguator entries), `wd_dtlb` (reduced to 24 entries) meet every target, worst WC setup +31.3 ps (`wd_rvt`), 0 DRC; `wd_lq` (reduced to 8 entries) meets every target, WC setup +33.4 ps; `wd_mhu` (reduced to 1 MSHR and 2 writeback entries) meets every target, WC setup +68.7 ps, on its RTL before snoops were accepted beside fills; `wd_dc` (reduced to 4 of 8 ways) misses BC hold by 2.2 ps, meets the rest | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | every output classed by the port tables (Interface Specification, sections 3 and 10); the reduced sizes of all 8 laid-out units and full-size `wd_lq` and `wd_regs` pass on the RTL of d84a58c; the other full-size passes and routed `wd_regs`, `wd_sc` are on older RTL | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 9 of 9 units pass; `wd_rvt` (`four_sp_updates`), `wd_lq` (`snoop_replay`) and `wd_sq` (`forward_bytes`) pass on the RTL of d84a58c, the other 6 on netlists of older RTL | `make synth`, then `syn/run.sh gate-test` |
-| line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.0 %, stack-cache lines 99.1 %      | `make coverage`                           |
+| line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.1 %, stack-cache lines 99.1 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
-| mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived                                                           | `make mutants`                            |
+| mutants killed                                      | 30, at most 2 waived         | 29 of 30 live rows in the CI run, M24 found changed by a realignment and run alone after its text was updated (see known issues) | `make mutants`                            |
 | protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 2,367,733 states; 9 of 9 fault runs report an error                  | `make model`                              |
-| CI run time                                         | about 30 minutes             | 1,545 s wall, about 7,150 CPU s, on 8 cores beside a netlist test; 991 passed and the 22 known failures failed; every stage passed except coverage, which failed on the known failures of `amo_lookup_flood` that write no database, and passed on the same build once `coverage.py` reported them without failing | `make ci`                                 |
+| CI run time                                         | about 30 minutes             | 3,366 s wall, about 17,100 CPU s, on 8 cores beside syntheses and other builds; 1,077 passed and 24 failed, every failure now listed with its reason; lint and elab passed, coverage, formal and mutants failed on moved lines and a harness input, mended after the run (Verification document, section 6) | `make ci`                                 |
 
 ## 5. Known issues
 
@@ -184,6 +184,7 @@ run. Each line below gives an issue and its reason.
 - `rtl/dc/wd_dc_shared.sv` and `rtl/lq/wd_lq.sv` hold 607 and 604 lines of logic, just past the 600-line guide for a module.
 - A planted fault in any one clear term of the data cache's reservation (snoop invalidation, reported invalidation or eviction) is not caught by `random_system`, because another term clears the reservation on the same events; the invalidation and eviction terms together are caught.
 - `random_system` takes 71 s alone on build 111 and up to 96 s with three runs at once, because of its set and stack sweeps, and at `OPT_FAST=-O0` it does not fit the 300 s `TEST_TIMEOUT`.
+- The last clean-clone `make ci` took about 17,100 CPU s, above the 11,000 CPU s that a 2-core machine allows, with its test stage at 13,559 CPU s on a machine shared with syntheses and other builds; the share of the load and of the new tests in that figure was not measured.
 - `make regress` takes about 88,000 CPU s, because each `random_system` seed runs about 60 s.
 - `spec_amo_acquire` checks acquire order only with the lock line fetched after the second agent's writes, because an atomic that hits its lock line gives the second agent no write to order.
 - `review_squash_pregrant` squashes no later than 3 cycles after the grant, so no squashed load in it has a result before its squash.
