@@ -2527,8 +2527,9 @@ failed the disambiguator proof, because its harness left the new commit
 count of the disambiguator undriven. Driven with each release, the proof
 passes at its depth of 8. The mutant stage killed 29 rows and found the line
 of M24 changed by a realignment, so its text was updated to the realigned
-line with the same fault. The whole run was not repeated after these
-changes.
+line with the same fault. Run alone with ``make mutants``' script on the
+next commit, M24 was killed by ``dcache_hit_latency``. The whole run was not
+repeated after these changes.
 
 An earlier ``.ci/run`` on a clean clone (commit 103a30a, 1,013 top-level and
 unit runs) took 1,545 s on the 8-core machine beside one netlist test: lint

@@ -148,7 +148,7 @@ last clean-clone run of `.ci/run` (commit 581ae6f). The Verification document de
 | one top-level test on a unit netlist                | every unit                   | 9 of 9 units pass; `wd_rvt` (`four_sp_updates`), `wd_lq` (`snoop_replay`) and `wd_sq` (`forward_bytes`) pass on the RTL of d84a58c, the other 6 on netlists of older RTL | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.1 %, stack-cache lines 99.1 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
-| mutants killed                                      | 30, at most 2 waived         | 29 of 30 live rows in the CI run, M24 found changed by a realignment and run alone after its text was updated (see known issues) | `make mutants`                            |
+| mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived (29 in the CI run, M24 alone after its text followed its realigned line) | `make mutants`                            |
 | protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 2,367,733 states; 9 of 9 fault runs report an error                  | `make model`                              |
 | CI run time                                         | about 30 minutes             | 3,366 s wall, about 17,100 CPU s, on 8 cores beside syntheses and other builds; 1,077 passed and 24 failed, every failure now listed with its reason; lint and elab passed, coverage, formal and mutants failed on moved lines and a harness input, mended after the run (Verification document, section 6) | `make ci`                                 |
 
