@@ -2527,7 +2527,7 @@ failed the disambiguator proof, because its harness left the new commit
 count of the disambiguator undriven. Driven with each release, the proof
 passes at its depth of 8. The mutant stage killed 29 rows and found the line
 of M24 changed by a realignment, so its text was updated to the realigned
-line with the same fault. Run alone with ``make mutants``' script on the
+line with the same fault. Run alone by ``scripts/mutants.py run M24`` on the
 next commit, M24 was killed by ``dcache_hit_latency``. The whole run was not
 repeated after these changes.
 
