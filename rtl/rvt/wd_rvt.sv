@@ -388,26 +388,20 @@ module wd_rvt
   // T2 adds
   // ==========================================================================
 
-  wd_rvt_entry_t [DEC_WIDTH-1:0] t2_port;
-  logic          [DEC_WIDTH-1:0] t2_elim_ok;
-  logic          [DEC_WIDTH-1:0] t2_addr_known;
-  wd_res_e       [DEC_WIDTH-1:0] t2_res_cause;
-  xlen_t         [DEC_WIDTH-1:0] t2_sum;
-
-  // Learns of this cycle reach the roots before the add
-  always_comb begin
-    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      t2_port[slot] = apply_learn(t2_port_q[slot], learn, LEARN_PORTS);
-    end
-  end
+  logic    [DEC_WIDTH-1:0] t2_elim_ok;
+  logic    [DEC_WIDTH-1:0] t2_addr_known;
+  wd_res_e [DEC_WIDTH-1:0] t2_res_cause;
+  xlen_t   [DEC_WIDTH-1:0] t2_sum;
 
   for (genvar slot = 0; slot < DEC_WIDTH; slot++) begin : g_slot
     wd_rvt_slot #(
-        .SLOT(slot)
+        .SLOT       (slot),
+        .LEARN_PORTS(LEARN_PORTS)
     ) u_slot (
         .t2_uop       (t2_uop[slot]),
         .t2_chain     (t2_chain_q[slot]),
-        .t2_port      (t2_port),
+        .t2_port      (t2_port_q),
+        .t2_learn     (learn),
         .t2_result    (t2_result[slot]),
         .t2_elim_ok   (t2_elim_ok[slot]),
         .t2_addr_known(t2_addr_known[slot]),

@@ -180,13 +180,4 @@ package wd_rvt_pkg;
     return sum_b + carry_b;
   endfunction
 
-  // Three-operand add through one carry-save layer
-  function automatic xlen_t csa_add3(xlen_t op_a, xlen_t op_b, xlen_t op_c);
-    xlen_t sum_bits;
-    xlen_t carry_bits;
-    sum_bits   = op_a ^ op_b ^ op_c;
-    carry_bits = ((op_a & op_b) | (op_a & op_c) | (op_b & op_c)) << 1;
-    return sum_bits + carry_bits;
-  endfunction
-
 endpackage

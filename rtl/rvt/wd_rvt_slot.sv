@@ -6,7 +6,8 @@ module wd_rvt_slot
   import wd_pkg::*;
   import wd_rvt_pkg::*;
 #(
-    parameter int unsigned SLOT = 0
+    parameter int unsigned SLOT        = 0,
+    parameter int unsigned LEARN_PORTS = NUM_LEARN
 ) (
     // Each slot takes the whole uop and chain and reads the fields it needs
     /* verilator lint_off UNUSEDSIGNAL */
@@ -14,6 +15,7 @@ module wd_rvt_slot
     input  wd_rvt_chain_t                 t2_chain,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wd_rvt_entry_t [DEC_WIDTH-1:0] t2_port,
+    input  wd_rvt_learn_t [NUM_LEARN-1:0] t2_learn,
     output wd_rvt_entry_t                 t2_result,
     output logic                          t2_elim_ok,
     output logic                          t2_addr_known,
@@ -25,13 +27,21 @@ module wd_rvt_slot
   // Root select
   // ==========================================================================
 
+  wd_rvt_entry_t head_entry;
+  // The delta is read from the head entry, ahead of the learns
+  /* verilator lint_off UNUSEDSIGNAL */
   wd_rvt_entry_t root_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          root_unknown;
   logic          head_is_self;
 
-  assign root_entry   = t2_port[t2_chain.head];
+  // The learns of this cycle are matched after the head select, so that
+  // only one tag compare per learn port lies ahead of the add. A learn turns
+  // a PENDING root KNOWN and leaves its delta and an UNKNOWN root alone.
+  assign head_entry   = t2_port[t2_chain.head];
+  assign root_entry   = apply_learn(head_entry, t2_learn, LEARN_PORTS);
   assign head_is_self = (t2_chain.head == slot_t'(SLOT));
-  assign root_unknown = t2_chain.untracked || (root_entry.state == RS_UNKNOWN);
+  assign root_unknown = t2_chain.untracked || (head_entry.state == RS_UNKNOWN);
 
   xlen_t      op_a;
   xlen_t      op_b;
@@ -39,29 +49,43 @@ module wd_rvt_slot
   wd_rstate_e sum_state;
   rob_tag_t   sum_tag;
 
+  // Operands known before the learns
   always_comb begin
-    op_a      = '0;
-    op_b      = '0;
-    op_c      = t2_chain.sum_full;
-    sum_state = RS_PENDING;
-    sum_tag   = t2_chain.fallback_tag;
+    op_b = '0;
+    op_c = t2_chain.sum_full;
     case (t2_chain.root)
       ROOT_REG: begin
         if (root_unknown) begin
           // The head then executes, so the chain waits on its tag
           op_c = t2_chain.sum_tail;
-        end else if (root_entry.state == RS_KNOWN) begin
-          op_a      = root_entry.raw;
-          op_b      = root_entry.delta;
-          sum_state = RS_KNOWN;
         end else begin
-          op_b    = root_entry.delta;
+          op_b = head_entry.delta;
+        end
+      end
+      ROOT_CONST: begin
+        op_b = {{(XLEN - IMM_W) {t2_chain.const_imm[IMM_W-1]}}, t2_chain.const_imm};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Root value and state after the learns
+  always_comb begin
+    op_a      = '0;
+    sum_state = RS_PENDING;
+    sum_tag   = t2_chain.fallback_tag;
+    case (t2_chain.root)
+      ROOT_REG: begin
+        if (!root_unknown && (root_entry.state == RS_KNOWN)) begin
+          op_a      = root_entry.raw;
+          sum_state = RS_KNOWN;
+        end else if (!root_unknown) begin
           sum_tag = root_entry.tag;
         end
       end
       ROOT_CONST: begin
         op_a      = t2_chain.const_auipc ? t2_chain.const_pc : '0;
-        op_b      = {{(XLEN - IMM_W) {t2_chain.const_imm[IMM_W-1]}}, t2_chain.const_imm};
         sum_state = RS_KNOWN;
       end
       default: begin
@@ -69,9 +93,12 @@ module wd_rvt_slot
     endcase
   end
 
+  xlen_t offset;
   xlen_t sum;
 
-  assign sum    = csa_add3(op_a, op_b, {{(XLEN - PREFIX_W) {op_c[PREFIX_W-1]}}, op_c});
+  // The learned value settles last, so the other two operands are added first
+  assign offset = op_b + {{(XLEN - PREFIX_W) {op_c[PREFIX_W-1]}}, op_c};
+  assign sum    = op_a + offset;
   assign t2_sum = sum;
 
   // ==========================================================================
