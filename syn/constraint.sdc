@@ -53,6 +53,14 @@ proc set_boundary_bits {time names low high} {
   }
 }
 
+# Bits low to high of every lane of a port array, lanes width bits apart
+proc set_boundary_lanes {time names low high width lanes} {
+  for {set lane 0} {$lane < $lanes} {incr lane} {
+    set base [expr {$lane * $width}]
+    set_boundary_bits $time $names [expr {$base + $low}] [expr {$base + $high}]
+  }
+}
+
 # The launching and capturing flops on the far side hang off the same clock
 # tree as the unit's own, so the port delays are taken from the clock
 # arrival at one of the unit's flops. That is the ideal edge before clock
@@ -93,11 +101,17 @@ set_boundary 1550 {all_rvt_learn}
 # Kill, whose recovery and ROB tag fields are wired from the core's recovery
 # port and whose tails come from the checkpoint row that the recovery reads
 set_boundary_bits 950  {rvt_all_kill rvt_eau_kill rvt_lq_kill rvt_sq_kill} 20 29
-set_boundary_bits 1250 {rvt_all_kill rvt_eau_kill rvt_lq_kill rvt_sq_kill} 0 19
+set_boundary_bits 1300 {rvt_all_kill rvt_eau_kill rvt_lq_kill rvt_sq_kill} 0 19
 set_boundary 1550 {rvt_lq_ckpt_tails_next rvt_sq_ckpt_tails_next}
 
-# Store resolution, which the kill and the commit reach in the store queue
-set_boundary 1300 {sq_all_resolve sq_lq_resolve sq_eau_resolve}
+# Store resolution, which the kill and the commit reach in the store queue.
+# Its valid bit (62) follows the kill's tails through about 420 ps of the
+# store queue and is read only by the early address unit, so it settles
+# late. The address and byte mask (bits 0 to 47) settle early for the load
+# queue's ordering search.
+set_boundary      1300 {sq_all_resolve sq_lq_resolve sq_eau_resolve}
+set_boundary_bits 1850 {sq_all_resolve sq_lq_resolve sq_eau_resolve} 62 62
+set_boundary_bits 1050 {sq_all_resolve sq_lq_resolve sq_eau_resolve} 0 47
 
 # Register fields, straight from flops, because the early address unit
 # gates its commit-buffer probe with them
@@ -118,7 +132,12 @@ set_boundary 2050 {lq_dc_index_e2}
 set_boundary 1300 {lq_dc_req_e3 lq_sc_rd_req lq_sq_fwd_req_e3}
 set_boundary 700  {dtlb_sq_rsp}
 set_boundary 850  {sq_dtlb_req}
-set_boundary 1100 {sq_lq_data}
+
+# The store-data wake passes the DTLB response's valid bit through the store
+# queue (about 445 ps) and feeds the load queue's replay marks. The DTLB side
+# is fixed at 700 ps, which leaves a window of about 25 ps, and the value
+# sits in its middle.
+set_boundary 1157 {sq_lq_data}
 
 # Cache read responses, early for the load queue's ordering searches. The
 # stack cache's hit and miss flags follow the MHU's miss response, which
@@ -130,13 +149,22 @@ set_boundary_bits 1050 {sc_lq_rd_rsp} 135 139
 set_boundary_bits 1050 {sc_lq_rd_rsp} 278 282
 set_boundary 1050 {dc_lq_rsp_e4}
 set_boundary 1100 {dc_cb_wr_rsp sc_cb_wr_rsp}
-set_boundary 1000 {sq_lq_fwd_rsp_e4}
 set_boundary 1200 {lq_mhu_miss_idx}
 set_boundary 180  {eau_sc_rd_kill}
 
+# Forwarding response, one lane of 152 bits for each load pipe. The valid
+# and byte-valid fields feed the load queue's near search and leave the
+# store queue's flops early, and the waited-for store index settles last.
+set_boundary       1000 {sq_lq_fwd_rsp_e4}
+set_boundary_lanes 600  {sq_lq_fwd_rsp_e4} 151 151 152 2
+set_boundary_lanes 800  {sq_lq_fwd_rsp_e4} 135 150 152 2
+set_boundary_lanes 1080 {sq_lq_fwd_rsp_e4} 0   5   152 2
+
 # Coherence requests pass the L2 snoop through, and the data cache passes
-# them on to the commit buffer's write ready
-set_boundary 1350 {mhu_dc_coh_req mhu_sc_coh_req}
+# its request on to the commit buffer's write ready. The stack cache only
+# registers its request, so that one settles later.
+set_boundary 1350 {mhu_dc_coh_req}
+set_boundary 1600 {mhu_sc_coh_req}
 set_boundary 1650 {dc_cb_wr_ready}
 set_boundary 1700 {cb_mhu_dc_write}
 set_boundary 850  {cb_mhu_sc_write}
@@ -144,12 +172,21 @@ set_boundary 850  {cb_mhu_sc_write}
 # Fill completion is wired from the fill request in each cache
 set_boundary 900  {dc_mhu_fill_done sc_mhu_fill_done}
 
+# Stack-cache victim. Its valid bit (552) starts the MHU's longest path,
+# through the invalidation and the hold logic into the owed snoop line, and
+# the whole path between the two flops has about 18 ps to spare, so the
+# bit gets the middle of that window.
+set_boundary      400 {sc_mhu_victim}
+set_boundary_bits 217 {sc_mhu_victim} 552 552
+
 # MHU outputs formed late in its cycle
-set_boundary 400  {sc_mhu_victim}
 set_boundary 1450 {mhu_all_inval mhu_lq_inval mhu_sq_inval mhu_dc_inval}
 set_boundary 1050 {mhu_all_wake mhu_lq_wake mhu_sq_wake}
 set_boundary 1000 {mhu_lq_nc_ready}
 set_boundary 1250 {mhu_sq_nc_ready}
+
+# Non-cacheable response, passed through from the L2 response
+set_boundary 1400 {mhu_all_nc_rsp mhu_lq_nc_rsp mhu_sq_nc_rsp}
 
 # Store-queue outputs formed late in its cycle
 set_boundary 1050 {sq_eau_to_cb}
