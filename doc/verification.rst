@@ -3102,66 +3102,118 @@ output load                    3.898 fF at every output
 The named groups cover the nets that a unit forms late or passes through:
 the decode handshake and allocation (from the decode group at 750 ps), the
 kill (its recovery and ROB tag fields at 950 ps, its checkpoint tails at
-1,250 ps), the commit-buffer probe (600 ps out of the early address unit,
+1,300 ps), the commit-buffer probe (600 ps out of the early address unit,
 1,350 ps back from the store queue), the early data-cache load and its
 index, the E3 requests formed from the DTLB response, the MHU's miss
 response, which passes the caches' miss requests through, and the
 coherence requests, which pass the L2 snoop through. The boundary times
-were chosen from the unit netlists of ``syn/run.sh unit``, each timed with
-zero port delays to give, per port bus, the latest arrival from a flop, the
-longest input cone to a flop and the longest path from each input to each
-output. That analysis was run by hand and is not kept in the tree. It works
-per bus, so a bus whose late bits and early bits go to different logic can
-miss its budget where the joined block meets timing.
+were first chosen per port bus from unit netlists timed with zero port
+delays.
+
+A bus whose fields settle at different times, or feed logic of different
+depth, has a boundary time for each field (``set_boundary_bits`` and
+``set_boundary_lanes`` in the constraint file). The fields were found on
+the unit netlists of the run below, each unit timed with the table. For
+every port bit the worst WC slack was read from flops to the output, from
+the input to flops and from the input to outputs, with the other two kinds
+of path cut, and the bits were grouped by field. That analysis was run by
+hand and is not kept in the tree.
+
+The fields with their own boundary times are listed below. The driver
+column is the latest WC arrival at the driving unit's port, and the reader
+column is the latest boundary time at which every reading unit still meets
+WC setup. The block column is the WC slack of the worst path through the
+field in the joined block.
+
+====================  =========================  ========  ========  ========  ===========
+Net                   Field (bits)               Boundary  Driver    Readers   Block
+====================  =========================  ========  ========  ========  ===========
+``rvt_all_kill``      tails (0 to 19)            1,300 ps  1,232 ps  1,421 ps  +207.5 ps
+``sq_all_resolve``    valid (62)                 1,850 ps  1,720 ps  2,015 ps  +398.8 ps
+``sq_all_resolve``    address, bytes (0 to 47)   1,050 ps  784 ps    1,299 ps  +1,122.6 ps
+``sq_all_resolve``    other fields (48 to 61)    1,300 ps  923 ps    1,401 ps  +648.0 ps
+``sq_lq_fwd_rsp_e4``  valid (151, 303)           600 ps    222 ps    936 ps    +741.4 ps
+``sq_lq_fwd_rsp_e4``  byte valid (135 to 150,    800 ps    593 ps    1,016 ps  +454.6 ps
+                      287 to 302)
+``sq_lq_fwd_rsp_e4``  waited store (0 to 5,      1,080 ps  989 ps    1,172 ps  +196.7 ps
+                      152 to 157)
+``sq_lq_fwd_rsp_e4``  data and data wait         1,000 ps  788 ps    1,256 ps  +536.6 ps
+``sq_lq_data``        every bit                  1,157 ps  1,145 ps  1,169 ps  +274.0 ps
+``sc_mhu_victim``     valid (552)                217 ps    208 ps    226 ps    +23.6 ps
+``sc_mhu_victim``     other fields (0 to 551)    400 ps    329 ps    1,338 ps  +1,228.9 ps
+``mhu_sc_coh_req``    every bit                  1,600 ps  1,423 ps  2,344 ps  +1,021.7 ps
+``mhu_all_nc_rsp``    every bit                  1,400 ps  884 ps    1,980 ps  +1,111.3 ps
+====================  =========================  ========  ========  ========  ===========
+
+The store resolution's valid bit follows the kill's tails through about
+420 ps of the store queue and is read only by the early address unit, so
+its driver figure holds for tails at 1,300 ps. The load queue reads the
+tails directly and gives their reader figure. The store-data wake
+(``sq_lq_data``) passes the DTLB response's valid bit through the store
+queue, and the DTLB's ports keep their times, so its window is 24 ps wide
+although the joined block has 274 ps on that path. The MHU passes the L2
+response through to ``mhu_all_nc_rsp`` and forms the stack cache's
+coherence request from its flops late in the cycle. The data cache passes
+its own coherence request on to ``dc_cb_wr_ready``, so ``mhu_dc_coh_req``
+keeps 1,350 ps (1,322 ps out of the MHU, 1,368 ps allowed by the data
+cache).
 
 The units timed alone with these budgets are listed below. The netlists are
-of this session's RTL, on which the tracker, early address unit, load
-queue, store queue, caches, MHU and DTLB were still being changed. The
-store queue, MHU, stack cache, data cache, DTLB and ``wd_regs`` were timed
-with the file one revision before its commit, which gave the kill's
-recovery and ROB tag fields 900 ps, the early data-cache load 1,300 ps and
-the data-cache index 2,000 ps. Of these only the store queue reads one of
-the changed ports. Hold is met at WC and BC in every unit.
+those of one ``make synth`` run at commit 84f584c, whose RTL is that of this
+tree. Synthesis takes only the clock period from the constraint file, so the
+netlists do not depend on the port budgets. Each unit netlist was timed
+again with ``syn/sta.tcl`` and the new file, as ``syn/run.sh sta <unit>``
+does after ``make synth``. Setup is met at BC in every unit (worst +30.4 ps
+in ``wd_sc`` and ``wd_dc``).
 
-============  =========  ==============  ==================================================
-Unit          Cells      WC setup        Worst path
-============  =========  ==============  ==================================================
-``wd_rvt``    383,820    +26.3 ps        ``core_rvt_flush`` to ``rvt_all_kill``, 4 levels
-``wd_lq``     297,136    -81.0 ps        ``sq_lq_fwd_rsp_e4`` to the near search
-                                         (``near_tag_q``), 36 levels
-``wd_sq``     198,269    -401.0 ps       ``rvt_sq_kill`` (tails field) to
-                                         ``sq_all_resolve``, 12 levels
-``wd_mhu``    206,202    -170.9 ps       ``sc_mhu_victim`` to ``load_owed_line_q``,
-                                         50 levels
-``wd_eau``    85,229     +44.6 ps        ``rvt_eau_kill`` to ``eau_lq_dc_req``, 7 levels
-``wd_sc``     69,274     +9.4 ps         ``mhu_sc_miss_rsp`` to ``sc_lq_rd_rsp``, 1 level
-``wd_dtlb``   55,639     +526.6 ps       flop to ``dtlb_sq_rsp``, 2 levels
-``wd_dc``     44,277     +9.4 ps         ``mhu_dc_miss_rsp`` to ``dc_lq_rsp_e4``, 1 level
-``wd_regs``   10,308     +140.7 ps       flop to ``regs_all_ctrl``, 2 levels
-============  =========  ==============  ==================================================
+============  =========  =========  ========  ========  ==========================================
+Unit          Cells      WC setup   WC hold   BC hold   Worst WC path
+============  =========  =========  ========  ========  ==========================================
+``wd_rvt``    390,377    -37.3 ps   +41.0 ps  +12.1 ps  learn flop through the T2 add to
+                                                        ``rvt_core_elim_t2``, 37 levels
+``wd_lq``     298,290    +11.6 ps   +26.7 ps  +12.2 ps  ``sq_lq_data`` to the near search
+                                                        (``near_tag_q``), 31 levels
+``wd_sq``     199,221    +11.8 ps   +21.9 ps  +13.7 ps  ``dtlb_sq_rsp`` to ``sq_lq_data``, 9 levels
+``wd_mhu``    207,395    +9.2 ps    +33.9 ps  +13.7 ps  ``sc_mhu_victim`` (valid) to
+                                                        ``load_owed_line_q``, 51 levels
+``wd_eau``    86,110     +29.8 ps   +21.7 ps  +13.7 ps  ``rvt_eau_kill`` to ``eau_lq_dc_req``,
+                                                        7 levels
+``wd_sc``     69,274     +8.9 ps    +20.3 ps  +12.1 ps  fill phase flop to ``sc_mhu_victim``
+                                                        (valid), 3 levels
+``wd_dc``     44,778     +9.4 ps    +20.3 ps  +6.4 ps   ``mhu_dc_miss_rsp`` to ``dc_lq_rsp_e4``,
+                                                        1 level
+``wd_dtlb``   55,731     +526.6 ps  +20.3 ps  +13.5 ps  flop to ``dtlb_sq_rsp``, 2 levels
+``wd_regs``   10,308     +140.7 ps  +44.9 ps  +12.1 ps  flop to ``regs_all_ctrl``, 2 levels
+============  =========  =========  ========  ========  ==========================================
 
-Three units miss their budgets. The store queue forms ``sq_all_resolve``
-from the kill's checkpoint tails, which settle at 1,250 ps, while the load
-queue needs the resolution by 1,300 ps. The MHU passes the stack cache's
-victim into ``mhu_all_inval`` (-164.1 ps) and needs 2,271 ps after the port
-to reach ``load_owed_line_q``, while other bits of the victim bus leave the
-stack cache at 325 ps. The forwarding response leaves the store queue at
-989 ps and the load queue needs 1,581 ps after it. The joined block below
-meets timing on the same netlists, so each of the three is a path whose
-bits are later or earlier than the rest of their bus, and a budget that
-all units meet needs boundary times for fields of those buses.
+The tracker misses WC setup by 37.3 ps from its learn flops through the
+learn match and the T2 add to ``rvt_core_elim_t2``. That output is the block
+port ``lsu_core_elim_t2``, due at 1,750 ps so that the core keeps 30 % of
+the period, so no split between units can meet it, and the joined block
+misses by the same amount. The learn tag compare and the select over the learn
+ports take about 560 ps ahead of the 64-bit add. One fix is to compare the
+learn tags with the pending tags of the T2 roots a cycle earlier and
+register one hit bit for each learn port, which leaves only the select ahead
+of the add. The RTL has not been changed for it.
 
-The joined block from ``make synth`` (units kept from the runs above,
-``SYNTH_KEEP=1``) has 1,350,180 cells and WC setup +34.6 ps, BC setup
-+590.7 ps, WC hold +23.1 ps and BC hold +12.1 ps, at commit 6692aa4 less
-the last revision of the constraint file, which changed no block port. Its
-worst path runs from the stack cache's fill phase through the MHU to
-``load_owed_line_q`` (54 levels), and the next from the same flop into the
-load queue's near search (56 levels, +105.3 ps). The timing inside
-``make synth`` was stopped for memory, and ``syn/run.sh sta`` on the same
-netlist then gave these figures with a complete report. The joined block has not
-been timed after placement, because the units are laid out alone and at
-reduced sizes.
+Two windows are narrow. The stack-cache victim's valid bit has 18 ps
+between the two units (+23.6 ps in the joined block), so the stack cache
+and the MHU keep about 9 ps each. The store-data wake has 24 ps, so the
+store queue and the load queue keep about 12 ps each. Wire delay after
+placement can exceed these margins. The first path needs a shorter route
+from the victim's valid bit to the owed snoop line in the MHU, and the
+second an earlier DTLB response time (its valid bit leaves the DTLB's flop
+at 118 ps) once the DTLB's layout can take a new budget.
+
+The joined block from the same run has 1,361,510 cells and WC setup
+-37.3 ps (the tracker path above), BC setup +594.2 ps, WC hold +23.1 ps and
+BC hold +12.1 ps. The next paths run from the stack cache's fill phase
+through the MHU to ``load_owed_line_q`` (54 levels, +23.6 ps) and into the
+load queue's near search (55 levels, +103.8 ps). The timing inside
+``make synth`` and a second timing of the same netlist with the new
+constraint file gave the same figures, because no port of the block
+changed. The joined block has not been timed after placement, because the
+units are laid out alone and at reduced sizes.
 
 8.1.2 Earlier runs
 ~~~~~~~~~~~~~~~~~~
