@@ -3159,18 +3159,20 @@ keeps 1,350 ps (1,322 ps out of the MHU, 1,368 ps allowed by the data
 cache).
 
 The units timed alone with these budgets are listed below. The netlists are
-those of one ``make synth`` run at commit 84f584c, whose RTL is that of this
-tree. Synthesis takes only the clock period from the constraint file, so the
-netlists do not depend on the port budgets. Each unit netlist was timed
-again with ``syn/sta.tcl`` and the new file, as ``syn/run.sh sta <unit>``
-does after ``make synth``. Setup is met at BC in every unit (worst +30.4 ps
-in ``wd_sc`` and ``wd_dc``).
+those of one ``make synth`` run at commit 84f584c, except the tracker's,
+which was synthesized again after the change to its T2 add described below
+(``SYNTH_KEEP=1 make synth`` at commit 09c7396). No other unit's RTL changed
+between the two. Synthesis takes only the clock period from the constraint
+file, so the netlists do not depend on the port budgets. Each unit netlist
+was timed again with ``syn/sta.tcl`` and the new file, as
+``syn/run.sh sta <unit>`` does after ``make synth``. Setup is met at BC in
+every unit (worst +30.4 ps in ``wd_sc`` and ``wd_dc``).
 
 ============  =========  =========  ========  ========  ==========================================
 Unit          Cells      WC setup   WC hold   BC hold   Worst WC path
 ============  =========  =========  ========  ========  ==========================================
-``wd_rvt``    390,377    -37.3 ps   +41.0 ps  +12.1 ps  learn flop through the T2 add to
-                                                        ``rvt_core_elim_t2``, 37 levels
+``wd_rvt``    381,288    +19.6 ps   +40.1 ps  +12.1 ps  ``core_rvt_flush`` to ``rvt_all_kill``
+                                                        (recovery field), 4 levels
 ``wd_lq``     298,290    +11.6 ps   +26.7 ps  +12.2 ps  ``sq_lq_data`` to the near search
                                                         (``near_tag_q``), 31 levels
 ``wd_sq``     199,221    +11.8 ps   +21.9 ps  +13.7 ps  ``dtlb_sq_rsp`` to ``sq_lq_data``, 9 levels
@@ -3186,15 +3188,18 @@ Unit          Cells      WC setup   WC hold   BC hold   Worst WC path
 ``wd_regs``   10,308     +140.7 ps  +44.9 ps  +12.1 ps  flop to ``regs_all_ctrl``, 2 levels
 ============  =========  =========  ========  ========  ==========================================
 
-The tracker misses WC setup by 37.3 ps from its learn flops through the
-learn match and the T2 add to ``rvt_core_elim_t2``. That output is the block
-port ``lsu_core_elim_t2``, due at 1,750 ps so that the core keeps 30 % of
-the period, so no split between units can meet it, and the joined block
-misses by the same amount. The learn tag compare and the select over the learn
-ports take about 560 ps ahead of the 64-bit add. One fix is to compare the
-learn tags with the pending tags of the T2 roots a cycle earlier and
-register one hit bit for each learn port, which leaves only the select ahead
-of the add. The RTL has not been changed for it.
+The first netlist of the tracker missed WC setup by 37.3 ps, alone and in
+the joined block, from its learn flops through the learn match and the T2
+add to ``rvt_core_elim_t2``, the block port ``lsu_core_elim_t2``, which is
+due at 1,750 ps so that the core keeps 30 % of the period. Each T2 slot
+matched the learns on all four flopped ports ahead of its head select, and
+the learned value entered a carry-save layer ahead of the carry-propagate
+add. Each slot now selects its head first and matches the learns on that
+one entry, and the delta and the prefix sum, which no learn changes, are
+added before the root value. A Yosys miter of one slot before and after the
+change reduced to a constant trigger, and the same miter with a planted
+fault was satisfiable. With the new netlist the path is no longer among the
+tracker's 20 worst paths, which range from +19.6 ps to +72.5 ps.
 
 Two windows are narrow. The stack-cache victim's valid bit has 18 ps
 between the two units (+23.6 ps in the joined block), so the stack cache
@@ -3205,15 +3210,16 @@ from the victim's valid bit to the owed snoop line in the MHU, and the
 second an earlier DTLB response time (its valid bit leaves the DTLB's flop
 at 118 ps) once the DTLB's layout can take a new budget.
 
-The joined block from the same run has 1,361,510 cells and WC setup
--37.3 ps (the tracker path above), BC setup +594.2 ps, WC hold +23.1 ps and
-BC hold +12.1 ps. The next paths run from the stack cache's fill phase
-through the MHU to ``load_owed_line_q`` (54 levels, +23.6 ps) and into the
-load queue's near search (55 levels, +103.8 ps). The timing inside
-``make synth`` and a second timing of the same netlist with the new
-constraint file gave the same figures, because no port of the block
-changed. The joined block has not been timed after placement, because the
-units are laid out alone and at reduced sizes.
+The joined block with the new tracker netlist has 1,352,421 cells and WC
+setup +23.6 ps, BC setup +595.3 ps, WC hold +23.1 ps and BC hold +12.1 ps.
+Its worst paths run from the stack cache's fill phase through the MHU to
+``load_owed_line_q`` (54 levels, +23.6 ps) and into the load queue's near
+search (55 levels, +103.8 ps), and the worst path into the tracker has
++618.9 ps. The timing inside ``make synth`` was stopped for memory while a
+layout was in detailed routing, and ``syn/run.sh sta`` on the same netlist
+then gave these figures with a complete report. The joined block has not
+been timed after placement, because the units are laid out alone and at
+reduced sizes.
 
 8.1.2 Earlier runs
 ~~~~~~~~~~~~~~~~~~

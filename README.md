@@ -141,8 +141,8 @@ last clean-clone run of `.ci/run` (commit 581ae6f). The Verification document de
 | load-held line kept from fills to its set           | 24 of 48 rounds reached      | 45 to 48 of 48 on 101, 100 and 000 over seeds 1 to 20, never evicted; without the rule the line was evicted in 46 to 48 rounds | `make test` (`evict_load_held_line`)      |
 | `random_system`, 1,200 calls                        | every seed, every build      | default seed on all 8 builds (53 to 96 s, 50 of 50 kinds of system uop, 1,226 to 1,467 evictions, 22 to 27 SC outcomes decided by an eviction); seeds 1 to 10: 10 of 10 on 000, and on 111 9 of 10 before snoops were accepted beside fills (seed 9 failed) | `make test` (`random_system`), `dv/tb/run.sh` |
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
-| block clock, before placement                       | 2.5 ns                       | WC setup -37.3 ps (tracker learn match and T2 add to `lsu_core_elim_t2`), BC setup +594.2 ps, hold +23.1 ps WC and +12.1 ps BC (1,361,510 cells, RTL of commit 84f584c) | `make synth`                              |
-| every unit alone, before placement                  | 2.5 ns                       | with the port budgets of `syn/constraint.sdc`: 8 of 9 units meet (worst +8.9 ps, `wd_sc`), `wd_rvt` -37.3 ps on the same block-port path; hold and BC setup met in every unit, on the same netlists | `make synth`, then `syn/run.sh sta <unit>` |
+| block clock, before placement                       | 2.5 ns                       | WC setup +23.6 ps, BC setup +595.3 ps, hold +23.1 ps WC and +12.1 ps BC (1,352,421 cells) | `make synth`, then `syn/run.sh sta`       |
+| every unit alone, before placement                  | 2.5 ns                       | with the port budgets of `syn/constraint.sdc`: 9 of 9 units meet (worst +8.9 ps, `wd_sc`), hold and BC setup met in every unit, on the same netlists | `make synth`, then `syn/run.sh sta <unit>` |
 | layout, unit by unit                                | routed, 0 DRC, no neg. slack | on RTL before the repairs of this commit and under the earlier port budgets: `wd_rvt` (reduced to sp and s0, 1 checkpoint, 2 decode slots and 3 learn ports), `wd_regs`, `wd_sc` (reduced to 8 of 32 sets), `wd_sq` (reduced to 4 entries and 1 commit-buffer entry), `wd_eau` (reduced to 4 micro-TLB, 8 EIQ and 8 disambiguator entries), `wd_dtlb` (reduced to 24 entries) meet every target, worst WC setup +31.3 ps (`wd_rvt`), 0 DRC; `wd_lq` (reduced to 8 entries) meets every target, WC setup +33.4 ps; `wd_mhu` (reduced to 1 MSHR and 2 writeback entries) meets every target, WC setup +68.7 ps, on its RTL before snoops were accepted beside fills; `wd_dc` (reduced to 4 of 8 ways) misses BC hold by 2.2 ps, meets the rest | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | every output classed by the port tables (Interface Specification, sections 3 and 10); the reduced sizes of all 8 laid-out units and full-size `wd_lq` and `wd_regs` pass on the RTL of d84a58c; the other full-size passes and routed `wd_regs`, `wd_sc` are on older RTL | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 9 of 9 units pass; `wd_rvt` (`four_sp_updates`), `wd_lq` (`snoop_replay`) and `wd_sq` (`forward_bytes`) pass on the RTL of d84a58c, the other 6 on netlists of older RTL | `make synth`, then `syn/run.sh gate-test` |
@@ -174,7 +174,7 @@ run. Each line below gives an issue and its reason.
 - The testbench cannot see the holds, so it classes a snoop as held from the loads and atomics of its line at the core ports, and a snoop refused only in its first offer cycle by another line's load hold counts as not held.
 - The data cache's reduced layout misses BC hold by 2.2 ps on an output port (`make pnr`), because hold was repaired to 10 ps at the WC corner only; a run with the 30 ps repair margin was stopped in detailed routing to free memory for a CI run, so it is not an attempt and the miss stands.
 - The repairs of this commit (fill priority over snoops, the store install hold, the held-line start rule, the atomic turn in the data cache, the non-cacheable start, replay marks, early AMO and SC addresses, the disambiguator across a full flush, fences without the disambiguator, the wide-PPN fault order) have not been laid out, and no gate-level check or netlist test has run on them, because the layouts take longer than the time left after the RTL changes.
-- The tracker misses WC setup by 37.3 ps, alone and in the joined block, from its learn flops through the learn match and the T2 add to `lsu_core_elim_t2`, a block port whose time keeps the core's share, so it needs an RTL change (Verification document, section 8.1.1). The port budgets of the stack-cache victim's valid bit and of the store-data wake leave about 9 ps and 12 ps to each side before placement (`syn/run.sh sta <unit>`).
+- The port budgets of the stack-cache victim's valid bit and of the store-data wake leave about 9 ps and 12 ps to each side before placement (`syn/run.sh sta <unit>`), which wire delay in a joined layout can use up.
 - The joined block has not been timed after placement, because the units are laid out alone and at reduced sizes, and no layout has used the current port budgets.
 - The data cache's coherence ready can be low for up to 3 cycles in a row (Microarchitecture document, section 4.4), because an atomic refused for a cycle takes the next shared-pipe cycle ahead of coherence lookups.
 - The store install hold lasts at most LOAD_HOLD cycles, so a commit-buffer write queued behind other entries for longer can lose its line to a snoop and ask for it again (found by reasoning, not run).
