@@ -2054,7 +2054,10 @@ the order without it (Coherence Protocol document, section 3).
 
 The test builds are compiled with Verilator line coverage and user coverage,
 so ``make test`` and ``make coverage`` share one build of each combination,
-and every test run writes its own coverage file. ``make coverage`` takes
+and every test run writes its own coverage file. Line coverage is turned off
+in the files of the testbench, the model and the checkers by
+``dv/checkers/wd_coverage.vlt``, because the target reads the counters of
+``rtl/`` only. The cover points of the checkers are kept. ``make coverage`` takes
 every test of the runner's default suite, the list that ``make test`` runs,
 with its seed tests (or only the tests of the builds named on its command line
 or in ``COVERAGE_COMBOS``), reuses the file of each
@@ -2508,6 +2511,117 @@ Lint runs the eight builds side by side with one job for each core, and
 elaboration runs at most three at once. Test builds run ``nproc / 2`` at a
 time with two compile jobs each, and every build goes through a compiler
 cache (ccache). The proofs and the mutants run side by side at the end.
+
+The test stage was measured build by build on the 8-core machine, beside
+layouts, syntheses and other testbench builds (load average 3 to 13, median
+8). Each build was made by ``dv/tb/run.sh`` with two compile jobs, and the
+tests of its suite were run two at a time on that binary, with the runner's
+arguments, under ``/usr/bin/time``. CPU time is user plus system time. A
+cycle count is the simulated time that Verilator reports at the end of a run,
+divided by the 10 ns clock period. These figures were measured by hand in this
+way, not by a make target. CPU time on this machine rises with the load (one
+compile unit took 85 s at a load of 5 and 119 s at a load of 9), so two
+variants are compared only when they run side by side, one process each, on
+the same test or compile unit. The commit measured is 84f584c, and the results
+are listed below.
+
+=====================================  ==========  ==========
+Step of the test stage                 Build 111   Build 000
+=====================================  ==========  ==========
+Verilator                              42 s        20 s
+C++ compiles                           464 s       219 s
+tests of the suite                     143 runs    132 runs
+cycles simulated                       1,988,000   1,669,000
+CPU time of the tests                  778 s       375 s
+=====================================  ==========  ==========
+
+Build 111 was made first, with an empty compiler cache, and build 000 took
+the six runtime objects (about 21 s) from it. The tests of 000 ran beside
+those of the variant below. The 20 tests of build 111 with the most CPU time
+are listed below.
+
+==============================  ========  ========
+Test on build 111               Cycles    CPU time
+==============================  ========  ========
+``random_system``               245,300   101.6 s
+``random_system+9``             243,300   87.3 s
+``random_system_slow_walk``     212,500   83.4 s
+``programs``                    66,100    29.4 s
+``forward_window``              51,800    27.7 s
+``programs_measure``            58,500    27.0 s
+``snoop_stress``                47,300    22.5 s
+``snoop_stress_offer``          47,300    20.8 s
+``snoop_stress+16``             37,200    16.9 s
+``snoop_gap_sweep``             39,700    11.5 s
+``p3_store_victim``             34,500    10.2 s
+``killmeet_start_recover``      30,100    10.1 s
+``evict_during_hold``           25,500    8.8 s
+``random_squash``               16,900    8.3 s
+``wb_snoops``                   18,300    7.6 s
+``random_stream``               16,800    7.6 s
+``random_stream+110``           18,000    7.4 s
+``atomic_on_fill``              23,100    7.3 s
+``random_stream+128``           15,800    7.1 s
+``random_stream+29``            15,700    6.6 s
+==============================  ========  ========
+
+The three ``random_system`` runs take a third of the test time of build 111.
+The tests that were read for it (``programs``, the random tests,
+``snoop_stress``, ``forward_window`` and ``random_system``) stop 50 cycles
+after the last commit of their program, and the testbench holds no long wait
+of a fixed length. The other tests were not read for this. The tracker unit testbench, two builds
+and their runs, took 121 s. Taking the mean of builds 111 and 000 for each of
+the eight builds, the test stage needs about 7,700 CPU s at this load, against
+the 13,559 CPU s of the clean-clone run below. That run had four builds and
+eight tests at once beside two syntheses and other builds, so most of the
+difference is likely to be load.
+
+Two changes were made, and each was compared side by side with the build
+before it. Line coverage is now turned off in the testbench, model and
+checker files (section 4.1). Those files held 7,043 of the 9,580 counters of
+build 111, and every run counted and wrote them. Model functions are now
+split at 3,000 statements (``--output-split-cfuncs``), so the compiler works on
+shorter functions. With both changes every log of the suites of 111 and 000
+matched the log of the same test before them, line for line except for
+Verilator's closing report. The counts of every line, branch and cover point of
+``rtl/`` in every coverage file matched too. ``scripts/coverage.py``, the
+script of ``make coverage``, limited to the two builds, read all 275 files in
+4 s, passed every unit and hit 96 of 96 cover points. The paired results are
+listed below.
+
+==============================  =========================  ============================
+Change, side by side            Test CPU time              C++ of the model, build 111
+==============================  =========================  ============================
+no line coverage outside rtl/   111: 712.6 s to 665.8 s    273.7 s to 260.3 s
+                                000: 374.9 s to 360.1 s
+functions split at 3,000        111: 550.6 s to 553.4 s    291.5 s to 249.9 s
+(against no line coverage)
+functions split at 1,000        111: 525.1 s to 540.2 s    253.2 s to 229.5 s
+(against 3,000, not kept)
+==============================  =========================  ============================
+
+The coverage files of build 111 shrank from 172 MB to 46 MB, and reading them
+took 2.6 CPU s instead of 8.8 s. Applied to the figures above, the two changes
+bring the test stage to about 6,960 CPU s. With the other stages at their
+figures in the clean-clone run below, ``make ci`` would need about
+10,200 CPU s, which has not been measured. The split also applies to the
+mutant and netlist builds, which are compiled at ``-O0`` and have not been
+timed with it.
+
+Other options were measured and not kept. At ``OPT_FAST=-O0`` the C++
+compiles of build 111 took 221 s instead of 428 s, but ``random_stream`` ran
+32.5 s instead of 5.8 s and ``killmeet_start_recover`` 38.2 s instead of
+7.5 s, run at a similar load but not side by side. ``--prof-cfuncs`` gives each process a function of its own, which Verilator
+then shares between the settle and evaluation code, so the generated C++ fell
+from 87 MB to 57 MB and a build took 256 CPU s against 468 s, not side by
+side. Side by side, its tests took 45 % more CPU time over the first 68 tests
+of the suite. The compiler cache supplies the six runtime objects to every
+build after the first. The model differs between builds, and ``make coverage`` and
+``make mutants`` build nothing that ``make test`` has built, because the
+mutant schema is another RTL tree. A profile of ``random_stream`` (``perf`` on
+a ``--prof-cfuncs`` build) put the tracker checker at 7 % of the run in that
+build, the largest share of any checker, because it updates the shadow of every checkpoint
+for every learned value in each cycle. It has not been changed.
 
 The last ``.ci/run`` on a clean clone (commit 581ae6f, 1,101 top-level and
 unit runs) took 3,366 s on the 8-core machine beside two syntheses and up to

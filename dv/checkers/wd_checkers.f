@@ -2,6 +2,9 @@
 // coverage targets share one build of each combination
 --coverage-line
 --coverage-user
+// The coverage target reads the counters of rtl/ only, so the testbench,
+// model and checkers carry none but their cover points
+wd_coverage.vlt
 wd_lsu_checker.sv
 wd_rvt_checker.sv
 wd_eau_checker.sv

@@ -31,6 +31,10 @@ jobs=${JOBS:-2}
 # The generated model is large, so it is compiled at low optimization
 opt_fast=${OPT_FAST:--O1}
 opt_slow=${OPT_SLOW:--O0}
+# Model functions are split at 3,000 statements, because the compiler's time
+# grows faster than the length of a function. The split cut the C++ time of
+# build 111 by about a seventh and left the run time of its tests unchanged.
+split_functions=3000
 
 # ----------------------------------------------------------------------------
 # Default suite
@@ -128,7 +132,7 @@ build_combo() {
   mkdir -p "$mdir"
   echo "build $combo from $rtl_dir"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-SIDEEFFECT \
-      --top-module wd_tb_top -Mdir "$mdir" -j "$jobs" \
+      --top-module wd_tb_top -Mdir "$mdir" -j "$jobs" --output-split-cfuncs "$split_functions" \
       -MAKEFLAGS "OPT_FAST=$opt_fast OPT_SLOW=$opt_slow OPT_GLOBAL=-O1" \
       -GTRACK_ALL_GPRS="${combo:0:1}" -GSTACK_CACHE="${combo:1:1}" -GFED="${combo:2:1}" \
       -F "$rtl_dir/wd_lsu.f" "${extra[@]}" -F "$checkers" -F dv/tb/wd_tb.f -o tb >"$mdir/build.log" 2>&1; then
