@@ -185,6 +185,7 @@ run. Each line below gives an issue and its reason.
 - A planted fault in any one clear term of the data cache's reservation (snoop invalidation, reported invalidation or eviction) is not caught by `random_system`, because another term clears the reservation on the same events; the invalidation and eviction terms together are caught.
 - `random_system` takes 71 s alone on build 111 and up to 96 s with three runs at once, because of its set and stack sweeps, and at `OPT_FAST=-O0` it does not fit the 300 s `TEST_TIMEOUT`.
 - The last clean-clone `make ci` took about 17,100 CPU s, above the 11,000 CPU s that a 2-core machine allows, with its test stage at 13,559 CPU s on a machine shared with syntheses and other builds. Measured build by build at a lower load, builds 111 and 000 took 1,284 and 615 CPU s with their tests, about 7,700 CPU s for the stage, and about 6,960 CPU s since the testbench's line counters were dropped and the model functions split; a whole `make ci` at about 10,200 CPU s is an estimate that no run has checked (Verification document, section 6).
+- `make coverage` counts the arms of `if`, `else` and `case` items from Verilator's line points and does not read its separate branch points, so the arms of conditional operators are not in the branch figure (1,404 such points on build 111, 92.9 % to 100 % hit per unit over that build's tests).
 - `make regress` takes about 88,000 CPU s, because each `random_system` seed runs about 60 s.
 - `spec_amo_acquire` checks acquire order only with the lock line fetched after the second agent's writes, because an atomic that hits its lock line gives the second agent no write to order.
 - `review_squash_pregrant` squashes no later than 3 cycles after the grant, so no squashed load in it has a result before its squash.
