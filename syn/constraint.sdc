@@ -140,17 +140,31 @@ set_boundary 850  {sq_dtlb_req}
 set_boundary 1157 {sq_lq_data}
 
 # Cache read responses, early for the load queue's ordering searches. The
-# stack cache's hit and miss flags follow the MHU's miss response, which
-# passes the caches' miss requests through in the same cycle.
+# MHU's miss response passes the caches' miss requests through in the same
+# cycle, and the caches pass it on to their responses.
 set_boundary 300  {cache_mhu_miss sc_mhu_miss dc_mhu_miss}
 set_boundary 1000 {mhu_cache_miss_rsp mhu_sc_miss_rsp mhu_dc_miss_rsp}
 set_boundary 700  {sc_lq_rd_rsp}
-set_boundary_bits 1050 {sc_lq_rd_rsp} 135 139
-set_boundary_bits 1050 {sc_lq_rd_rsp} 278 282
 set_boundary 1050 {dc_lq_rsp_e4}
 set_boundary 1100 {dc_cb_wr_rsp sc_cb_wr_rsp}
 set_boundary 1200 {lq_mhu_miss_idx}
 set_boundary 180  {eau_sc_rd_kill}
+
+# Miss acceptance and MSHR fields, which each cache passes through from the
+# MHU's miss response. A window is kept 200 ps longer than the path where
+# the reader allows, so that it still holds the input and output buffers
+# that placement adds at both ports. The load queue's near search reads the
+# MSHR bits of the load pipes, so those get what it leaves with 10 ps to
+# spare. The MHU reads only the done and valid bits of the write responses.
+set_boundary_bits 1110 {dc_lq_rsp_e4} 135 138
+set_boundary_bits 1190 {dc_lq_rsp_e4} 139 139
+set_boundary_bits 1170 {dc_lq_rsp_e4} 278 281
+set_boundary_bits 1245 {dc_lq_rsp_e4} 282 282
+set_boundary_bits 1080 {sc_lq_rd_rsp} 135 138
+set_boundary_bits 1150 {sc_lq_rd_rsp} 139 139
+set_boundary_bits 1125 {sc_lq_rd_rsp} 278 281
+set_boundary_bits 1215 {sc_lq_rd_rsp} 282 282
+set_boundary_bits 1300 {dc_cb_wr_rsp sc_cb_wr_rsp} 0 4
 
 # Forwarding response, one lane of 152 bits for each load pipe. The valid
 # and byte-valid fields feed the load queue's near search and leave the
