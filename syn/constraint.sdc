@@ -154,8 +154,9 @@ set_boundary 180  {eau_sc_rd_kill}
 # MHU's miss response. A window is kept 200 ps longer than the path where
 # the reader allows, so that it still holds the input and output buffers
 # that placement adds at both ports. The load queue's near search reads the
-# MSHR bits of the load pipes, so those get what it leaves with 10 ps to
-# spare. The MHU reads only the done and valid bits of the write responses.
+# read-response fields in the same cycle, so each of them gets only what the
+# load queue leaves with at least 10 ps to spare. The MHU reads only the
+# done and valid bits of the write responses.
 set_boundary_bits 1110 {dc_lq_rsp_e4} 135 138
 set_boundary_bits 1190 {dc_lq_rsp_e4} 139 139
 set_boundary_bits 1170 {dc_lq_rsp_e4} 278 281
