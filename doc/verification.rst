@@ -3257,6 +3257,22 @@ Net                   Field (bits)               Boundary  Driver    Readers   B
 ``sc_mhu_victim``     other fields (0 to 551)    400 ps    329 ps    1,338 ps  +1,228.9 ps
 ``mhu_sc_coh_req``    every bit                  1,600 ps  1,423 ps  2,344 ps  +1,021.7 ps
 ``mhu_all_nc_rsp``    every bit                  1,400 ps  884 ps    1,980 ps  +1,111.3 ps
+``dc_lq_rsp_e4``      MSHR, pipe 0 (135 to 138)  1,110 ps  1,039 ps  1,126 ps  not run
+``dc_lq_rsp_e4``      miss accepted, pipe 0      1,190 ps  1,041 ps  1,203 ps  not run
+                      (139)
+``dc_lq_rsp_e4``      MSHR, pipe 1 (278 to 281)  1,170 ps  1,039 ps  1,183 ps  not run
+``dc_lq_rsp_e4``      miss accepted, pipe 1      1,245 ps  1,041 ps  1,259 ps  not run
+                      (282)
+``sc_lq_rd_rsp``      MSHR, pipe 0 (135 to 138)  1,080 ps  1,039 ps  1,091 ps  not run
+``sc_lq_rd_rsp``      miss accepted, pipe 0      1,150 ps  1,041 ps  1,161 ps  not run
+                      (139)
+``sc_lq_rd_rsp``      MSHR, pipe 1 (278 to 281)  1,125 ps  1,039 ps  1,140 ps  not run
+``sc_lq_rd_rsp``      miss accepted, pipe 1      1,215 ps  1,041 ps  1,229 ps  not run
+                      (282)
+``dc_cb_wr_rsp``      miss accepted, MSHR        1,300 ps  1,058 ps  1,766 ps  not run
+                      (0 to 4)
+``sc_cb_wr_rsp``      miss accepted, MSHR        1,300 ps  1,060 ps  1,744 ps  not run
+                      (0 to 4)
 ====================  =========================  ========  ========  ========  ===========
 
 The store resolution's valid bit follows the kill's tails through about
@@ -3272,6 +3288,39 @@ its own coherence request on to ``dc_cb_wr_ready``, so ``mhu_dc_coh_req``
 keeps 1,350 ps (1,322 ps out of the MHU, 1,368 ps allowed by the data
 cache).
 
+The caches pass the miss acceptance and MSHR number of the MHU's miss
+response on to their read and write responses through one or two gates.
+Placement adds an input buffer and an output buffer at every port, and on a
+path this short the buffers and their wires take longer than the gates, so
+a feed-through window of a cache should be at least its WC delay before
+placement plus 200 ps. The write responses' fields have 1,300 ps, which
+meets that rule. Their only reader is the store queue, because the MHU
+reads just the done and valid bits. The read responses' fields also feed
+the load queue's near search in the same cycle, so each was moved only as
+far as the load queue allows with at least 10 ps to spare. Of their
+windows (80 to 245 ps) only that of bit 282 of the data cache meets the
+rule, and the others need a change of the RTL on one side. The block
+column was not run for these fields.
+
+The feed-throughs of the two caches that stay below the rule are listed
+below, with the unit that keeps each window from growing.
+
+==========================================  ==========  ==========  ==============================
+Path                                        Window      WC delay    Limited by
+==========================================  ==========  ==========  ==============================
+``mhu_dc_miss_rsp`` to ``dc_lq_rsp_e4``     110 to      38.6 to     load queue's near search
+(135 to 139, 278 to 281), 1 level           190 ps      40.6 ps
+``mhu_sc_miss_rsp`` to ``sc_lq_rd_rsp``     80 to       38.6 to     load queue's near search
+(135 to 139, 278 to 282), 1 level           215 ps      40.6 ps
+``mhu_dc_coh_req`` (bit 42) to              300 ps      282.3 ps    MHU, at the input and through
+``dc_cb_wr_ready``, 6 levels                                        the top's gate to
+                                                                    ``cb_mhu_dc_write`` (1,700 ps)
+``eau_sc_rd_kill`` to ``sc_mhu_miss``       120 ps      93.0 ps     early address unit and MHU
+(bits 40, 81), 2 levels
+``mhu_dc_fill`` to ``dc_mhu_fill_done``     100 ps      41.1 ps     MHU at both ends
+(bits 3 to 6), 1 level
+==========================================  ==========  ==========  ==============================
+
 The units timed alone with these budgets are listed below. The netlists are
 those of one ``make synth`` run at commit 84f584c, except the tracker's,
 which was synthesized again after the change to its T2 add described below
@@ -3279,16 +3328,22 @@ which was synthesized again after the change to its T2 add described below
 between the two. Synthesis takes only the clock period from the constraint
 file, so the netlists do not depend on the port budgets. Each unit netlist
 was timed again with ``syn/sta.tcl`` and the new file, as
-``syn/run.sh sta <unit>`` does after ``make synth``. Setup is met at BC in
-every unit (worst +30.4 ps in ``wd_sc`` and ``wd_dc``).
+``syn/run.sh sta <unit>`` does after ``make synth``. After the cache
+feed-through fields above were moved, the data cache, the stack cache, the
+load queue and the store queue were timed again with the present file. The
+other five units have none of the changed port bits connected (the MHU's
+netlist uses only the done and valid bits of the write responses), so their
+rows come from the earlier file. Setup is met at BC in every unit, with
++80.8 ps in ``wd_dc``, +62.2 ps in ``wd_sc``, +121.6 ps in ``wd_lq`` and
++240.4 ps in ``wd_sq``.
 
 ============  =========  =========  ========  ========  ==========================================
 Unit          Cells      WC setup   WC hold   BC hold   Worst WC path
 ============  =========  =========  ========  ========  ==========================================
 ``wd_rvt``    381,288    +19.6 ps   +40.1 ps  +12.1 ps  ``core_rvt_flush`` to ``rvt_all_kill``
                                                         (recovery field), 4 levels
-``wd_lq``     298,290    +11.6 ps   +26.7 ps  +12.2 ps  ``sq_lq_data`` to the near search
-                                                        (``near_tag_q``), 31 levels
+``wd_lq``     298,290    +10.7 ps   +26.7 ps  +12.2 ps  ``sc_lq_rd_rsp`` (MSHR, pipe 0) to the
+                                                        near search (``near_tag_q``), 33 levels
 ``wd_sq``     199,221    +11.8 ps   +21.9 ps  +13.7 ps  ``dtlb_sq_rsp`` to ``sq_lq_data``, 9 levels
 ``wd_mhu``    207,395    +9.2 ps    +33.9 ps  +13.7 ps  ``sc_mhu_victim`` (valid) to
                                                         ``load_owed_line_q``, 51 levels
@@ -3296,8 +3351,8 @@ Unit          Cells      WC setup   WC hold   BC hold   Worst WC path
                                                         7 levels
 ``wd_sc``     69,274     +8.9 ps    +20.3 ps  +12.1 ps  fill phase flop to ``sc_mhu_victim``
                                                         (valid), 3 levels
-``wd_dc``     44,778     +9.4 ps    +20.3 ps  +6.4 ps   ``mhu_dc_miss_rsp`` to ``dc_lq_rsp_e4``,
-                                                        1 level
+``wd_dc``     44,778     +17.7 ps   +20.3 ps  +6.4 ps   ``mhu_dc_coh_req`` to ``dc_cb_wr_ready``,
+                                                        6 levels
 ``wd_dtlb``   55,731     +526.6 ps  +20.3 ps  +13.5 ps  flop to ``dtlb_sq_rsp``, 2 levels
 ``wd_regs``   10,308     +140.7 ps  +44.9 ps  +12.1 ps  flop to ``regs_all_ctrl``, 2 levels
 ============  =========  =========  ========  ========  ==========================================
