@@ -2512,6 +2512,23 @@ elaboration runs at most three at once. Test builds run ``nproc / 2`` at a
 time with two compile jobs each, and every build goes through a compiler
 cache (ccache). The proofs and the mutants run side by side at the end.
 
+The last ``.ci/run`` on a clean clone (commit 460d57f, with an empty home
+folder) passed in 1,258 s on the 8-core machine, with no layout running and
+the build of one netlist testbench beside it. The stages
+took, in wall time and CPU time (user plus system): lint 12 s (66 s), elab
+229 s (693 s), test 819 s (4,678 s), coverage 10 s (10 s), formal 26 s
+(68 s) and mutants 162 s (413 s). The whole run, package installation
+included, took 5,930 CPU s, within the 11,000 CPU s that a 2-core machine
+allows in two hours. The test stage counted 1,077 passed and the 24 listed
+known failures (``snoop_burst_offer``, ``snoop_stress_offer`` and
+``evict_during_hold`` on each build), every FAIL line matching its listed
+reason. Coverage met every unit's target (data cache lines 99.4 % and
+branches 98.1 %, stack cache lines 99.1 %, every other unit 100 %) and hit 96
+of 96 cover points, the four proofs passed and the mutant stage killed 30 of
+30 live rows. A run of the commit before, identical but for two coverage
+exclusions that had not followed their lines after the tracker's T2 change,
+took 1,116 s and failed only in coverage on those exclusions.
+
 The test stage was measured build by build on the 8-core machine, beside
 layouts, syntheses and other testbench builds (load average 3 to 13, median
 8). Each build was made by ``dv/tb/run.sh`` with two compile jobs, and the
@@ -2623,7 +2640,7 @@ a ``--prof-cfuncs`` build) put the tracker checker at 7 % of the run in that
 build, the largest share of any checker, because it updates the shadow of every checkpoint
 for every learned value in each cycle. It has not been changed.
 
-The last ``.ci/run`` on a clean clone (commit 581ae6f, 1,101 top-level and
+An earlier ``.ci/run`` on a clean clone (commit 581ae6f, 1,101 top-level and
 unit runs) took 3,366 s on the 8-core machine beside two syntheses and up to
 seven testbench builds of other work: lint 26 s (171 CPU s), elab 581 s
 (1,724 CPU s), test 2,138 s (13,559 CPU s), coverage 100 s (96 CPU s),

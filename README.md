@@ -118,7 +118,7 @@ simulator.
 The figures below were measured in this tree by the make target named, on
 the full build unless a row says otherwise, and `make test` prints each of
 its figures as a `MEASURE` line. The figures of the CI targets come from the
-last clean-clone run of `.ci/run` (commit 581ae6f). The Verification document describes every run.
+last clean-clone run of `.ci/run` (commit 460d57f). The Verification document describes every run.
 
 | Figure                                              | Target                       | Measured                                                                                  | Make target                               |
 |-----------------------------------------------------|------------------------------|-------------------------------------------------------------------------------------------|-------------------------------------------|
@@ -148,9 +148,9 @@ last clean-clone run of `.ci/run` (commit 581ae6f). The Verification document de
 | one top-level test on a unit netlist                | every unit                   | 9 of 9 units pass; `wd_rvt` (`four_sp_updates`), `wd_lq` (`snoop_replay`) and `wd_sq` (`forward_bytes`) pass on the RTL of d84a58c, the other 6 on netlists of older RTL | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.1 %, stack-cache lines 99.1 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
-| mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived (29 in the CI run, M24 alone after its text followed its realigned line) | `make mutants`                            |
+| mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived                                                           | `make mutants`                            |
 | protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 2,367,733 states; 9 of 9 fault runs report an error                  | `make model`                              |
-| CI run time                                         | about 30 minutes             | 3,366 s wall, about 17,100 CPU s, on 8 cores beside syntheses and other builds; 1,077 passed and 24 failed, every failure now listed with its reason; lint and elab passed, coverage, formal and mutants failed on moved lines and a harness input, mended after the run (Verification document, section 6) | `make ci`                                 |
+| CI run time                                         | about 30 minutes             | 1,258 s on 8 cores, 5,930 CPU s (limit about 11,000); 1,077 passed and the 24 listed known failures | `make ci`                                 |
 
 ## 5. Known issues
 
@@ -184,7 +184,6 @@ run. Each line below gives an issue and its reason.
 - `rtl/dc/wd_dc_shared.sv` and `rtl/lq/wd_lq.sv` hold 607 and 604 lines of logic, just past the 600-line guide for a module.
 - A planted fault in any one clear term of the data cache's reservation (snoop invalidation, reported invalidation or eviction) is not caught by `random_system`, because another term clears the reservation on the same events; the invalidation and eviction terms together are caught.
 - `random_system` takes 71 s alone on build 111 and up to 96 s with three runs at once, because of its set and stack sweeps, and at `OPT_FAST=-O0` it does not fit the 300 s `TEST_TIMEOUT`.
-- The last clean-clone `make ci` took about 17,100 CPU s, above the 11,000 CPU s that a 2-core machine allows, with its test stage at 13,559 CPU s on a machine shared with syntheses and other builds. Measured build by build at a lower load, builds 111 and 000 took 1,284 and 615 CPU s with their tests, about 7,700 CPU s for the stage, and about 6,960 CPU s since the testbench's line counters were dropped and the model functions split; a whole `make ci` at about 10,200 CPU s is an estimate that no run has checked (Verification document, section 6).
 - `make coverage` counts the arms of `if`, `else` and `case` items from Verilator's line points and does not read its separate branch points, so the arms of conditional operators are not in the branch figure (1,404 such points on build 111, 92.9 % to 100 % hit per unit over that build's tests).
 - `make regress` takes about 88,000 CPU s, because each `random_system` seed runs about 60 s.
 - `spec_amo_acquire` checks acquire order only with the lock line fetched after the second agent's writes, because an atomic that hits its lock line gives the second agent no write to order.
