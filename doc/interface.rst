@@ -1694,6 +1694,8 @@ sq_rvt_learn            78       valid, payload  rd values of AMO, LR and SC for
 sq_dtlb_req             66       valid, payload  DTLB lookup of the store pipe
 sq_dtlb_drained         1        level           no store in flight, for the wait of an sfence.vma or satp
                                                  write (section 3.7)
+sq_lq_drained           1        level           no committed store in the store queue and the commit buffer
+                                                 empty, for the start of a non-cacheable load
 sq_lq_fwd_rsp_e4        2 x 152  valid, payload  forwarding answer, E4
 sq_all_resolve          63       see below       store address resolved
 sq_lq_data              7        valid, payload  data of an AMO or SC store-queue entry has arrived

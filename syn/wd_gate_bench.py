@@ -55,6 +55,7 @@ wd_sq      sq_core_st_done             valid    valid
 wd_sq      sq_rvt_learn                valid    valid
 wd_sq      sq_dtlb_req                 valid    valid
 wd_sq      sq_dtlb_drained             level
+wd_sq      sq_lq_drained               level
 wd_sq      sq_lq_fwd_rsp_e4            valid    valid
 wd_sq      sq_all_resolve              valid    valid order_valid
 wd_sq      sq_lq_data                  valid    valid
