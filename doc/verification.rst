@@ -2785,6 +2785,8 @@ wd_lq    ``lq_mhu_settled``          level    settled state of each entry,
                                               high for a free entry
 wd_sq    ``sq_top_tail_d``           level    tail pointer
 wd_sq    ``sq_dtlb_drained``         level    no store in flight for an sfence
+wd_sq    ``sq_lq_drained``           level    no committed store and the commit
+                                              buffer empty
 wd_sq    ``sq_eau_inflight``         level    store-queue occupancy
 wd_sq    ``sq_eau_empty``            level    store queue and commit buffer
                                               empty
@@ -2882,8 +2884,77 @@ Liberty-derived netlist passes them (section 7.3).
 7.3 Results
 -----------
 
-The reset checks under the rule of section 7.1 are listed below, with wall
-time and peak memory on a machine shared with a layout and testbench builds.
+The checks below ran on the unit netlists of one ``make synth`` run of the
+RTL of commit 84f584c, with no other change, and on the tracker's netlist of
+commit 09c7396 (``SYNTH_KEEP=1 make synth``, section 8.1.1). Each netlist was
+checked with the RTL snapshot of its own run. The reset checks are listed
+below. Wall time is that of the whole command, bench and Icarus build
+included, and memory is the peak resident size of its largest process
+(``/usr/bin/time -v``), on a machine shared with the synthesis run, layouts
+and testbench builds. The control fields are given as valid, ready and level
+fields.
+
+=========  =======  =======  ============  ======  =====  ======
+Unit       RTL      Cells    Control       Result  Wall   Memory
+                             fields                time
+=========  =======  =======  ============  ======  =====  ======
+wd_rvt     84f584c  390,377  19 (19, 0,    pass    104 s  3.9 GB
+                             0)
+wd_rvt     09c7396  381,288  19 (19, 0,    pass    67 s   3.8 GB
+                             0)
+wd_lq      84f584c  298,290  35 (21, 3,    pass    70 s   3.0 GB
+                             11)
+wd_mhu     84f584c  207,395  55 (45, 4,    pass    41 s   2.1 GB
+                             6)
+wd_sq      84f584c  199,221  32 (16, 2,    pass    41 s   2.0 GB
+                             14)
+wd_eau     84f584c  86,110   29 (28, 0,    pass    17 s   0.9 GB
+                             1)
+wd_sc      84f584c  69,274   12 (9, 3, 0)  pass    27 s   0.7 GB
+wd_dtlb    84f584c  55,731   9 (8, 0, 1)   pass    16 s   0.6 GB
+wd_dc      84f584c  44,778   19 (15, 4,    pass    10 s   0.5 GB
+                             0)
+wd_regs    84f584c  10,308   4 (2, 0, 2)   pass    3 s    0.2 GB
+=========  =======  =======  ============  ======  =====  ======
+
+The bench was first refused for the store queue, because its output
+``sq_lq_drained`` (no committed store, commit buffer empty) had no row in the
+port-class table and no row in the Interface Specification (section 10.4).
+It was added to both as a level, and the store queue then passed with one
+level field more than before. The joined block netlist was not checked,
+because Icarus passed 14 GB building that of an earlier run.
+
+The top-level tests on the same netlists are listed below. Each unit ran the
+tests of its row in the earlier tables, so that the results compare, on the
+full build with two compile jobs and with no other testbench build of these
+runs beside it. Wall time and memory are measured as above, Verilator build
+included.
+
+=============  ===========================================  ===========  ==========  =======
+Netlist        Tests                                        Result       Wall time   Memory
+=============  ===========================================  ===========  ==========  =======
+``wd_regs``    ``ctrl_writes``, ``early_stack_d6``          pass         4.5 min     1.8 GB
+``wd_dc``      ``dcache_hit_latency``, ``evict_then_miss``  pass         5.7 min     1.8 GB
+``wd_dtlb``    ``tlb_regimes``, ``sfence_remap``            pass         6.8 min     1.9 GB
+``wd_sc``      ``early_stack_d6``, ``snoop_stress``         pass         8.4 min     2.0 GB
+``wd_eau``     ``early_stack_d6``,                          pass         7.7 min     2.5 GB
+               ``fed_overflow_recover``
+``wd_mhu``     ``snoop_stress``, ``evict_then_miss``        pass         12.7 min    5.0 GB
+``wd_sq``      ``forward_bytes``                            pass         11.5 min    4.7 GB
+``wd_lq``      ``snoop_replay``                             not built    16.7 min    7.2 GB
+``wd_rvt``     ``four_sp_updates``                          not run
+=============  ===========================================  ===========  ==========  =======
+
+The load-queue build was stopped from outside the run in Verilator, at
+7.2 GB after 16.7 minutes, when the machine had 0.5 GB left beside the
+detailed routing of a layout at 11.3 GB and a timing run at 4.7 GB. The
+tracker test was not run, because its build needs about 10 GB and layouts
+of up to 21 GB held the machine while these results were taken. The tracker
+netlist of commit 84f584c was replaced in its run folder by that of commit
+09c7396 before the test could start, so that test would now run on the
+newer netlist.
+
+The earlier reset checks under the rule of section 7.1 are listed below.
 Every netlist was built from the RTL of commit d84a58c. The full-size
 load-queue netlist is the output of ``make synth`` and the register block's
 that of ``syn/run.sh unit wd_regs``. A reduced netlist is the output of
