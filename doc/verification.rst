@@ -3620,113 +3620,93 @@ build also narrows its own ports to two decode slots and three learn ports,
 and its layout checks a narrower in-group chain and learn select than the
 full size has. The miss-handling unit's reduced build has one MSHR, so the
 selects across MSHRs are not laid out. The load queue at its smallest size
-(8 entries) has 50,195 cells, above 40,000. The stack cache keeps 8 of its
-32 sets (parameter ``SETS``), with its data banks in the platform's 64-row
-register file. The data cache keeps 4 of its 8 ways (parameter ``WAYS``),
-with every RAM in the macro shape of the full size, so its tag macros keep
-their full width with the unused columns tied off and its layout places the
-full tag RAM.
+(8 entries) has about 50,000 cells, above 40,000. The stack cache keeps 8 of
+its 32 sets (parameter ``SETS``), with its data banks in the platform's
+64-row register file. The data cache keeps 4 of its 8 ways (parameter
+``WAYS``), with every RAM in the macro shape of the full size, so its tag
+macros keep their full width with the unused columns tied off and its layout
+places the full tag RAM.
 
-Every layout below used the earlier port budgets of section 8.1.2. No unit
-has been laid out with the boundary times of section 8.1.1.
+The layouts of the RTL of this tree with the port budgets of section 8.1.1
+are listed below. Each ran with 30 % core utilization, 0.45 placement
+density, clock buffers BUFx4 and BUFx8 and hold repaired to 30 ps at WC, with
+detailed routing on 4 to 8 threads, one detailed routing at a time. The
+layouts of ``wd_regs`` and ``wd_dtlb`` took the constraint file from before
+any field budget of section 8.1.1, and those of ``wd_rvt``, ``wd_mhu``,
+``wd_eau`` and the first of ``wd_dc`` from before the field budgets of the
+caches' read and write responses. Neither change touches a port that those
+units connect, except the data cache's write response. Slacks are in ps, and the last column gives
+the time and peak memory of detailed routing.
 
-The reduced sizes and the layout runs so far are listed below.
+===========  ===========================  ======  ========  =====  ===  =======  ======  =======  ======  ===========
+Unit         Build parameters             Cells   Area um2  Util.  DRC  WC       WC      BC       BC      Routing
+                                                                        setup    hold    setup    hold
+===========  ===========================  ======  ========  =====  ===  =======  ======  =======  ======  ===========
+``wd_rvt``   ``TRACK_ALL_GPRS 0``,        23,556  2,981.2   30.9%  0    +34.4    +41.8   +132.8   +27.4   15 min,
+             ``NUM_CKPT 1``,                                                                              10.9 GB
+             ``DECODE_SLOTS 2``,
+             ``LEARN_PORTS 3``
+``wd_sq``    ``ENTRIES 4 CB_DEPTH 1``     30,716  3,699.8   31.3%  0    +31.5    +32.8   +253.5   +29.7   14 min,
+                                                                                                          12.6 GB
+``wd_mhu``   ``MSHR_DEPTH 1 WB_DEPTH 2``  58,644  6,782.6   31.4%  0    -60.8    +59.3   +106.2   +30.8   31 min,
+                                                                                                          21.8 GB
+``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8   33,278  4,223.2   31.7%  0    +11.1    +33.7   +114.7   +25.5   21 min,
+             FED_DEPTH 8``                                                                                14.3 GB
+``wd_dtlb``  ``ENTRIES 24``               27,582  3,907.5   30.6%  0    +251.0   +32.9   +620.4   +26.7   42 min,
+                                                                                                          12.4 GB
+``wd_sc``    ``SETS 8``                   32,998  7,422.0   32.2%  0    -144.0   +39.2   -11.9    +18.5   26 min,
+                                                                                                          17.0 GB
+``wd_dc``    ``WAYS 4``, first run        37,164  14,310.2  31.6%  0    -87.4    +12.2   -13.3    +5.9    55 min,
+                                                                                                          18.1 GB
+``wd_dc``    ``WAYS 4``, second run       36,990  14,300.8  31.6%  0    -34.7    +50.7   +17.6    +31.0   20 min,
+                                                                                                          19.2 GB
+``wd_regs``  full size                    11,614  1,466.0   32.1%  0    +125.4   +38.5   +222.3   +30.1   22 min,
+                                                                                                          4.7 GB
+===========  ===========================  ======  ========  =====  ===  =======  ======  =======  ======  ===========
 
-===========  ================================  =========  ====================================================
-Unit         Build parameters                  Cells      Result
-===========  ================================  =========  ====================================================
-``wd_rvt``   ``TRACK_ALL_GPRS 0 NUM_CKPT 1     29,491     meets every layout target: 23,428 cells placed,
-             DECODE_SLOTS 2 LEARN_PORTS 3``               3,021.6 um2, 40.9 % utilization, 0 open nets,
-                                                          0 DRC violations, WC setup +31.3 ps, WC hold
-                                                          +40.3 ps, BC setup +836.5 ps, BC hold +28.4 ps.
-                                                          Detailed routing went from 7,372 violations after
-                                                          its first pass to 0 after its fifth. 10,708 s on
-                                                          4 threads on a shared machine.
-``wd_lq``    ``ENTRIES 8``                     50,195     meets every layout target: 53,005 cells placed,
-                                                          6,251.6 um2, 30.7 % utilization, 0 open nets,
-                                                          0 DRC violations, WC setup +33.4 ps, WC hold
-                                                          +42.8 ps, BC setup +610.7 ps, BC hold +31.7 ps.
-                                                          7,304 s on 3 threads at commit 7888920 with hold
-                                                          repaired to 30 ps. Detailed routing took 94
-                                                          minutes and peaked at 18.7 GB, 0 violations
-                                                          after its fifth pass. Three earlier runs were
-                                                          stopped for memory or time.
-``wd_sq``    ``ENTRIES 4 CB_DEPTH 1``          27,657     meets every layout target: 30,514 cells placed,
-                                                          3,679.7 um2, 31.5 % utilization, 0 open nets,
-                                                          0 DRC violations, WC setup +308.6 ps, WC hold
-                                                          +34.2 ps, BC setup +678.7 ps, BC hold +29.5 ps.
-                                                          3,405 s on 2 threads at commit 62f9629. Four
-                                                          earlier runs were stopped for memory or time.
-``wd_mhu``   ``MSHR_DEPTH 1 WB_DEPTH 2``       33,009     meets every layout target: 54,690 cells placed,
-                                                          6,452.1 um2, 31.1 % utilization, 0 open nets,
-                                                          0 DRC violations, WC setup +68.7 ps, WC hold
-                                                          +45.5 ps, BC setup +663.3 ps, BC hold +31.8 ps.
-                                                          5,015 s on 4 threads with hold repaired to
-                                                          30 ps, on the RTL with the MSHR table split into
-                                                          its hold and pick blocks (commit 9efd06c on
-                                                          2724f77). Detailed routing took 54 minutes and
-                                                          peaked at 19.6 GB, 0 violations after its
-                                                          fourth pass.
-``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8        30,516     meets every layout target: 32,230 cells placed,
-             FED_DEPTH 8``                                4,123.2 um2, 31.5 % utilization, 0 open nets,
-                                                          0 DRC violations, WC setup +54.6 ps, WC hold
-                                                          +23.1 ps, BC setup +652.9 ps, BC hold +21.4 ps.
-                                                          3,608 s on 3 threads at commit 62f9629, detailed
-                                                          routing 42 minutes, 12.3 GB peak, 0 violations
-                                                          after its fifth pass.
-``wd_dtlb``  ``ENTRIES 24``                    29,996     meets every layout target: 26,617 cells placed,
-                                                          3,831.8 um2, 30.5 % utilization, 0 open nets,
-                                                          0 DRC violations, WC setup +262.7 ps, WC hold
-                                                          +11.9 ps, BC setup +1,003.5 ps, BC hold +21.6 ps.
-                                                          3,424 s on 3 threads at commit 62f9629, detailed
-                                                          routing 42 minutes, 11.4 GB peak, 0 violations
-                                                          after its seventh pass.
-``wd_sc``    ``SETS 8``                        27,429     meets every layout target with clock buffers up
-                                                          to x8: 30,823 cells placed, 7,179.5 um2, 31.5 %
-                                                          utilization, 0 open nets, 0 DRC violations, WC
-                                                          setup +66.7 ps, WC hold +10.0 ps, BC setup
-                                                          +844.0 ps, BC hold +10.0 ps. 16,261 s on 3
-                                                          threads on a machine at a load of 12 to 25, with
-                                                          a detailed-routing peak of 14 GB. The first run,
-                                                          with the platform's buffer choice, stopped in
-                                                          clock-tree synthesis (DPL-0036, one BUFx24 leaf
-                                                          buffer not legalized).
-``wd_dc``    ``WAYS 4``                        27,842     misses BC hold by 2.2 ps: 35,553 cells placed,
-                                                          14,140.0 um2, 31.4 % utilization, 0 open nets,
-                                                          0 DRC violations, WC setup +237.9 ps, WC hold
-                                                          +10.0 ps, BC setup +827.4 ps, BC hold -2.2 ps
-                                                          (``dc_mhu_miss[30]`` to its output, against the
-                                                          -25 ps output minimum delay, with 50 ps of clock
-                                                          skew to the reference flop). 3,518 s on 4
-                                                          threads from global routing, at commit ea047a9
-                                                          with hold repaired to 10 ps, after a first run
-                                                          was stopped for memory in detailed routing
-                                                          (11.7 GB). Detailed routing peaked near 15 GB.
-``wd_regs``  full size                         10,308     meets every layout target with the minimum
-                                                          delays: 11,419 cells placed, 1,462.3 um2, 32.0 %
-                                                          utilization, 0 open nets, 0 DRC violations, WC
-                                                          setup +835.2 ps, WC hold +46.2 ps, BC setup
-                                                          +1,302.1 ps, BC hold +29.6 ps. 1 h 53 min on 3
-                                                          threads on a machine at a load of 10 to 20,
-                                                          1 h 20 min of it in detailed routing. Its routed
-                                                          netlist passes the reset check from X.
-===========  ================================  =========  ====================================================
+Every run routed every net (0 open nets) with 0 DRC violations after four
+passes of detailed routing, seven for ``wd_sc`` and three for ``wd_regs``.
+Five units meet every layout target: ``wd_rvt``, ``wd_sq``, ``wd_eau``,
+``wd_dtlb`` and ``wd_regs``. The first runs of ``wd_dtlb`` and ``wd_eau``
+were stopped by the kernel's out-of-memory killer in detailed routing while
+another layout or a netlist build ran beside them, and each was run again
+from its global route.
 
-The data cache and the miss-handling unit were laid out one at a time, with
-build and test processes made the first choice of the kernel's out-of-memory
-killer, after a first data-cache run was stopped for memory. The hold repair
-margin was raised from 10 ps to 30 ps after the data-cache run, so the
-miss-handling unit is the first layout with the new margin. The load queue
-was laid out next, alone, with build and test processes stopped whenever
-less than 800 MB of memory was left.
+The worst path of each miss enters and leaves the unit in the same cycle.
+The number of failing paths behind each was not counted.
 
-A layout of about 25,000 cells takes about 3 hours and 8 GB on the shared
-machine, most of it in detailed routing. The runs of ``wd_regs`` and
-``wd_sc`` above used 30 % core utilization and 0.45 placement density, a
-trial to cut detailed-routing passes. The earlier rows used 40 % and 0.55.
-The clock tree is built from BUFx4 and BUFx8 cells (``CTS_BUF_LIST``) since
-the stack cache's first run, so the tracker and ``wd_regs`` layouts used the
-platform's own buffer choice.
+- ``wd_sc``: ``eau_sc_rd_kill`` (180 ps) to ``sc_mhu_miss`` (300 ps) has a
+  window of 120 ps, and the routed path takes 264 ps.
+- ``wd_dc``, first run: ``mhu_dc_miss_rsp`` (1,000 ps) to ``dc_cb_wr_rsp``
+  (then 1,100 ps) has a window of 100 ps, and the routed path takes 187 ps,
+  of which the input and output buffers of the ports take 81 ps.
+- ``wd_dc``, second run: ``mhu_dc_fill`` (800 ps) to
+  ``dc_mhu_fill_done`` (900 ps) has a window of 100 ps, and the routed path,
+  an input buffer and one more buffer, takes 135 ps. The write response,
+  widened to 300 ps after the first run, meets.
+- ``wd_mhu``: ``l2_mhu_snp`` (750 ps) through the snoop decode to
+  ``mhu_dc_coh_req`` (1,350 ps) has a window of 600 ps, and the routed path
+  takes 661 ps.
+
+Placement puts a buffer at every port, so a path through a unit needs 150 to
+200 ps more than before placement, while the windows were set from netlists
+before placement. The stack cache's window lies between the early address
+unit and the MHU, both already laid out with these times. The MHU's window
+starts at the L2's share of the period and ends where the data cache's
+window to ``dc_cb_wr_ready`` begins, which has 300 ps for a path of 282 ps
+before placement, so neither end can move. The data cache's fill completion
+is an MHU net, so its window stays. A joined layout of the block would place
+no buffer at these unit ports, and the joined block meets timing before
+placement (section 8.1.1), but it has not been laid out.
+
+The load queue has not been laid out with this RTL or these budgets,
+because its detailed routing needs about 19 GB and over an hour alone, which
+did not fit beside the other layouts. Its last layout, on its RTL before the
+non-cacheable start and replay-mark repairs and with the earlier budgets of
+section 8.1.2, met every target: 53,005 cells placed at ``ENTRIES 8``,
+6,251.6 um2, 30.7 % utilization, 0 open nets, 0 DRC violations, WC setup +33.4 ps, WC hold
++42.8 ps, BC setup +610.7 ps and BC hold +31.7 ps, with a detailed-routing
+peak of 18.7 GB.
 
 Sizes below the defaults are built only for layout. They pass lint and
 synthesis, but ``make test`` runs none of them, because the testbench and the

@@ -143,9 +143,9 @@ last clean-clone run of `.ci/run` (commit 460d57f). The Verification document de
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup +23.6 ps, BC setup +595.3 ps, hold +23.1 ps WC and +12.1 ps BC (1,352,421 cells) | `make synth`, then `syn/run.sh sta`       |
 | every unit alone, before placement                  | 2.5 ns                       | with the port budgets of `syn/constraint.sdc`: 9 of 9 units meet (worst +8.9 ps, `wd_sc`), hold and BC setup met in every unit, on the same netlists | `make synth`, then `syn/run.sh sta <unit>` |
-| layout, unit by unit                                | routed, 0 DRC, no neg. slack | on RTL before the repairs of this commit and under the earlier port budgets: `wd_rvt` (reduced to sp and s0, 1 checkpoint, 2 decode slots and 3 learn ports), `wd_regs`, `wd_sc` (reduced to 8 of 32 sets), `wd_sq` (reduced to 4 entries and 1 commit-buffer entry), `wd_eau` (reduced to 4 micro-TLB, 8 EIQ and 8 disambiguator entries), `wd_dtlb` (reduced to 24 entries) meet every target, worst WC setup +31.3 ps (`wd_rvt`), 0 DRC; `wd_lq` (reduced to 8 entries) meets every target, WC setup +33.4 ps; `wd_mhu` (reduced to 1 MSHR and 2 writeback entries) meets every target, WC setup +68.7 ps, on its RTL before snoops were accepted beside fills; `wd_dc` (reduced to 4 of 8 ways) misses BC hold by 2.2 ps, meets the rest | `make pnr`                                |
-| gate-level reset check from X                       | every unit                   | every output classed by the port tables (Interface Specification, sections 3 and 10); the reduced sizes of all 8 laid-out units and full-size `wd_lq` and `wd_regs` pass on the RTL of d84a58c; the other full-size passes and routed `wd_regs`, `wd_sc` are on older RTL | `make synth`, then `syn/run.sh gate`      |
-| one top-level test on a unit netlist                | every unit                   | 9 of 9 units pass; `wd_rvt` (`four_sp_updates`), `wd_lq` (`snoop_replay`) and `wd_sq` (`forward_bytes`) pass on the RTL of d84a58c, the other 6 on netlists of older RTL | `make synth`, then `syn/run.sh gate-test` |
+| layout, unit by unit                                | routed, 0 DRC, no neg. slack | this RTL and port budgets, 0 open nets and 0 DRC on every run: `wd_rvt` (sp and s0, 1 checkpoint, 2 decode slots, 3 learn ports), `wd_sq` (4 entries, 1 commit-buffer entry), `wd_eau` (4 micro-TLB, 8 EIQ, 8 disambiguator entries), `wd_dtlb` (24 entries) and `wd_regs` meet every target, worst WC setup +11.1 ps (`wd_eau`); `wd_mhu` (1 MSHR) WC -60.8 ps, `wd_sc` (8 sets) WC -144.0 ps and BC -11.9 ps, `wd_dc` (4 ways) WC -34.7 ps, each on a path through the unit; `wd_lq` not laid out on this RTL | `make pnr`                                |
+| gate-level reset check from X                       | every unit                   | every output classed by the port tables (Interface Specification, sections 3 and 10): 9 of 9 unit netlists of `make synth` on this RTL pass, routed netlists not checked | `make synth`, then `syn/run.sh gate`      |
+| one top-level test on a unit netlist                | every unit                   | 8 of 9 unit netlists of this RTL pass; the load queue's netlist build was stopped three times for memory beside layouts (its netlist of d84a58c passed `snoop_replay`) | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.1 %, stack-cache lines 99.1 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
 | mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived                                                           | `make mutants`                            |
@@ -172,10 +172,12 @@ run. Each line below gives an issue and its reason.
 - No test counts a store completion in the cycle its uop is squashed, so that rule rests on the core model's check of every completion.
 - A snoop of a held line, and every snoop behind it on the channel, can wait up to 145 cycles before it is accepted (Interface Specification, section 7.1), because the constrained LR/SC guarantee and load progress need the holds; the worst measured is 61 cycles from the offer (`random_system` on 000).
 - The testbench cannot see the holds, so it classes a snoop as held from the loads and atomics of its line at the core ports, and a snoop refused only in its first offer cycle by another line's load hold counts as not held.
-- The data cache's reduced layout misses BC hold by 2.2 ps on an output port (`make pnr`), because hold was repaired to 10 ps at the WC corner only; a run with the 30 ps repair margin was stopped in detailed routing to free memory for a CI run, so it is not an attempt and the miss stands.
-- The repairs of this commit (fill priority over snoops, the store install hold, the held-line start rule, the atomic turn in the data cache, the non-cacheable start, replay marks, early AMO and SC addresses, the disambiguator across a full flush, fences without the disambiguator, the wide-PPN fault order) have not been laid out, and no gate-level check or netlist test has run on them, because the layouts take longer than the time left after the RTL changes.
+- The reduced layout of `wd_mhu` misses WC setup by 60.8 ps from `l2_mhu_snp` through the snoop decode to `mhu_dc_coh_req`, a path through the unit whose 600 ps window between the L2's share and the data cache's own narrow window cannot widen (`make pnr`).
+- The reduced layout of `wd_sc` misses WC setup by 144.0 ps and BC setup by 11.9 ps from `eau_sc_rd_kill` to `sc_mhu_miss`, a path through the unit with a 120 ps window between two units already laid out (`make pnr`).
+- The reduced layout of `wd_dc` misses WC setup by 34.7 ps in its second run (first run -87.4 ps), on `mhu_dc_fill` to `dc_mhu_fill_done`, a path through the unit with a 100 ps window that port buffers exceed; the load-queue read-response fields of both caches keep windows of 80 to 245 ps for the same kind of path (`make pnr`).
+- The load queue has not been laid out with this RTL and port budgets, because its detailed routing needs about 19 GB and over an hour alone; its last layout, on its RTL before the non-cacheable start and replay-mark repairs and with the earlier budgets, met every target (`make pnr`).
 - The port budgets of the stack-cache victim's valid bit and of the store-data wake leave about 9 ps and 12 ps to each side before placement (`syn/run.sh sta <unit>`), which wire delay in a joined layout can use up.
-- The joined block has not been timed after placement, because the units are laid out alone and at reduced sizes, and no layout has used the current port budgets.
+- The joined block has not been laid out or timed after placement, because the units are laid out alone and at reduced sizes.
 - The data cache's coherence ready can be low for up to 3 cycles in a row (Microarchitecture document, section 4.4), because an atomic refused for a cycle takes the next shared-pipe cycle ahead of coherence lookups.
 - The store install hold lasts at most LOAD_HOLD cycles, so a commit-buffer write queued behind other entries for longer can lose its line to a snoop and ask for it again (found by reasoning, not run).
 - An atomic that enters the data cache's engine with a fill already in flight waits for that fill, whose steps give way to coherence lookups, so only the atomic's own install is protected by the no-fill rule (found by reading the RTL).
@@ -192,10 +194,9 @@ run. Each line below gives an issue and its reason.
 - The load queue's layout size (8 entries, the smallest size the unit allows) is above the 40,000 cells of one layout, at 50,195 cells, and its layout needed 18.7 GB in detailed routing.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
-- The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB) or on a routed netlist of the reduced tracker, which is not kept.
-- The store queue's byte rotation read lanes out of range in synthesis (Verilator hid it), so its netlist lost the wrapped bytes of stores crossing a doubleword; it is fixed, and the store-queue netlist with the fix passes `forward_bytes` and the reset check and is in the block run at commit 62f9629.
-- The top-level tests on the netlists of `wd_regs`, `wd_dc`, `wd_dtlb`, `wd_eau`, `wd_sc` and `wd_mhu` are on older RTL, because the large netlist builds could run only while no layout was running.
-- The reduced miss-handling netlist has 52,036 cells, above the 40,000 of one layout (`syn/config.mk` lists 33,009 from an older RTL); the cause has not been looked into.
+- The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB) or on any routed netlist of this RTL.
+- The load queue's netlist test has not run on this RTL, because its Verilator build holds 7.2 GB and was stopped three times to keep memory for layouts and a CI run (`syn/run.sh gate-test`).
+- The reduced miss-handling netlist has 55,185 cells and its layout 58,644, above the 40,000 of one layout (`syn/config.mk` lists 33,009 from an older RTL); the cause has not been looked into.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
 - `make regress` has run its release scope only for `random_quiet`, `random_squash`, `reset_traffic`, `snoop_burst`, `forward_bytes` and `lrsc_progress` on 111 and for the first five on 000 (`forward_bytes` to seed 154), because of time; `snoop_stress`, `random_stream` and the tracker unit testbench ran on older RTL, and the other six builds have not run.
 - `random_stream+52@000` and `random_squash+40@000` failed `a_atomic_done_in_hold` before the snoop hold register was reworked and pass since; whether their cause was the completion-port wait fixed for `random_squash+126@000` (an atomic's completion held behind younger store completions) was not checked.
