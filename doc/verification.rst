@@ -3072,7 +3072,7 @@ Netlist        Tests                                        Result       Wall ti
                ``fed_overflow_recover``
 ``wd_mhu``     ``snoop_stress``, ``evict_then_miss``        pass         12.7 min    5.0 GB
 ``wd_sq``      ``forward_bytes``                            pass         11.5 min    4.7 GB
-``wd_lq``      ``snoop_replay``                             not built    16.7 min    7.2 GB
+``wd_lq``      ``snoop_replay``                             pass         11.8 min    7.2 GB
 ``wd_rvt``     ``four_sp_updates`` (netlist of 09c7396)     pass         16.0 min    9.8 GB
 =============  ===========================================  ===========  ==========  =======
 
@@ -3084,15 +3084,16 @@ on the netlist of commit d84a58c, and the same binary then also passed
 ``early_stack_d6``, ``recover_sp_unknown`` and ``csrrw_sp_trap``, run
 directly.
 
-The load-queue build did not finish. It was stopped from outside the run
-three times while Verilator held 7.2 GB, to keep the machine from running
-out of memory. The first stop came after 16.7 minutes, with 0.5 GB left
-beside the detailed routing of a layout at 11.3 GB and a timing run at
-4.7 GB, and the second after 9.7 minutes, with 57 MB left beside a detailed
-routing at 11.6 GB that started with the build. The third came after
-11 minutes, with 1.2 GB left beside the elaboration runs of a CI run. The load-queue netlist
-of commit d84a58c passed the same test (earlier table below), and the
-netlist of commit 84f584c passes the reset check.
+The load-queue build was stopped from outside the run three times while
+Verilator held 7.2 GB, to keep the machine from running out of memory. The
+first stop came after 16.7 minutes, with 0.5 GB left beside the detailed
+routing of a layout at 11.3 GB and a timing run at 4.7 GB, the second after
+9.7 minutes, with 57 MB left beside a detailed routing at 11.6 GB that
+started with the build, and the third after 11 minutes, with 1.2 GB left
+beside the elaboration runs of a CI run. The fourth build ran while no
+layout was running and passed (table above). The same binary then also
+passed ``dcache_hit_latency``, with every hit returned in 4 cycles,
+``lq_order_four`` and ``store_load_replay``, run directly.
 
 The earlier reset checks under the rule of section 7.1 are listed below.
 Every netlist was built from the RTL of commit d84a58c. The full-size
