@@ -366,9 +366,10 @@ Test                               Stimulus
                                    it whenever this L1 holds it
 ``snoop_behind_hold``              a snoop queued behind the invalidation of
                                    a reserved line (section 2.5)
-``evict_during_hold``              an AMO misses while younger loads with
-                                   late bases miss on eight lines of its
-                                   set and hit seven, at swept delays
+``evict_during_hold``              an AMO misses while younger loads miss
+                                   on eight lines of its set, so that a
+                                   fill waits through its hold, and hit
+                                   seven at swept delays
 ``evict_under_snoops``             dirty and clean evictions while the L2
                                    offers snoops of absent lines back to
                                    back on a slow snoop-response channel
@@ -426,17 +427,42 @@ in M or E.
 
 ``evict_during_hold`` runs 48 rounds, each on a fresh data-cache set. Seven
 lines of the set are made resident, then an AMO misses on an eighth. Younger
-loads, whose bases come from slow copies at delays swept by one cycle a
-round, hit the seven lines and miss on eight more lines of the set, with the
-L2 answering at a fixed 10 cycles. At the ports the test checks that every
-AMO completes on the first grant of its line, within 31 cycles of the grant
-acknowledgement, and that no PutM or eviction notice of its line starts in
-between (Interface Specification, section 7). It counts the other lines of
-the set installed and evicted during the holds and fails below 12 fills.
-Values are checked at commit against the reference model. With the victim
-rule taken out of a copy of the RTL the test still passed, because no fill
-during a hold chose the held line under the pseudo-LRU order.
-``evict_reserved_line`` reaches that case.
+loads wait on slow copies of their bases. They miss on eight more lines of
+the set behind a copy of 4 to 19 cycles, and hit the seven lines behind one
+of 8 to 55 cycles, swept by one cycle a round. The L2 answers at a fixed 10 cycles and takes every grant
+acknowledgement at once. The data cache starts no fill from the AMO's install
+until its atomic engine lets the atomic go (Microarchitecture document,
+section 4.4), so no line is installed during the hold, and a fill of the set
+waits through it and enters as soon as the engine is free. A fill
+acknowledged in cycle a chose its victim by cycle a - 4. A round reaches the
+case when a fill of the set is acknowledged after the AMO's grant
+acknowledgement and no later than 4 cycles after the AMO completes, so that
+its victim was chosen while the AMO's line was held.
+
+At the ports the test checks that every AMO completes on the first grant of
+its line, within 31 cycles of the grant acknowledgement, and that no PutM or
+eviction notice of its line starts in between (Interface Specification,
+section 7). The test takes evictions to start in the order their victims
+are reported, as the rotation of the writeback buffer gives (Interface
+Specification, section 7), so the first eviction of the AMO's line must come
+behind the evictions its set still owed at the acknowledgement and those of
+the fills that chose their victims during the hold. Values are checked at commit
+against the reference model, and the test fails when fewer than 24 rounds
+reach the case. Whether the held line was the pseudo-LRU way at that choice
+is not seen at the ports, and this form of the test has not been run with
+the victim rule taken out of the RTL. ``evict_reserved_line`` leaves the held
+line as the pseudo-LRU way and fails without the rule.
+
+The test passed on all eight builds at its default seed, with 46 to 48 of
+the 48 rounds reaching the case (46 on 101, 47 on 100, 48 on every other
+build), and at seeds 1 to 3 on builds 111 and 000 with 48 rounds each. The
+longest hold was 10 cycles. In a run on build 111 at the default seed with
+the port events printed, every fill that reached the case was acknowledged
+exactly 4 cycles after its AMO completed, so each chose its victim by the
+completion cycle, the last cycle of the hold. With the lead of 4 cycles
+raised to 60 in a copy of the test, so that fills chosen after the hold
+counted as chosen during it, the eviction-order check failed in 44 rounds on
+build 111.
 
 ``evict_reserved_line`` runs 48 LR/SC pairs, each on a fresh data-cache
 set, 24 on doublewords and 24 on words. Seven lines of the set are made

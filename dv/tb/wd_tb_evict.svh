@@ -14,6 +14,9 @@ class wd_tb_hold_round;
   int          grants;
   int          set_fills;
   int          set_evictions;
+  int          evictions_owed;
+  int          evictions_ahead;
+  longint      evicted = -1;
 
 endclass
 
@@ -29,10 +32,14 @@ class wd_tb_evict extends wd_tb_lrsc;
   localparam int HIT_DELAY_FIRST   = 8;
   localparam int ATOMIC_HOLD_BOUND = 31;
   localparam int EVICT_SRSP_BOUND  = 80;
+  localparam int MISS_DELAY_FIRST  = 4;
+  localparam int MISS_DELAY_STEPS  = 16;
+  localparam int VICTIM_LEAD       = 4;
 
   bit              hold_watch;
   wd_tb_hold_round hold_rounds[$];
   wd_tb_hold_round hold_by_entry[int];
+  bit              hold_set_lines[int][logic [37:0]];
 
   // Ready snoop-response cycles so far, and per data-cache set the lines
   // whose grant acknowledgement was taken with the start of each eviction
@@ -113,26 +120,43 @@ class wd_tb_evict extends wd_tb_lrsc;
         if (r.decoded >= 0 && r.done < 0 && l2.responses[0].line[43:6] == r.line) r.grants++;
       end
 
-    // The hold opens with the acknowledgement of the AMO line, and other
-    // lines of its set installed meanwhile are counted
-    if (ack_taken(line))
+    // The hold opens with the acknowledgement of the AMO line. Victims of
+    // its set still owed then leave ahead of any victim chosen later. A fill
+    // acknowledged in cycle a chose its victim by cycle a - 4, so a fill of
+    // the set acknowledged up to 4 cycles after the AMO completed chose its
+    // victim while the line was held.
+    if (ack_taken(line)) begin
+      hold_set_lines[set_of(line)][line] = 1;
       foreach (hold_rounds[i]) begin
         r = hold_rounds[i];
-        if (r.decoded < 0 || r.done >= 0) continue;
-        if (line == r.line) r.acked = cycle;
-        else if (r.acked >= 0 && set_of(line) == set_of(r.line)) r.set_fills++;
+        if (r.decoded < 0 || set_of(line) != set_of(r.line)) continue;
+        if (line == r.line && r.done < 0) begin
+          r.acked = cycle;
+          r.evictions_owed = hold_set_lines[set_of(line)].size() - DC_WAYS;
+          if (r.evictions_owed < 0) r.evictions_owed = 0;
+        end
+        else if (line != r.line && r.acked >= 0 && (r.done < 0 || cycle <= r.done + VICTIM_LEAD)) r.set_fills++;
       end
+    end
 
     // No eviction of a held line, while other lines of its set may leave
-    if (eviction_start(line))
+    if (eviction_start(line)) begin
+      if (hold_set_lines.exists(set_of(line))) hold_set_lines[set_of(line)].delete(line);
       foreach (hold_rounds[i]) begin
         r = hold_rounds[i];
-        if (r.acked < 0 || r.done >= 0) continue;
-        if (line == r.line)
-          log.error("hold", $sformatf("round %0d: %s of the AMO line %h in %0d, after its grant acknowledgement in %0d and before the AMO completed",
-                                      r.number, vif.lsu_l2_srsp.op.name(), line, cycle, r.acked));
-        else if (set_of(line) == set_of(r.line)) r.set_evictions++;
+        if (r.acked < 0 || r.evicted >= 0 || set_of(line) != set_of(r.line)) continue;
+        if (line == r.line) begin
+          r.evicted = cycle;
+          if (r.done < 0)
+            log.error("hold", $sformatf("round %0d: %s of the AMO line %h in %0d, after its grant acknowledgement in %0d and before the AMO completed",
+                                        r.number, vif.lsu_l2_srsp.op.name(), line, cycle, r.acked));
+        end
+        else begin
+          r.evictions_ahead++;
+          if (r.done < 0) r.set_evictions++;
+        end
       end
+    end
 
     // Completion
     if (!done.valid) return;
@@ -178,21 +202,22 @@ class wd_tb_evict extends wd_tb_lrsc;
 
   // Each round takes a fresh data-cache set. Seven lines of it are made
   // resident, then an AMO misses on an eighth. Younger loads wait on slow
-  // copies of their bases, then hit the seven resident lines, which can
-  // leave the AMO's line least recently used, and miss on eight more lines
-  // of the set a few cycles earlier, so that their fills choose victims
-  // just after the hits. The L2 answers at a fixed latency and the core
-  // issues at once, so the hits and fills sweep the AMO's install and hold
-  // from round to round. The AMO must
-  // complete on the first grant of its line, within 31 cycles of the grant
-  // acknowledgement, with no PutM or eviction notice of its line in between
-  // (Interface Specification, section 7), and every value is checked
-  // against the reference model.
+  // copies of their bases, then miss on eight more lines of the set and hit
+  // the seven resident lines. The data cache starts no fill from the AMO's
+  // install until the atomic engine lets it go, so the misses, whose bases
+  // come early, leave a fill of the set waiting that chooses its victim in
+  // the last cycles of the hold, while the hits sweep the AMO's install and
+  // hold from round to round. The AMO must complete on the first grant of
+  // its line, within 31 cycles of the grant acknowledgement, with no PutM or
+  // eviction notice of its line in between and none chosen by a fill of the
+  // set during the hold (Interface Specification, section 7), and every
+  // value is checked against the reference model.
   task test_evict_during_hold();
     string    ops[4] = '{"amoadd", "amoswap", "amoor", "amomaxu"};
     wd_tb_gen gen = new("evict_during_hold");
     int       fills = 0;
     int       evictions = 0;
+    int       reached = 0;
     int       completed = 0;
     int       worst_hold = -1;
     watchdog = 800000;
@@ -212,7 +237,7 @@ class wd_tb_evict extends wd_tb_lrsc;
       int              set = round;
       int              size = round % 2 == 0 ? 3 : 2;
       int              hit_delay = HIT_DELAY_FIRST + round;
-      int              miss_delay = hit_delay - 4 - 2 * (round % 3);
+      int              miss_delay = MISS_DELAY_FIRST + round % MISS_DELAY_STEPS;
       logic [63:0]     word = set_line(set, 0) + 64'(8 * (round % 8));
 
       for (int k = 1; k < DC_WAYS; k++) begin
@@ -224,7 +249,6 @@ class wd_tb_evict extends wd_tb_lrsc;
       void'(gen.load_address(20, word));
       void'(gen.load_address(24, set_line(set, DC_WAYS)));
       void'(gen.load_address(25, set_line(set, 1)));
-      if (miss_delay < 1) miss_delay = 1;
       void'(gen.addi(22, 0, round + 1));
       void'(hold_commit(gen, 2));
       r.number = round;
@@ -257,6 +281,7 @@ class wd_tb_evict extends wd_tb_lrsc;
     busy_system(0);
     l2.min_latency = L2_LATENCY;
     l2.max_latency = L2_LATENCY;
+    l2.ack_ready_pct = 100;
     load_program(gen.trace);
     core.issue_delay_pct = 0;
     hold_watch = 1;
@@ -284,13 +309,17 @@ class wd_tb_evict extends wd_tb_lrsc;
       if (hold > ATOMIC_HOLD_BOUND)
         log.error("hold", $sformatf("round %0d: completed %0d cycles after the grant acknowledgement, bound %0d",
                                     r.number, hold, ATOMIC_HOLD_BOUND));
+      if (r.evicted >= 0 && r.evictions_ahead < r.evictions_owed + r.set_fills)
+        log.error("hold", $sformatf("round %0d: AMO line %h evicted in %0d behind %0d other evictions of its set, but %0d were owed at its acknowledgement and %0d fills chose victims during its hold",
+                                    r.number, r.line, r.evicted, r.evictions_ahead, r.evictions_owed, r.set_fills));
+      if (r.set_fills > 0) reached++;
       fills += r.set_fills;
       evictions += r.set_evictions;
     end
-    measure("evict_hold_set_fills", $sformatf("%0d fills and %0d evictions of the AMO's set during %0d holds, longest hold %0d cycles",
-                                              fills, evictions, completed, worst_hold));
+    measure("evict_hold_set_fills", $sformatf("%0d of %0d holds with a fill of the AMO's set choosing its victim during the hold, %0d such fills, %0d other lines of the set evicted during the holds, longest hold %0d cycles",
+                                              reached, completed, fills, evictions, worst_hold));
     expect_at_least("AMOs completed", completed, HOLD_ROUNDS);
-    expect_at_least("fills of the AMO's set during its hold", fills, HOLD_ROUNDS / 4);
+    expect_at_least("holds with a fill of the AMO's set choosing its victim", reached, HOLD_ROUNDS / 2);
     expect_at_least("uops committed", core.committed, gen.trace.insns.size());
     finish_counters();
   endtask

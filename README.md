@@ -166,7 +166,6 @@ run. Each line below gives an issue and its reason.
 - No test reaches a fill whose set has every way held, so that wait rests on reasoning; in the data cache a fill sees at most five held ways of eight (one shared hold and four load holds, found by reading the RTL), so the wait is not reachable there.
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
 - `snoop_burst_offer` fails on all eight builds and `snoop_stress_offer` is listed on all eight (`make test`, worst 11 cycles from the offer on 111): the fourth and fifth snoops of a burst of five wait while both snoop slots turn over, a snoop of a line migrating between the caches waits for its fill's install, and snoop ready is low while a fill port that has waited FILL_WAIT cycles has priority or a store install hold is open (Interface Specification, sections 7 and 7.1).
-- `evict_during_hold` fails on all eight builds: the data cache starts no fill while its engine holds an atomic, so no other line of the AMO's set is filled during the hold and the test's count of such fills stays at 0; the test has not been reworked for that rule.
 - The testbench judges a snoop of a migrating line as not held, because a migration does not show at the L2 port.
 - No test counts a load in E1 or E2 in the cycle an older overlapping store resolves, so that meeting point rests on the data checks of the forwarding tests.
 - No test counts a store completion in the cycle its uop is squashed, so that rule rests on the core model's check of every completion.
