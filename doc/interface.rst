@@ -1314,8 +1314,11 @@ accepted or has a cache lookup outstanding, and in a cycle in which the
 writeback buffer has no entry for the fill's victim. The stack-cache port
 needs two free entries unless a data-cache fill already holds one. A fill keeps
 its port for as long as its cache takes to install the line, which grows while
-coherence lookups and commit-buffer writes use the cache and while every way
-of its set is held (below). A snoop invalidation that cancels a migration ends
+coherence lookups and commit-buffer writes use the cache, while every way of
+its set is held (below) and, in the data cache, while its atomic engine holds
+an AMO, LR or SC or waits to take again an atomic whose line was installed
+for it, which lasts at most ATOMIC_HOLD cycles from that install (section
+7.1). A snoop invalidation that cancels a migration ends
 the wait of its line.
 
 Snoops hold a fill port back for a bounded number of clock cycles, because
