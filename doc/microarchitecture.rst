@@ -719,7 +719,7 @@ Shared tag port           wd_dc        coherence     coherence as above, except 
 Data banks                wd_dc        shared op,    the losing load is replayed; the shared-port ops
                                        then pipe 0   ahead of it are limited as above, and pipe 0
                                                      carries the oldest ready load
-Load reissue              wd_lq        age           pipe 0 takes the oldest ready load and pipe 1 the
+Load reissue              wd_lq_pick   age           pipe 0 takes the oldest ready load and pipe 1 the
                                                      youngest; reissues go ahead of new issues, which
                                                      are younger and come from the window
 Early data-cache loads    wd_lq        back end      an EIQ load takes an E2 slot that no issue or

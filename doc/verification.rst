@@ -3719,12 +3719,17 @@ block checker's way loop cut to 4 in that copy.
 8.3 Equivalence of module splits
 --------------------------------
 
-Two modules were split to keep each under the house limit of logic lines,
+Four modules were split to keep each under the house limit of logic lines,
 and each split was checked against the module before it with Yosys
 (``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and
-``equiv_status -assert``), with the moved registers renamed to their old
-hierarchy. The checks were run by hand, outside the make targets, and their
-scripts are not kept in the tree. The runs are listed below.
+``equiv_status -assert``), with both sides flattened, their asynchronous
+resets mapped by ``async2sync`` and the moved registers renamed to their old
+hierarchy. In the load-queue runs marked "cut", the unchanged submodules
+(``wd_lq_pipe``, ``wd_lq_order``, ``wd_lq_result`` and ``wd_lq_nc``) were read
+as black boxes and turned into ports of both sides by ``expose -evert``, so
+their inputs are compared and their outputs are free. The checks were run by
+hand, outside the make targets, and their scripts are not kept in the tree.
+The runs are listed below.
 
 ================================================  ==================  ======================================
 Modules after the split                           Parameters          Result
@@ -3738,10 +3743,28 @@ Modules after the split                           Parameters          Result
                                                                       0 unproven
 ``wd_sq``, ``wd_sq_complete``                     ``ENTRIES`` 4,      13,719 cells proven, 0 unproven
                                                   ``CB_DEPTH`` 1
+``wd_lq``, ``wd_lq_pick``, ``wd_lq_settle``       default, cut        not finished: ``equiv_simple`` ran out
+                                                                      of the 6 GB memory limit after 6,599
+                                                                      of 124,470 cells, all proven
+``wd_lq``, ``wd_lq_pick``, ``wd_lq_settle``       ``ENTRIES`` 8       equivalent to the module before the
+                                                                      split: 32,468 cells proven,
+                                                                      0 unproven
+``wd_lq``, ``wd_lq_pick``, ``wd_lq_settle``       ``ENTRIES`` 8, cut  20,914 cells proven, 0 unproven
+``wd_dc_shared``, ``wd_dc_fill``                  default             equivalent to the module before the
+                                                                      split: 4,240 cells proven,
+                                                                      0 unproven
+``wd_dc_shared``, ``wd_dc_fill``                  ``WAYS`` 4          3,960 cells proven, 0 unproven
 ================================================  ==================  ======================================
 
 A store-queue copy with a changed completion term, checked the same way,
-left 2 cells unproven, so the check can fail. The snoop acceptance beside
-fills changed ``wd_mhu_mshr`` after these runs, and it was not checked again,
-because that change is meant to alter behaviour.
+left 2 cells unproven, so the check can fail. In the same way, a data-cache
+copy with ``&&`` changed to ``||`` in the fill install term of
+``wd_dc_fill`` left 2 of 3,960 cells unproven at ``WAYS`` 4, and a load-queue
+copy with the same change in the wait-for-data term of the settled entries in
+``wd_lq_settle`` left 8 of 20,914 cells unproven after ``equiv_simple`` at
+``ENTRIES`` 8, cut, after which ``equiv_induct`` ran out of the memory limit.
+The load-queue run of 32,468 cells was made before the lint waivers of the
+new submodules were narrowed, a change to comments only. The snoop acceptance
+beside fills changed ``wd_mhu_mshr`` after its runs, and it was not checked
+again, because that change is meant to alter behaviour.
 

@@ -14,6 +14,7 @@ common/wd_ram_1r1w.sv
 ckpt/wd_ckpt.sv
 dc/wd_dc.sv
 dc/wd_dc_amo.sv
+dc/wd_dc_fill.sv
 dc/wd_dc_shared.sv
 dtlb/wd_dtlb.sv
 dtlb/wd_dtlb_match.sv
@@ -24,8 +25,10 @@ fed/wd_fed.sv
 lq/wd_lq.sv
 lq/wd_lq_nc.sv
 lq/wd_lq_order.sv
+lq/wd_lq_pick.sv
 lq/wd_lq_pipe.sv
 lq/wd_lq_result.sv
+lq/wd_lq_settle.sv
 mhu/wd_mhu.sv
 mhu/wd_mhu_arb.sv
 mhu/wd_mhu_hold.sv

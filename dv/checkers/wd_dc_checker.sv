@@ -161,7 +161,8 @@ module wd_dc_checker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       amo_wait_q <= 0;
-    end else if (live_q && amo_sh_op.valid && !sh_amo_op_ready && !u_shared.fill_busy_q) begin
+    end else if (live_q && amo_sh_op.valid && !sh_amo_op_ready
+                 && !u_shared.u_fill.fill_busy_q) begin
       amo_wait_q <= amo_wait_q + 1;
     end else begin
       amo_wait_q <= 0;
@@ -170,7 +171,7 @@ module wd_dc_checker
 
   a_amo_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    live_q && amo_sh_op.valid && !u_shared.fill_busy_q && (amo_wait_q == AmoWaitBound)
+    live_q && amo_sh_op.valid && !u_shared.u_fill.fill_busy_q && (amo_wait_q == AmoWaitBound)
     |-> sh_amo_op_ready);
 
   a_no_fill_under_atomic :

@@ -53,6 +53,16 @@ package wd_dc_pkg;
     logic            down;
   } sh_op_t;
 
+  // Line fill steps
+  typedef enum logic [2:0] {
+    FILL_IDLE = 3'd0,
+    FILL_RD0  = 3'd1,
+    FILL_RD1  = 3'd2,
+    FILL_WR0  = 3'd3,
+    FILL_WR1  = 3'd4,
+    FILL_DONE = 3'd5
+  } fill_state_e;
+
   // Outcome of a WR or RD op for the atomic engine, one cycle after S2
   typedef struct packed {
     logic      valid;

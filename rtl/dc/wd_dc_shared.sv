@@ -99,59 +99,14 @@ module wd_dc_shared
   typedef logic [WAYS-1:0] way_mask_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [TAG_ROW_W-1:0] tag_row_t;
-  typedef logic [PLRU_W-1:0] plru_t;
-
-  // Fill lookup result handed to the fill engine
-  typedef struct packed {
-    logic       valid;
-    way_t       way;
-    logic       present;
-    wd_mesi_e   victim_state;
-    line_addr_t victim_line;
-    tag_row_t   tag_row;
-  } fill_look_t;
 
   function automatic row_t bank_row(set_t set, way_t way, logic half);
     return {set, way, half};
   endfunction
 
-  function automatic way_t first_way(way_mask_t mask);
-    way_t way;
-    way = '0;
-    for (int idx = WAYS - 1; idx >= 0; idx--) begin
-      if (mask[idx]) begin
-        way = WAY_W'(idx);
-      end
-    end
-    return way;
-  endfunction
-
-  // Tree pseudo-LRU walked from the root, with the node numbering of wd_dc
-  function automatic way_t plru_victim(plru_t bits);
-    way_t way;
-    way = '0;
-    for (int level = 0; level < WAY_W; level++) begin
-      for (int node = 0; node < (1 << level); node++) begin
-        if ((way >> (WAY_W - level)) == WAY_W'(node)) begin
-          way[WAY_W-1-level] = bits[(1<<level)-1+node];
-        end
-      end
-    end
-    return way;
-  endfunction
-
   // ==========================================================================
-  // Fill states
+  // Stage records
   // ==========================================================================
-
-  typedef enum logic [2:0] {
-    FILL_IDLE = 3'd0,
-    FILL_RD0  = 3'd1,
-    FILL_RD1  = 3'd2,
-    FILL_WR0  = 3'd3,
-    FILL_WR1  = 3'd4,
-    FILL_DONE = 3'd5
-  } fill_state_e;
 
   typedef struct packed {
     sh_op_t   op;
@@ -190,11 +145,11 @@ module wd_dc_shared
   logic        cb_go;
   logic        s2_next_all;
   logic        s2_next_one;
-  logic        fill_busy_q;
+  logic        fill_busy;
   logic        fill_last_q;
   logic        other_wants;
   logic        amo_due;
-  fill_state_e fill_state_q;
+  fill_state_e fill_state;
 
   // Banks the op now in S2 still needs in the next cycle
   assign s2_next_all = s2_q.valid && (s2_q.kind == SH_COH) && s2_q.read;
@@ -208,7 +163,7 @@ module wd_dc_shared
   // wait at most three cycles for the banks and that turn. The ready looks at
   // no field of the request, so that the MHU may build its request from the
   // stack cache's ready without a combinational loop.
-  assign amo_due  = amo_sh_due && !fill_busy_q;
+  assign amo_due  = amo_sh_due && !fill_busy;
   assign coh_open = live_i && !s2_next_all && !s2_next_one && !amo_due;
   assign coh_go   = mhu_dc_coh_req.valid && coh_open;
 
@@ -216,9 +171,9 @@ module wd_dc_shared
   // commit buffer or an atomic. No fill starts while the atomic engine holds
   // the pipe for an atomic.
   assign other_wants = amo_sh_op.valid || cb_dc_wr_req.valid;
-  assign fill_go  = live_i && !mhu_dc_coh_req.valid && mhu_dc_fill.valid && !fill_busy_q
+  assign fill_go  = live_i && !mhu_dc_coh_req.valid && mhu_dc_fill.valid && !fill_busy
                  && !(fill_last_q && other_wants) && !amo_sh_fill_hold;
-  assign other_ok = live_i && !mhu_dc_coh_req.valid && !fill_busy_q
+  assign other_ok = live_i && !mhu_dc_coh_req.valid && !fill_busy
                  && (!mhu_dc_fill.valid || fill_last_q || amo_sh_fill_hold);
   assign amo_go = (other_ok || (live_i && amo_due)) && amo_sh_op.valid
                && !bank_clash(amo_sh_op.dw[BANK_W-1:0]);
@@ -276,35 +231,6 @@ module wd_dc_shared
   end
 
   // ==========================================================================
-  // S1 ways held for loads
-  // ==========================================================================
-
-  // A load hold starts in the cycle after its install and no fill enters S1
-  // before then, so the ways of the fill's set held for loads are looked up
-  // from the MHU's registered records here and carried into S2. A hold that
-  // ends in between only keeps its way one pick longer.
-  way_mask_t s1_load_held;
-  way_mask_t s2_load_held_q;
-
-  always_comb begin
-    s1_load_held = '0;
-    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      if (mhu_dc_load_hold[idx].valid
-          && (mhu_dc_load_hold[idx].set[SET_W-1:0] == line_set(mhu_dc_fill.line))) begin
-        s1_load_held[mhu_dc_load_hold[idx].way[WAY_W-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_load_held_q <= '0;
-    end else if (fill_go) begin
-      s2_load_held_q <= s1_load_held;
-    end
-  end
-
-  // ==========================================================================
   // S2 tag compare
   // ==========================================================================
 
@@ -343,72 +269,69 @@ module wd_dc_shared
   assign s2_rd_ok     = s2_q.valid && (s2_q.kind == SH_RD) && s2_me;
 
   // ==========================================================================
-  // S2 fill lookup and victim choice
+  // Victim choice and fill engine
   // ==========================================================================
 
-  fill_look_t s2_fill;
-  way_t       s2_lru_way;
-  way_mask_t  s2_unpinned;
-  way_mask_t  s2_held;
-  way_mask_t  s2_held_any;
-  way_mask_t  s2_open;
-  way_t       s2_victim_way;
-  logic       s2_fill_wait;
+  logic       s2_fill_valid;
+  logic       s2_fill_present;
+  way_t       s2_fill_way;
+  wd_mesi_e   s2_fill_victim_state;
+  line_addr_t s2_fill_victim_line;
+  logic       fill_step;
+  set_t       fill_set;
+  way_t       fill_way;
+  logic       tagw_fire;
+  tag_row_t   fill_tag_row;
 
-  assign s2_lru_way  = plru_victim(plru_i[s2_set]);
-  assign s2_unpinned = ~pin_i[s2_set];
-
-  // Ways of the line the MHU holds and of the atomic in the engine, compared
-  // beside the fill's own tag. An LR holds its line only from the second
-  // cycle after it enters the engine.
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      s2_held[way] = s2_valid_ways[way]
-                  && ((mhu_dc_hold.valid && (line_set(mhu_dc_hold.line) == s2_set)
-                       && (tag_sh_rdata[way*TAG_W+:TAG_W] == line_tag(mhu_dc_hold.line)))
-                   || (amo_sh_fill_hold && (line_set(amo_sh_op.line) == s2_set)
-                       && (tag_sh_rdata[way*TAG_W+:TAG_W] == line_tag(amo_sh_op.line))));
-    end
-  end
-
-  assign s2_held_any = s2_held | s2_load_held_q;
-  assign s2_open     = s2_unpinned & ~s2_held_any;
-
-  // Free way first, then the LRU way unless an upgrade is pending on it or
-  // its line is held. Held ways are skipped even when every other way is
-  // pinned.
-  always_comb begin
-    if (~&s2_valid_ways) begin
-      s2_victim_way = first_way(~s2_valid_ways);
-    end else if (s2_open[s2_lru_way]) begin
-      s2_victim_way = s2_lru_way;
-    end else if (|s2_open) begin
-      s2_victim_way = first_way(s2_open);
-    end else if (!s2_held_any[s2_lru_way]) begin
-      s2_victim_way = s2_lru_way;
-    end else begin
-      s2_victim_way = first_way(~s2_held_any);
-    end
-  end
-
-  // A set with every way held gives no victim. The fill leaves the pipe with
-  // nothing written and the MHU keeps offering it, so it picks again on its
-  // next turn. Load holds end within LOAD_HOLD cycles and no new one can
-  // start in this cache while its only fill waits, which bounds the wait.
-  assign s2_fill_wait = s2_q.valid && (s2_q.kind == SH_FILL) && !s2_hit && (&s2_valid_ways)
-                     && (&s2_held_any);
-
-  always_comb begin
-    s2_fill                                   = '0;
-    s2_fill.valid                             = s2_q.valid && (s2_q.kind == SH_FILL)
-                                             && !s2_fill_wait;
-    s2_fill.present                           = s2_hit;
-    s2_fill.way                               = s2_hit ? s2_hit_way : s2_victim_way;
-    s2_fill.victim_state                      = s2_hit ? MESI_I : state_i[s2_set][s2_victim_way];
-    s2_fill.victim_line                       = {tag_sh_rdata[s2_fill.way*TAG_W+:TAG_W], s2_set};
-    s2_fill.tag_row                           = tag_sh_rdata;
-    s2_fill.tag_row[s2_fill.way*TAG_W+:TAG_W] = s2_tag;
-  end
+  wd_dc_fill #(
+      .WAYS(WAYS)
+  ) u_fill (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .live_i                 (live_i),
+      .mhu_dc_fill            (mhu_dc_fill),
+      .dc_mhu_fill_ready      (dc_mhu_fill_ready),
+      .dc_mhu_fill_done       (dc_mhu_fill_done),
+      .dc_mhu_victim          (dc_mhu_victim),
+      .mhu_dc_hold            (mhu_dc_hold),
+      .mhu_dc_load_hold       (mhu_dc_load_hold),
+      .amo_sh_fill_hold       (amo_sh_fill_hold),
+      .amo_sh_lr              (amo_sh_lr),
+      .amo_sh_op              (amo_sh_op),
+      .sh_fill_go             (fill_go),
+      .sh_fill_coh_go         (coh_go),
+      .sh_fill_op_s2          (s2_q),
+      .sh_fill_op_s3          (s3_q.op),
+      .sh_fill_set_s2         (s2_set),
+      .sh_fill_tag_s2         (s2_tag),
+      .sh_fill_hit_s2         (s2_hit),
+      .sh_fill_hit_way_s2     (s2_hit_way),
+      .sh_fill_valid_ways_s2  (s2_valid_ways),
+      .fill_sh_valid_s2       (s2_fill_valid),
+      .fill_sh_present_s2     (s2_fill_present),
+      .fill_sh_way_s2         (s2_fill_way),
+      .fill_sh_victim_state_s2(s2_fill_victim_state),
+      .fill_sh_victim_line_s2 (s2_fill_victim_line),
+      .fill_sh_busy           (fill_busy),
+      .fill_sh_step           (fill_step),
+      .fill_sh_state          (fill_state),
+      .fill_sh_set            (fill_set),
+      .fill_sh_way            (fill_way),
+      .fill_sh_tag_write      (tagw_fire),
+      .fill_sh_tag_row        (fill_tag_row),
+      .state_i                (state_i),
+      .plru_i                 (plru_i),
+      .pin_i                  (pin_i),
+      .state_wr_b_valid       (state_wr_b_valid),
+      .state_wr_b_set         (state_wr_b_set),
+      .state_wr_b_way         (state_wr_b_way),
+      .state_wr_b_state       (state_wr_b_state),
+      .plru_touch_b_valid     (plru_touch_b_valid),
+      .plru_touch_b_set       (plru_touch_b_set),
+      .plru_touch_b_way       (plru_touch_b_way),
+      .tag_sh_rdata           (tag_sh_rdata),
+      .bank_rdata             (bank_rdata)
+  );
 
   // ==========================================================================
   // S2 state, LRU and events
@@ -434,9 +357,9 @@ module wd_dc_shared
     end
 
     // A clean victim or an upgraded copy is dropped before the new data lands
-    if (s2_fill.valid && (s2_fill.present || (s2_fill.victim_state != MESI_M))) begin
+    if (s2_fill_valid && (s2_fill_present || (s2_fill_victim_state != MESI_M))) begin
       state_wr_a_valid = 1'b1;
-      state_wr_a_way   = s2_fill.way;
+      state_wr_a_way   = s2_fill_way;
       state_wr_a_state = MESI_I;
     end
   end
@@ -455,14 +378,14 @@ module wd_dc_shared
     if (s2_q.valid && (s2_q.kind == SH_COH) && s2_hit && (s2_q.inv || s2_q.down)) begin
       sh_amo_line_change.valid = 1'b1;
     end
-    if (s2_fill.valid && !s2_fill.present && (s2_fill.victim_state != MESI_I)) begin
+    if (s2_fill_valid && !s2_fill_present && (s2_fill_victim_state != MESI_I)) begin
       sh_amo_line_change.valid = 1'b1;
-      sh_amo_line_change.line  = s2_fill.victim_line;
+      sh_amo_line_change.line  = s2_fill_victim_line;
     end
 
     sh_amo_evict       = '0;
-    sh_amo_evict.valid = s2_fill.valid && !s2_fill.present && (s2_fill.victim_state != MESI_I);
-    sh_amo_evict.line  = s2_fill.victim_line;
+    sh_amo_evict.valid = s2_fill_valid && !s2_fill_present && (s2_fill_victim_state != MESI_I);
+    sh_amo_evict.line  = s2_fill_victim_line;
   end
 
   // ==========================================================================
@@ -566,156 +489,14 @@ module wd_dc_shared
   end
 
   // ==========================================================================
-  // Fill engine
-  // ==========================================================================
-
-  // Only the way, the victim line and the tag row are used after S2
-  /* verilator lint_off UNUSEDSIGNAL */
-  fill_look_t              fill_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                    fill_step_ok;
-  logic                    fill_drop;
-  logic                    fill_step;
-  logic                    tagw_pending_q;
-  logic                    tagw_done_q;
-  logic                    tagw_fire;
-  logic                    fill_install;
-  logic                    rd0_fire_q;
-  logic       [HALF_W-1:0] victim_half0_q;
-  wd_victim_t              victim_q;
-  logic                    victim_from_bank_q;
-  set_t                    fill_set;
-
-  assign fill_set = line_set(mhu_dc_fill.line);
-
-  // Fill steps give way to a coherence lookup in S2 and to coherence reads
-  assign fill_step_ok = !(s2_q.valid && (s2_q.kind == SH_COH))
-                     && !(s3_q.op.valid && (s3_q.op.kind == SH_COH) && s3_q.op.read);
-  // A dirty victim that became the line of an LR after the compare stays in
-  // the set, because the LR's snoop hold starts before the victim would be
-  // reported. The fill leaves before its second read, as a fill with no
-  // victim does, and picks again once the LR is done.
-  assign fill_drop = amo_sh_lr && (fill_state_q inside {FILL_RD0, FILL_RD1})
-                  && (fill_q.victim_line == amo_sh_op.line);
-  assign fill_step = fill_step_ok && !fill_drop
-                  && (fill_state_q inside {FILL_RD0, FILL_RD1, FILL_WR0, FILL_WR1});
-
-  assign tagw_fire    = tagw_pending_q && !coh_go
-                     && (fill_state_q inside {FILL_WR0, FILL_WR1, FILL_DONE});
-  assign fill_install = (fill_state_q == FILL_DONE) && tagw_done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_state_q   <= FILL_IDLE;
-      fill_busy_q    <= 1'b0;
-      tagw_pending_q <= 1'b0;
-      tagw_done_q    <= 1'b0;
-      rd0_fire_q     <= 1'b0;
-    end else begin
-      rd0_fire_q <= (fill_state_q == FILL_RD0) && fill_step;
-      if (fill_go) begin
-        fill_busy_q <= 1'b1;
-      end else if (fill_install || s2_fill_wait || fill_drop) begin
-        fill_busy_q <= 1'b0;
-      end
-
-      if (s2_fill.valid) begin
-        tagw_pending_q <= 1'b1;
-        tagw_done_q    <= 1'b0;
-      end else if (fill_drop) begin
-        tagw_pending_q <= 1'b0;
-      end else if (tagw_fire) begin
-        tagw_pending_q <= 1'b0;
-        tagw_done_q    <= 1'b1;
-      end
-
-      case (fill_state_q)
-        FILL_IDLE: begin
-          if (s2_fill.valid) begin
-            fill_state_q <= (s2_fill.present || (s2_fill.victim_state != MESI_M)) ? FILL_WR0
-                                                                                  : FILL_RD0;
-          end
-        end
-        FILL_RD0:  if (fill_step) fill_state_q <= FILL_RD1;
-        FILL_RD1:  if (fill_step) fill_state_q <= FILL_WR0;
-        FILL_WR0:  if (fill_step) fill_state_q <= FILL_WR1;
-        FILL_WR1:  if (fill_step) fill_state_q <= FILL_DONE;
-        FILL_DONE: if (fill_install) fill_state_q <= FILL_IDLE;
-        default:   fill_state_q <= FILL_IDLE;
-      endcase
-      if (fill_drop) begin
-        fill_state_q <= FILL_IDLE;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_fill.valid) begin
-      fill_q <= s2_fill;
-    end
-    if (rd0_fire_q) begin
-      victim_half0_q <= bank_rdata;
-    end
-  end
-
-  // Victim report: clean victims from S2, dirty ones after the second read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_q           <= '0;
-      victim_from_bank_q <= 1'b0;
-    end else begin
-      victim_q.valid     <= 1'b0;
-      victim_from_bank_q <= 1'b0;
-      if (s2_fill.valid && !s2_fill.present && (s2_fill.victim_state != MESI_M)) begin
-        victim_q.valid <= (s2_fill.victim_state != MESI_I);
-        victim_q.line  <= s2_fill.victim_line;
-        victim_q.state <= s2_fill.victim_state;
-      end else if ((fill_state_q == FILL_RD1) && fill_step) begin
-        victim_q.valid     <= (state_i[line_set(fill_q.victim_line)][fill_q.way] != MESI_I);
-        victim_q.line      <= fill_q.victim_line;
-        victim_q.state     <= state_i[line_set(fill_q.victim_line)][fill_q.way];
-        victim_from_bank_q <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    dc_mhu_victim      = victim_q;
-    dc_mhu_victim.data = victim_from_bank_q ? {bank_rdata, victim_half0_q} : '0;
-  end
-
-  always_comb begin
-    state_wr_b_valid = 1'b0;
-    state_wr_b_set   = fill_set;
-    state_wr_b_way   = fill_q.way;
-    state_wr_b_state = MESI_I;
-    if ((fill_state_q == FILL_RD1) && fill_step) begin
-      state_wr_b_valid = 1'b1;
-    end
-    if (fill_install) begin
-      state_wr_b_valid = 1'b1;
-      state_wr_b_state = mhu_dc_fill.state;
-    end
-  end
-
-  assign plru_touch_b_valid     = fill_install;
-  assign plru_touch_b_set       = fill_set;
-  assign plru_touch_b_way       = fill_q.way;
-
-  assign dc_mhu_fill_ready      = live_i && fill_install;
-  assign dc_mhu_fill_done.valid = fill_install;
-  assign dc_mhu_fill_done.mshr  = mhu_dc_fill.mshr;
-  assign dc_mhu_fill_done.way   = CACHE_WAY_W'(fill_q.way);
-
-  // ==========================================================================
   // Tag port
   // ==========================================================================
 
-  assign tag_sh_en              = s1_op.valid || tagw_fire;
-  assign tag_sh_we              = tagw_fire;
-  assign tag_sh_set             = tagw_fire ? fill_set : line_set(s1_op.line);
-  assign tag_write              = tagw_fire;
-  assign tag_write_row          = fill_q.tag_row;
+  assign tag_sh_en     = s1_op.valid || tagw_fire;
+  assign tag_sh_we     = tagw_fire;
+  assign tag_sh_set    = tagw_fire ? fill_set : line_set(s1_op.line);
+  assign tag_write     = tagw_fire;
+  assign tag_write_row = fill_tag_row;
 
   // ==========================================================================
   // Bank requests
@@ -747,10 +528,10 @@ module wd_dc_shared
     if (fill_step) begin
       for (int bank = 0; bank < DC_BANKS; bank++) begin
         bank_sh_en[bank] = 1'b1;
-        bank_sh_we[bank] = (fill_state_q == FILL_WR0) || (fill_state_q == FILL_WR1);
-        bank_sh_row[bank] = bank_row(fill_set, fill_q.way,
-                                     (fill_state_q == FILL_RD1) || (fill_state_q == FILL_WR1));
-        bank_sh_wdata[bank] = (fill_state_q == FILL_WR1)
+        bank_sh_we[bank] = (fill_state == FILL_WR0) || (fill_state == FILL_WR1);
+        bank_sh_row[bank] =
+            bank_row(fill_set, fill_way, (fill_state == FILL_RD1) || (fill_state == FILL_WR1));
+        bank_sh_wdata[bank] = (fill_state == FILL_WR1)
                             ? mhu_dc_fill.data[HALF_W+bank*XLEN+:XLEN]
                             : mhu_dc_fill.data[bank*XLEN+:XLEN];
       end

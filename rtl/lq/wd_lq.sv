@@ -238,66 +238,24 @@ module wd_lq
   // Reissue pick
   // ==========================================================================
 
-  logic    [ENTRIES-1:0] ready_mask;
-  logic    [ENTRIES-1:0] at_or_after_head;
   logic    [NUM_LD_PIPES-1:0] pick_valid;
   lq_idx_t [NUM_LD_PIPES-1:0] pick_idx;
-  logic    [NUM_LD_PIPES-1:0] reissue_valid_q;
-  lq_idx_t [NUM_LD_PIPES-1:0] reissue_idx_q;
+  logic    [NUM_LD_PIPES-1:0] reissue_valid;
+  lq_idx_t [NUM_LD_PIPES-1:0] reissue_idx;
 
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      ready_mask[entry]       = entry_ctrl_q[entry].valid && entry_ctrl_q[entry].state == ST_READY;
-      at_or_after_head[entry] = entry_t'(entry) >= head_q[ENTRY_W-1:0];
-    end
-  end
-
-  // Pipe 0 takes the oldest ready load and pipe 1 the youngest, so neither
-  // search waits on the other.
-  always_comb begin
-    logic [ENTRIES-1:0] upper;
-    logic [ENTRIES-1:0] lower;
-    logic [ENTRIES-1:0] oldest_set;
-    logic [ENTRIES-1:0] youngest_set;
-    upper        = ready_mask & at_or_after_head;
-    lower        = ready_mask & ~at_or_after_head;
-    oldest_set   = (|upper) ? upper : lower;
-    youngest_set = (|lower) ? lower : upper;
-    pick_valid   = '0;
-    pick_idx     = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (oldest_set[entry]) begin
-        pick_valid[0] = 1'b1;
-        pick_idx[0]   = LQ_IDX_W'(entry);
-      end
-    end
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (youngest_set[entry]) begin
-        pick_valid[1] = 1'b1;
-        pick_idx[1]   = LQ_IDX_W'(entry);
-      end
-    end
-    if (pick_idx[1] == pick_idx[0]) begin
-      pick_valid[1] = 1'b0;
-    end
-    pick_valid &= {NUM_LD_PIPES{active_q}};
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reissue_valid_q <= '0;
-    end else begin
-      reissue_valid_q <= pick_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
-      if (pick_valid[pipe]) begin
-        reissue_idx_q[pipe] <= pick_idx[pipe];
-      end
-    end
-  end
+  wd_lq_pick #(
+      .ENTRIES(ENTRIES)
+  ) u_pick (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .lq_pick_active       (active_q),
+      .lq_pick_ctrl         (entry_ctrl_q),
+      .lq_pick_head         (head_q),
+      .pick_lq_valid        (pick_valid),
+      .pick_lq_idx          (pick_idx),
+      .pick_lq_reissue_valid(reissue_valid),
+      .pick_lq_reissue_idx  (reissue_idx)
+  );
 
   // ==========================================================================
   // Back-end pipes
@@ -316,7 +274,7 @@ module wd_lq
 
   always_comb begin
     for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
-      lq_core_ld_issue_ready[pipe] = active_q && !reissue_valid_q[pipe];
+      lq_core_ld_issue_ready[pipe] = active_q && !reissue_valid[pipe];
       issue_fire[pipe] = core_lq_ld_issue[pipe].valid && lq_core_ld_issue_ready[pipe];
     end
   end
@@ -344,8 +302,8 @@ module wd_lq
         .rst_ni               (rst_ni),
         .core_pipe_issue_fire (issue_fire[pipe]),
         .core_pipe_issue      (core_lq_ld_issue[pipe]),
-        .lq_pipe_reissue_valid(reissue_valid_q[pipe]),
-        .lq_pipe_reissue_idx  (reissue_idx_q[pipe]),
+        .lq_pipe_reissue_valid(reissue_valid[pipe]),
+        .lq_pipe_reissue_idx  (reissue_idx[pipe]),
         .eau_pipe_early_fire  (early_fire[pipe]),
         .eau_pipe_early_req   (eau_lq_dc_req),
         .pipe_eau_e2_free     (e2_free[pipe]),
@@ -693,60 +651,19 @@ module wd_lq
   // First waiters of the MHU
   // ==========================================================================
 
-  // A read sent for a load squashed in E3 can still take an MSHR in E4, with
-  // the squashed entry as its first waiter. The entry can be allocated again
-  // by the time the MHU looks at it, so it is reported settled for that one
-  // cycle. The new load cannot have a miss of its own that early.
-  logic    [NUM_LD_PIPES-1:0] dropped_q;
-  lq_idx_t [NUM_LD_PIPES-1:0] dropped_idx_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dropped_q <= '0;
-    end else begin
-      dropped_q <= pipe_dropped;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
-      if (pipe_dropped[pipe]) begin
-        dropped_idx_q[pipe] <= pipe_update[pipe].lq_idx;
-      end
-    end
-  end
-
-  // The entry behind each load miss port in this cycle, and the entries that
-  // have finished or are free, so that a held line can be released. A load
-  // that crosses a line counts as finished once its first part is in, so
-  // that two such loads from the two caches cannot hold each other's line.
-  // A load sent to wait for an older store's data also counts, because that
-  // data can depend on the other cache (an AMO waits for the commit buffer
-  // to drain), and the load reads the line afresh once the data arrives.
-  // A cache presents a load miss only with its response, so each index is
-  // zero in a cycle with no response on its port and is known from reset.
-  always_comb begin
-    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
-      lq_mhu_miss_idx[pipe] = dc_lq_rsp_e4[pipe].valid ? pipe_update[pipe].lq_idx : '0;
-    end
-    for (int port = 0; port < NUM_SC_PORTS; port++) begin
-      lq_mhu_miss_idx[NUM_LD_PIPES+port] = sc_lq_rd_rsp[port].valid
-          ? sc_lq_rd_rsp[port].tag.lq_idx : '0;
-    end
-    // entries beyond a reduced size are always free
-    lq_mhu_settled = '1;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      lq_mhu_settled[entry] = !entry_ctrl_q[entry].valid || entry_ctrl_q[entry].part
-                           || (entry_ctrl_q[entry].state == ST_DONE)
-                           || ((entry_ctrl_q[entry].state == ST_WAIT)
-                               && (entry_ctrl_q[entry].cause == WAIT_DATA));
-    end
-    for (int pipe = 0; pipe < NUM_LD_PIPES; pipe++) begin
-      if (dropped_q[pipe]) begin
-        lq_mhu_settled[dropped_idx_q[pipe]] = 1'b1;
-      end
-    end
-  end
+  wd_lq_settle #(
+      .ENTRIES(ENTRIES)
+  ) u_settle (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lq_settle_ctrl     (entry_ctrl_q),
+      .pipe_settle_update (pipe_update),
+      .pipe_settle_dropped(pipe_dropped),
+      .dc_settle_rsp_e4   (dc_lq_rsp_e4),
+      .sc_settle_rsp      (sc_lq_rd_rsp),
+      .lq_mhu_miss_idx    (lq_mhu_miss_idx),
+      .lq_mhu_settled     (lq_mhu_settled)
+  );
 
   // ==========================================================================
   // Ordering checks

@@ -183,7 +183,6 @@ run. Each line below gives an issue and its reason.
 - An atomic that enters the data cache's engine with a fill already in flight waits for that fill, whose steps give way to coherence lookups, so only the atomic's own install is protected by the no-fill rule (found by reading the RTL).
 - A page whose leaf PPN is wider than the physical address space never enters the micro-TLB, so early loads of it are always dropped in DROP_UTLB_MISS.
 - A store or atomic whose page misses the micro-TLB stays unresolved until the store pipe translates it, so younger loads behind it are dropped in DROP_UNRESOLVED (Interface Specification, section 5.2).
-- `rtl/dc/wd_dc_shared.sv` and `rtl/lq/wd_lq.sv` hold 607 and 604 lines of logic, just past the 600-line guide for a module.
 - A planted fault in any one clear term of the data cache's reservation (snoop invalidation, reported invalidation or eviction) is not caught by `random_system`, because another term clears the reservation on the same events; the invalidation and eviction terms together are caught.
 - `random_system` takes 71 s alone on build 111 and up to 96 s with three runs at once, because of its set and stack sweeps, and at `OPT_FAST=-O0` it does not fit the 300 s `TEST_TIMEOUT`.
 - `make coverage` counts the arms of `if`, `else` and `case` items from Verilator's line points and does not read its separate branch points, so the arms of conditional operators are not in the branch figure (1,404 such points on build 111, 92.9 % to 100 % hit per unit over that build's tests).
@@ -194,6 +193,7 @@ run. Each line below gives an issue and its reason.
 - The load queue's layout size (8 entries, the smallest size the unit allows) is above the 40,000 cells of one layout, at 50,195 cells, and its layout needed 18.7 GB in detailed routing.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
+- The split of the load queue into `wd_lq`, `wd_lq_pick` and `wd_lq_settle` is proven equivalent to the module before it only at `ENTRIES` 8, because at the default size the Yosys check ran out of its 6 GB memory limit (Verification document, section 8.3), so the default size rests on that proof and the tests.
 - The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB) or on any routed netlist of this RTL.
 - The reduced miss-handling netlist has 55,185 cells and its layout 58,644, above the 40,000 of one layout (`syn/config.mk` lists 33,009 from an older RTL); the cause has not been looked into.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
