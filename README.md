@@ -166,6 +166,7 @@ run. Each line below gives an issue and its reason.
 - No test reaches a fill whose set has every way held, so that wait rests on reasoning; in the data cache a fill sees at most five held ways of eight (one shared hold and four load holds, found by reading the RTL), so the wait is not reachable there.
 - A load that merged into another access's MSHR has no hold of its own and can miss again after a snoop, though the access that allocated the MSHR completes (Interface Specification, section 7.1).
 - `snoop_burst_offer` fails on all eight builds and `snoop_stress_offer` is listed on all eight (`make test`, worst 11 cycles from the offer on 111): the fourth and fifth snoops of a burst of five wait while both snoop slots turn over, a snoop of a line migrating between the caches waits for its fill's install, and snoop ready is low while a fill port that has waited FILL_WAIT cycles has priority or a store install hold is open (Interface Specification, sections 7 and 7.1).
+- `evict_during_hold` reaches its case only in the last cycle of each hold (in a traced run every reaching fill was acknowledged exactly 4 cycles after its AMO completed), so a one-cycle shift of fill or hold timing can take its reach away.
 - The testbench judges a snoop of a migrating line as not held, because a migration does not show at the L2 port.
 - No test counts a load in E1 or E2 in the cycle an older overlapping store resolves, so that meeting point rests on the data checks of the forwarding tests.
 - No test counts a store completion in the cycle its uop is squashed, so that rule rests on the core model's check of every completion.
@@ -193,6 +194,7 @@ run. Each line below gives an issue and its reason.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
 - The split of the load queue into `wd_lq`, `wd_lq_pick` and `wd_lq_settle` is proven equivalent to the module before it only at `ENTRIES` 8, because at the default size the Yosys check ran out of its 6 GB memory limit (Verification document, section 8.3), so the default size rests on that proof and the tests.
+- The netlists and layouts of section 4 were made from the RTL before `wd_lq` and `wd_dc_shared` were split, which Verification document section 8.3 proves equivalent at `ENTRIES` 8 and at the data cache's default and 4-way sizes, not at the load queue's default size.
 - The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB) or on any routed netlist of this RTL.
 - The reduced miss-handling netlist has 55,185 cells and its layout 58,644, above the 40,000 of one layout (`syn/config.mk` lists 33,009 from an older RTL); the cause has not been looked into.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
