@@ -2065,10 +2065,12 @@ are not part of the harness.
 run fails on any error, on output without the final result and past its
 limit of 300 s (``MODEL_TIME_LIMIT``). All six configurations pass, the
 largest with 2,367,733 states, in 7 minutes 42 seconds for the six on two
-threads. Before snoops were accepted beside fills, the longest run took 281 s
-on a loaded machine, so the target may time out under load.
+threads. In the last run the six passed again in 18 minutes,
+beside a layout in detailed routing, with ``pipe_bound`` the longest at
+284 s, so the target may time out under load.
 ``dv/protocol/run.sh <dir> faults`` reverts each of nine protocol switches in
-turn, and each of the nine runs reports an error. The pipeline model's
+turn, and each of the nine runs reports an error, also in the run beside
+the layout. The pipeline model's
 ``VICTIM_AFTER_ANSWER`` switch is not reverted there, because that model keeps
 the order without it (Coherence Protocol document, section 3).
 
@@ -3404,13 +3406,20 @@ The store resolution's valid bit follows the kill's tails through about
 its driver figure holds for tails at 1,300 ps. The load queue reads the
 tails directly and gives their reader figure. The store-data wake
 (``sq_lq_data``) passes the DTLB response's valid bit through the store
-queue, and the DTLB's ports keep their times, so its window is 24 ps wide
-although the joined block has 274 ps on that path. The MHU passes the L2
+queue. The DTLB drives its store-pipe response from flops, so
+``dtlb_sq_rsp`` settles at 480 ps and the wake at 1,040 ps, which leaves the
+store queue a window of 560 ps for a path of 452 ps and the load queue
+about 120 ps more than the wake took before placement. The MHU passes the L2
 response through to ``mhu_all_nc_rsp`` and forms the stack cache's
 coherence request from its flops late in the cycle. The data cache passes
-its own coherence request on to ``dc_cb_wr_ready``, so ``mhu_dc_coh_req``
-keeps 1,350 ps (1,322 ps out of the MHU, 1,368 ps allowed by the data
-cache).
+its own coherence request on to ``dc_cb_wr_ready``, and the top gates the
+commit-buffer write to the MHU with that ready. The MHU reads the gated write
+with more than 490 ps to spare, so the chain settles late:
+``mhu_dc_coh_req`` at 1,430 ps, ``dc_cb_wr_ready`` at 1,730 ps and
+``cb_mhu_dc_write`` at 1,780 ps. The L2 snoop then has 680 ps through the
+MHU. The data cache wires its fill completion from the fill request, and
+the MHU reads the completion with about 800 ps to spare, so
+``dc_mhu_fill_done`` settles at 1,150 ps.
 
 The caches pass the miss acceptance and MSHR number of the MHU's miss
 response on to their read and write responses through one or two gates.
@@ -3436,13 +3445,10 @@ Path                                        Window      WC delay    Limited by
 (135 to 139, 278 to 281), 1 level           190 ps      40.6 ps
 ``mhu_sc_miss_rsp`` to ``sc_lq_rd_rsp``     80 to       38.6 to     load queue's near search
 (135 to 139, 278 to 282), 1 level           215 ps      40.6 ps
-``mhu_dc_coh_req`` (bit 42) to              300 ps      282.3 ps    MHU, at the input and through
-``dc_cb_wr_ready``, 6 levels                                        the top's gate to
-                                                                    ``cb_mhu_dc_write`` (1,700 ps)
+``mhu_dc_coh_req`` (bit 42) to              300 ps      282.3 ps    MHU, by the L2 snoop's path at
+``dc_cb_wr_ready``, 6 levels                                        the input (680 ps)
 ``eau_sc_rd_kill`` to ``sc_mhu_miss``       120 ps      93.0 ps     early address unit and MHU
 (bits 40, 81), 2 levels
-``mhu_dc_fill`` to ``dc_mhu_fill_done``     100 ps      41.1 ps     MHU at both ends
-(bits 3 to 6), 1 level
 ==========================================  ==========  ==========  ==============================
 
 The units timed alone with these budgets are listed below. The netlists are
@@ -3481,6 +3487,15 @@ Unit          Cells      WC setup   WC hold   BC hold   Worst WC path
 ``wd_regs``   10,308     +140.7 ps  +44.9 ps  +12.1 ps  flop to ``regs_all_ctrl``, 2 levels
 ============  =========  =========  ========  ========  ==========================================
 
+The rows above were timed before the coherence chain, the data cache's
+fill completion and the DTLB's store-pipe response moved to their present
+times, and the full-size netlists have not been timed with the present
+file. The reduced netlists of the layouts (``syn/run.sh unit <top>`` with
+``WD_REDUCED=1``) timed with it before placement meet WC setup:
+``wd_mhu`` +16.2 ps (``lq_mhu_nc_req`` to ``mhu_lq_nc_ready``), ``wd_dc``
++40.1 ps (``mhu_dc_coh_req`` to ``dc_cb_wr_ready``), ``wd_sq`` +99.7 ps
+and ``wd_dtlb`` +306.6 ps.
+
 The first netlist of the tracker missed WC setup by 37.3 ps, alone and in
 the joined block, from its learn flops through the learn match and the T2
 add to ``rvt_core_elim_t2``, the block port ``lsu_core_elim_t2``, which is
@@ -3496,12 +3511,12 @@ tracker's 20 worst paths, which range from +19.6 ps to +72.5 ps.
 
 Two windows are narrow. The stack-cache victim's valid bit has 18 ps
 between the two units (+23.6 ps in the joined block), so the stack cache
-and the MHU keep about 9 ps each. The store-data wake has 24 ps, so the
-store queue and the load queue keep about 12 ps each. Wire delay after
-placement can exceed these margins. The first path needs a shorter route
-from the victim's valid bit to the owed snoop line in the MHU, and the
-second an earlier DTLB response time (its valid bit leaves the DTLB's flop
-at 118 ps) once the DTLB's layout can take a new budget.
+and the MHU keep about 9 ps each. Wire delay after placement can exceed
+these margins, and the path needs a shorter route from the victim's valid
+bit to the owed snoop line in the MHU. The store-data wake had a window of
+24 ps in the units timed above, and the load-queue layout of section 8.2
+missed on it, so the DTLB's store-pipe response was moved to 480 ps as
+described above.
 
 The joined block with the new tracker netlist has 1,352,421 cells and WC
 setup +23.6 ps, BC setup +595.3 ps, WC hold +23.1 ps and BC hold +12.1 ps.
@@ -3655,85 +3670,113 @@ macros keep their full width with the unused columns tied off and its layout
 places the full tag RAM.
 
 The layouts of the RTL of this tree with the port budgets of section 8.1.1
-are listed below. Each ran with 30 % core utilization, 0.45 placement
-density, clock buffers BUFx4 and BUFx8 and hold repaired to 30 ps at WC, with
-detailed routing on 4 to 8 threads, one detailed routing at a time. The
-layouts of ``wd_regs`` and ``wd_dtlb`` took the constraint file from before
-any field budget of section 8.1.1, and those of ``wd_rvt``, ``wd_mhu``,
-``wd_eau`` and the first of ``wd_dc`` from before the field budgets of the
-caches' read and write responses. Neither change touches a port that those
-units connect, except the data cache's write response. Slacks are in ps, and the last column gives
-the time and peak memory of detailed routing.
+are listed below. They were made from the RTL before ``wd_lq`` and
+``wd_dc_shared`` were split, which section 8.3 proves equivalent at the
+laid-out sizes. Each ran with 30 % core utilization, 0.45 placement
+density, clock buffers BUFx4 and BUFx8 and hold repaired to 30 ps at WC,
+with detailed routing on 4 to 8 threads, one detailed routing at a time.
+The constraint file changed between the runs, and the column "File" gives
+the one each run took:
 
-===========  ===========================  ======  ========  =====  ===  =======  ======  =======  ======  ===========
-Unit         Build parameters             Cells   Area um2  Util.  DRC  WC       WC      BC       BC      Routing
-                                                                        setup    hold    setup    hold
-===========  ===========================  ======  ========  =====  ===  =======  ======  =======  ======  ===========
-``wd_rvt``   ``TRACK_ALL_GPRS 0``,        23,556  2,981.2   30.9%  0    +34.4    +41.8   +132.8   +27.4   15 min,
-             ``NUM_CKPT 1``,                                                                              10.9 GB
+- A: before any field budget of section 8.1.1.
+- B: with the field budgets, before those of the caches' read and write
+  responses.
+- C: with every field budget, before the coherence chain, the data
+  cache's fill completion and the DTLB's store-pipe response moved to their
+  present times.
+- D: the present file.
+
+The ports of ``wd_mhu``, ``wd_sc`` and ``wd_dc`` are not buffered from
+file D on (``syn/config.mk``), because each of them passes nets from an
+input to an output in the same cycle, and the runs before that placed a
+buffer at every port. Slacks are in ps, and the last column gives the time
+and peak memory of detailed routing.
+
+===========  ===========================  ====  ======  ========  =====  ===  =======  ======  =======  ======  ===========
+Unit         Build parameters             File  Cells   Area um2  Util.  DRC  WC       WC      BC       BC      Routing
+                                                                              setup    hold    setup    hold
+===========  ===========================  ====  ======  ========  =====  ===  =======  ======  =======  ======  ===========
+``wd_rvt``   ``TRACK_ALL_GPRS 0``,        B     23,556  2,981.2   30.9%  0    +34.4    +41.8   +132.8   +27.4   15 min,
+             ``NUM_CKPT 1``,                                                                                    10.9 GB
              ``DECODE_SLOTS 2``,
              ``LEARN_PORTS 3``
-``wd_sq``    ``ENTRIES 4 CB_DEPTH 1``     30,716  3,699.8   31.3%  0    +31.5    +32.8   +253.5   +29.7   14 min,
-                                                                                                          12.6 GB
-``wd_mhu``   ``MSHR_DEPTH 1 WB_DEPTH 2``  58,644  6,782.6   31.4%  0    -60.8    +59.3   +106.2   +30.8   31 min,
-                                                                                                          21.8 GB
-``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8   33,278  4,223.2   31.7%  0    +11.1    +33.7   +114.7   +25.5   21 min,
-             FED_DEPTH 8``                                                                                14.3 GB
-``wd_dtlb``  ``ENTRIES 24``               27,582  3,907.5   30.6%  0    +251.0   +32.9   +620.4   +26.7   42 min,
-                                                                                                          12.4 GB
-``wd_sc``    ``SETS 8``                   32,998  7,422.0   32.2%  0    -144.0   +39.2   -11.9    +18.5   26 min,
-                                                                                                          17.0 GB
-``wd_dc``    ``WAYS 4``, first run        37,164  14,310.2  31.6%  0    -87.4    +12.2   -13.3    +5.9    55 min,
-                                                                                                          18.1 GB
-``wd_dc``    ``WAYS 4``, second run       36,990  14,300.8  31.6%  0    -34.7    +50.7   +17.6    +31.0   20 min,
-                                                                                                          19.2 GB
-``wd_regs``  full size                    11,614  1,466.0   32.1%  0    +125.4   +38.5   +222.3   +30.1   22 min,
-                                                                                                          4.7 GB
-===========  ===========================  ======  ========  =====  ===  =======  ======  =======  ======  ===========
+``wd_lq``    ``ENTRIES 8``, first run     C     54,128  6,378.8   30.9%  0    -73.2    +58.2   +50.8    +24.5   76 min,
+                                                                                                                19.7 GB
+``wd_lq``    ``ENTRIES 8``, second run    D     54,096  6,374.0   30.9%  0    -65.4    +64.9   +18.7    +27.8   66 min,
+                                                                                                                20.3 GB
+``wd_sq``    ``ENTRIES 4 CB_DEPTH 1``     C     30,716  3,699.8   31.3%  0    +31.5    +32.8   +253.5   +29.7   14 min,
+                                                                                                                12.6 GB
+``wd_mhu``   ``MSHR_DEPTH 1``,             B     58,644  6,782.6   31.4%  0    -60.8    +59.3   +106.2   +30.8   31 min,
+             ``WB_DEPTH 2``, first run                                                                          21.8 GB
+``wd_mhu``   ``MSHR_DEPTH 1``,             D     53,871  6,461.9   29.9%  0    +12.1    +41.1   +112.8   +27.9   57 min,
+             ``WB_DEPTH 2``, second run                                                                         21.0 GB
+``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8   B     33,278  4,223.2   31.7%  0    +11.1    +33.7   +114.7   +25.5   21 min,
+             FED_DEPTH 8``                                                                                      14.3 GB
+``wd_dtlb``  ``ENTRIES 24``               A     27,582  3,907.5   30.6%  0    +251.0   +32.9   +620.4   +26.7   42 min,
+                                                                                                                12.4 GB
+``wd_sc``    ``SETS 8``, first run        C     32,998  7,422.0   32.2%  0    -144.0   +39.2   -11.9    +18.5   26 min,
+                                                                                                                17.0 GB
+``wd_sc``    ``SETS 8``, second run       D     31,355  7,276.6   31.6%  0    -65.4    +39.4   +15.3    +18.5   53 min,
+                                                                                                                16.4 GB
+``wd_dc``    ``WAYS 4``, first run        B     37,164  14,310.2  31.6%  0    -87.4    +12.2   -13.3    +5.9    55 min,
+                                                                                                                18.1 GB
+``wd_dc``    ``WAYS 4``, second run       C     36,990  14,300.8  31.6%  0    -34.7    +50.7   +17.6    +31.0   20 min,
+                                                                                                                19.2 GB
+``wd_regs``  full size                    A     11,614  1,466.0   32.1%  0    +125.4   +38.5   +222.3   +30.1   22 min,
+                                                                                                                4.7 GB
+===========  ===========================  ====  ======  ========  =====  ===  =======  ======  =======  ======  ===========
 
-Every run routed every net (0 open nets) with 0 DRC violations after four
-passes of detailed routing, seven for ``wd_sc`` and three for ``wd_regs``.
-Five units meet every layout target: ``wd_rvt``, ``wd_sq``, ``wd_eau``,
-``wd_dtlb`` and ``wd_regs``. The first runs of ``wd_dtlb`` and ``wd_eau``
-were stopped by the kernel's out-of-memory killer in detailed routing while
-another layout or a netlist build ran beside them, and each was run again
-from its global route.
+Every run routed every net (0 open nets) with 0 DRC violations. Six units
+meet every layout target: ``wd_rvt``, ``wd_sq``, ``wd_mhu`` (second run),
+``wd_eau``, ``wd_dtlb`` and ``wd_regs``. The changes from file C to file D
+touch no port of ``wd_rvt``, ``wd_eau`` or ``wd_regs``. They move
+``dc_cb_wr_ready`` 80 ps later for ``wd_sq`` and ``dtlb_sq_rsp`` 220 ps
+earlier for ``wd_dtlb`` and ``wd_sq``, and those two units have not been
+laid out with file D. Their reduced netlists, timed before placement with
+file D (``syn/run.sh unit <top>`` with ``WD_REDUCED=1``), meet WC setup
+with +99.7 ps (``wd_sq``, from the head pointer to ``sq_lq_drained``) and
++306.6 ps (``wd_dtlb``, from a flop to ``dtlb_sq_rsp``). The data cache has
+not been laid out with file D either. The first runs of ``wd_dtlb`` and
+``wd_eau`` were stopped by the kernel's out-of-memory killer in detailed
+routing while another layout or a netlist build ran beside them, and each
+was run again from its global route.
 
-The worst path of each miss enters and leaves the unit in the same cycle.
-The number of failing paths behind each was not counted.
+The worst path of each run that misses is listed below. The number of
+failing paths behind each was not counted.
 
-- ``wd_sc``: ``eau_sc_rd_kill`` (180 ps) to ``sc_mhu_miss`` (300 ps) has a
-  window of 120 ps, and the routed path takes 264 ps.
+- ``wd_sc``, first run: ``eau_sc_rd_kill`` (180 ps) to ``sc_mhu_miss``
+  (300 ps) has a window of 120 ps, and the routed path takes 264 ps.
+- ``wd_sc``, second run: ``lq_sc_rd_req`` (1,300 ps) through the tag
+  compare of read port 1 to the read enable of a data macro. The path takes
+  1,224 ps of the 1,159 ps left after the clock arrivals, of which three
+  hold buffers take 118 ps and the macro's setup time 50 ps. Before
+  placement it had 404 ps to spare.
 - ``wd_dc``, first run: ``mhu_dc_miss_rsp`` (1,000 ps) to ``dc_cb_wr_rsp``
   (then 1,100 ps) has a window of 100 ps, and the routed path takes 187 ps,
   of which the input and output buffers of the ports take 81 ps.
 - ``wd_dc``, second run: ``mhu_dc_fill`` (800 ps) to
-  ``dc_mhu_fill_done`` (900 ps) has a window of 100 ps, and the routed path,
-  an input buffer and one more buffer, takes 135 ps. The write response,
-  widened to 300 ps after the first run, meets.
-- ``wd_mhu``: ``l2_mhu_snp`` (750 ps) through the snoop decode to
-  ``mhu_dc_coh_req`` (1,350 ps) has a window of 600 ps, and the routed path
-  takes 661 ps.
+  ``dc_mhu_fill_done`` (then 900 ps) has a window of 100 ps, and the routed
+  path, an input buffer and one more buffer, takes 135 ps. File D gives
+  that path 350 ps.
+- ``wd_mhu``, first run: ``l2_mhu_snp`` (750 ps) through the snoop decode
+  to ``mhu_dc_coh_req`` (then 1,350 ps) has a window of 600 ps, and the
+  routed path takes 661 ps. In the second run, with 680 ps and no port
+  buffers, the worst path is ``lq_mhu_nc_req`` to ``mhu_lq_nc_ready``, at
+  +12.1 ps.
+- ``wd_lq``, first run: the store-data wake ``sq_lq_data`` (then
+  1,157 ps) through the near search to ``near_tag_q`` takes 1,382 ps of
+  the 1,309 ps left after the clock arrivals. In the second
+  run, with the wake at 1,040 ps, the worst path is the stack cache's miss
+  acceptance of pipe 1 (``sc_lq_rd_rsp`` bit 282, 1,215 ps) through the near
+  search to ``near_tag_q``, at -65.4 ps.
 
 Placement puts a buffer at every port, so a path through a unit needs 150 to
 200 ps more than before placement, while the windows were set from netlists
-before placement. The stack cache's window lies between the early address
-unit and the MHU, both already laid out with these times. The MHU's window
-starts at the L2's share of the period and ends where the data cache's
-window to ``dc_cb_wr_ready`` begins, which has 300 ps for a path of 282 ps
-before placement, so neither end can move. The data cache's fill completion
-is an MHU net, so its window stays. A joined layout of the block would place
-no buffer at these unit ports, and the joined block meets timing before
-placement (section 8.1.1), but it has not been laid out.
-
-The load queue has not been laid out with this RTL or these budgets,
-because its detailed routing needs about 19 GB and over an hour alone, which
-did not fit beside the other layouts. Its last layout, on its RTL before the
-non-cacheable start and replay-mark repairs and with the earlier budgets of
-section 8.1.2, met every target: 53,005 cells placed at ``ENTRIES 8``,
-6,251.6 um2, 30.7 % utilization, 0 open nets, 0 DRC violations, WC setup +33.4 ps, WC hold
-+42.8 ps, BC setup +610.7 ps and BC hold +31.7 ps, with a detailed-routing
-peak of 18.7 GB.
+before placement. Without the buffers the MHU met its targets and the stack
+cache's kill path left its worst place, but the stack cache still misses on
+a path that enters at a port and ends at a data macro. A joined layout of the
+block would place no buffer at these unit ports, and the joined block meets
+timing before placement (section 8.1.1), but it has not been laid out.
 
 Sizes below the defaults are built only for layout. They pass lint and
 synthesis, but ``make test`` runs none of them, because the testbench and the

@@ -120,6 +120,16 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.45
 
+# The units below pass nets from an input to an output in the same cycle
+# through windows of 100 to 700 ps. Placement puts a buffer at every port,
+# which takes 150 to 200 ps of such a path, while in the joined block these
+# nets meet no port. Their ports are left unbuffered, and the driving cell
+# and load of the constraint file stand for the unit on the far side.
+WD_UNBUFFERED_UNITS       = wd_mhu wd_sc wd_dc
+ifneq ($(filter $(WD_TOP),$(WD_UNBUFFERED_UNITS)),)
+export DONT_BUFFER_PORTS  = 1
+endif
+
 # Clock tree buffers up to x8, since a BUFx24 leaf buffer of the stack cache
 # could not be legalized between its macros (DPL-0036)
 export CTS_BUF_LIST      ?= BUFx4_ASAP7_75t_R BUFx8_ASAP7_75t_R

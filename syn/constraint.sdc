@@ -130,14 +130,15 @@ set_boundary 2050 {lq_dc_index_e2}
 
 # E3 requests, formed from the DTLB response of the same cycle
 set_boundary 1300 {lq_dc_req_e3 lq_sc_rd_req lq_sq_fwd_req_e3}
-set_boundary 700  {dtlb_sq_rsp}
 set_boundary 850  {sq_dtlb_req}
 
 # The store-data wake passes the DTLB response's valid bit through the store
-# queue (about 445 ps) and feeds the load queue's replay marks. The DTLB side
-# is fixed at 700 ps, which leaves a window of about 25 ps, and the value
-# sits in its middle.
-set_boundary 1157 {sq_lq_data}
+# queue (about 450 ps) and feeds the load queue's near search. The DTLB
+# drives its store-pipe response from flops with about 500 ps to spare, so
+# it settles early to leave the wake a window of 560 ps, and the load queue
+# about 120 ps more than the wake took before placement.
+set_boundary 480  {dtlb_sq_rsp}
+set_boundary 1040 {sq_lq_data}
 
 # Cache read responses, early for the load queue's ordering searches. The
 # MHU's miss response passes the caches' miss requests through in the same
@@ -176,16 +177,21 @@ set_boundary_lanes 800  {sq_lq_fwd_rsp_e4} 135 150 152 2
 set_boundary_lanes 1080 {sq_lq_fwd_rsp_e4} 0   5   152 2
 
 # Coherence requests pass the L2 snoop through, and the data cache passes
-# its request on to the commit buffer's write ready. The stack cache only
+# its request on to the commit buffer's write ready. The MHU reads the
+# commit-buffer write with about 500 ps to spare, so the chain settles late
+# to leave the snoop path through the MHU 680 ps. The stack cache only
 # registers its request, so that one settles later.
-set_boundary 1350 {mhu_dc_coh_req}
+set_boundary 1430 {mhu_dc_coh_req}
 set_boundary 1600 {mhu_sc_coh_req}
-set_boundary 1650 {dc_cb_wr_ready}
-set_boundary 1700 {cb_mhu_dc_write}
+set_boundary 1730 {dc_cb_wr_ready}
+set_boundary 1780 {cb_mhu_dc_write}
 set_boundary 850  {cb_mhu_sc_write}
 
-# Fill completion is wired from the fill request in each cache
-set_boundary 900  {dc_mhu_fill_done sc_mhu_fill_done}
+# The data cache wires its fill completion from the fill request, and the
+# MHU has about 800 ps to spare behind it. The stack cache's comes from its
+# fill flops.
+set_boundary 1150 {dc_mhu_fill_done}
+set_boundary 900  {sc_mhu_fill_done}
 
 # Stack-cache victim. Its valid bit (552) starts the MHU's longest path,
 # through the invalidation and the hold logic into the owed snoop line, and

@@ -142,14 +142,14 @@ last clean-clone run of `.ci/run` (commit 460d57f). The Verification document de
 | `random_system`, 1,200 calls                        | every seed, every build      | default seed on all 8 builds (53 to 96 s, 50 of 50 kinds of system uop, 1,226 to 1,467 evictions, 22 to 27 SC outcomes decided by an eviction); seeds 1 to 10: 10 of 10 on 000, and on 111 9 of 10 before snoops were accepted beside fills (seed 9 failed) | `make test` (`random_system`), `dv/tb/run.sh` |
 | random seeds (200 on 111, 000 and unit, 50 on others) | every seed, every build    | on 111: 1,196 of 1,200 for six tests (one checker fault, fixed; three time-outs under memory pressure, pass on rerun); on 000: 951 of 954 run (two of that checker fault, one `a_atomic_done_in_hold`, fixed); `snoop_stress` and `random_stream` 400 of 400 on 111 at commit 62f9629 and 400 of 400 on 000 at commit ea047a9; unit 400 of 400 on older RTL; other builds not run | `make regress`                            |
 | block clock, before placement                       | 2.5 ns                       | WC setup +23.6 ps, BC setup +595.3 ps, hold +23.1 ps WC and +12.1 ps BC (1,352,421 cells) | `make synth`, then `syn/run.sh sta`       |
-| every unit alone, before placement                  | 2.5 ns                       | with the port budgets of `syn/constraint.sdc`: 9 of 9 units meet (worst +8.9 ps, `wd_sc`), hold and BC setup met in every unit, on the same netlists | `make synth`, then `syn/run.sh sta <unit>` |
-| layout, unit by unit                                | routed, 0 DRC, no neg. slack | this RTL and port budgets, 0 open nets and 0 DRC on every run: `wd_rvt` (sp and s0, 1 checkpoint, 2 decode slots, 3 learn ports), `wd_sq` (4 entries, 1 commit-buffer entry), `wd_eau` (4 micro-TLB, 8 EIQ, 8 disambiguator entries), `wd_dtlb` (24 entries) and `wd_regs` meet every target, worst WC setup +11.1 ps (`wd_eau`); `wd_mhu` (1 MSHR) WC -60.8 ps, `wd_sc` (8 sets) WC -144.0 ps and BC -11.9 ps, `wd_dc` (4 ways) WC -34.7 ps, each on a path through the unit; `wd_lq` not laid out on this RTL | `make pnr`                                |
+| every unit alone, before placement                  | 2.5 ns                       | with the port budgets of `syn/constraint.sdc`: 9 of 9 units meet (worst +8.9 ps, `wd_sc`), hold and BC setup met in every unit, on the same netlists, timed before three port groups moved; the reduced netlists of `wd_mhu`, `wd_dc`, `wd_sq` and `wd_dtlb` meet the present file (worst +16.2 ps) | `make synth`, then `syn/run.sh sta <unit>` |
+| layout, unit by unit                                | routed, 0 DRC, no neg. slack | this RTL before the `wd_lq` and `wd_dc_shared` splits, 0 open nets and 0 DRC on every run: `wd_rvt` (sp and s0, 1 checkpoint, 2 decode slots, 3 learn ports), `wd_sq` (4 entries, 1 commit-buffer entry), `wd_mhu` (1 MSHR, second run, ports unbuffered), `wd_eau` (4 micro-TLB, 8 EIQ, 8 disambiguator entries), `wd_dtlb` (24 entries) and `wd_regs` meet every target, worst WC setup +11.1 ps (`wd_eau`); `wd_sc` (8 sets) WC -65.4 ps on its second run, `wd_dc` (4 ways) WC -34.7 ps on its second run, `wd_lq` (8 entries) WC -65.4 ps on its second run (first -73.2 ps); `wd_sq`, `wd_dtlb` and `wd_dc` laid out with earlier port times | `make pnr`                                |
 | gate-level reset check from X                       | every unit                   | every output classed by the port tables (Interface Specification, sections 3 and 10): 9 of 9 unit netlists of `make synth` on this RTL pass, routed netlists not checked | `make synth`, then `syn/run.sh gate`      |
 | one top-level test on a unit netlist                | every unit                   | 9 of 9 unit netlists of this RTL pass (the tracker's of 09c7396), each with the tests of its earlier runs, for example `wd_rvt` (`four_sp_updates`), `wd_lq` (`snoop_replay`) and `wd_sq` (`forward_bytes`) | `make synth`, then `syn/run.sh gate-test` |
 | line and branch coverage, every unit                | 90 % each                    | 100 %, except data-cache lines 99.4 % and branches 98.1 %, stack-cache lines 99.1 %      | `make coverage`                           |
 | cover points hit                                    | every point                  | 96 of 96                                                                                  | `make coverage`                           |
 | mutants killed                                      | 30, at most 2 waived         | 30 of 30 live rows, none waived                                                           | `make mutants`                            |
-| protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 2,367,733 states; 9 of 9 fault runs report an error                  | `make model`                              |
+| protocol models                                     | pass within 300 s each       | 6 of 6 pass, at most 2,367,733 states and 284 s; 9 of 9 fault runs report an error | `make model`                              |
 | CI run time                                         | about 30 minutes             | 1,258 s on 8 cores, 5,930 CPU s (limit about 11,000); 1,077 passed and the 24 listed known failures | `make ci`                                 |
 
 ## 5. Known issues
@@ -172,11 +172,11 @@ run. Each line below gives an issue and its reason.
 - No test counts a store completion in the cycle its uop is squashed, so that rule rests on the core model's check of every completion.
 - A snoop of a held line, and every snoop behind it on the channel, can wait up to 145 cycles before it is accepted (Interface Specification, section 7.1), because the constrained LR/SC guarantee and load progress need the holds; the worst measured is 61 cycles from the offer (`random_system` on 000).
 - The testbench cannot see the holds, so it classes a snoop as held from the loads and atomics of its line at the core ports, and a snoop refused only in its first offer cycle by another line's load hold counts as not held.
-- The reduced layout of `wd_mhu` misses WC setup by 60.8 ps from `l2_mhu_snp` through the snoop decode to `mhu_dc_coh_req`, a path through the unit whose 600 ps window between the L2's share and the data cache's own narrow window cannot widen (`make pnr`).
-- The reduced layout of `wd_sc` misses WC setup by 144.0 ps and BC setup by 11.9 ps from `eau_sc_rd_kill` to `sc_mhu_miss`, a path through the unit with a 120 ps window between two units already laid out (`make pnr`).
-- The reduced layout of `wd_dc` misses WC setup by 34.7 ps in its second run (first run -87.4 ps), on `mhu_dc_fill` to `dc_mhu_fill_done`, a path through the unit with a 100 ps window that port buffers exceed; the load-queue read-response fields of both caches keep windows of 80 to 245 ps for the same kind of path (`make pnr`).
-- The load queue has not been laid out with this RTL and port budgets, because its detailed routing needs about 19 GB and over an hour alone; its last layout, on its RTL before the non-cacheable start and replay-mark repairs and with the earlier budgets, met every target (`make pnr`).
-- The port budgets of the stack-cache victim's valid bit and of the store-data wake leave about 9 ps and 12 ps to each side before placement (`syn/run.sh sta <unit>`), which wire delay in a joined layout can use up.
+- The reduced layout of `wd_sc` misses WC setup by 65.4 ps in its second run, with unbuffered ports (first run -144.0 ps from `eau_sc_rd_kill` to `sc_mhu_miss`), from `lq_sc_rd_req` to the read enable of a data macro, where three hold buffers and the macro's setup take 168 ps of a path that had 404 ps to spare before placement (`make pnr`).
+- The reduced layout of `wd_dc` misses WC setup by 34.7 ps in its second run (first run -87.4 ps), on `mhu_dc_fill` to `dc_mhu_fill_done`, a path through the unit whose 100 ps window port buffers exceeded; the present port times give it 350 ps and unbuffered ports, but it has not been laid out with them, and the load-queue read-response fields of both caches keep windows of 80 to 245 ps for the same kind of path (`make pnr`).
+- The reduced layout of `wd_lq` misses WC setup by 65.4 ps in its second run (first run -73.2 ps on the store-data wake), from the stack cache's miss acceptance (`sc_lq_rd_rsp` bit 282) through the near search, a cache-to-MHU-to-cache chain in one cycle that only an RTL change can shorten (`make pnr`).
+- The port budget of the stack-cache victim's valid bit leaves about 9 ps to each side before placement (`syn/run.sh sta <unit>`), which wire delay in a joined layout can use up.
+- `wd_sq` and `wd_dtlb` were laid out before `dc_cb_wr_ready` and `dtlb_sq_rsp` took their present times, so for those ports their layouts rest on reduced netlists timed before placement with the present file (+99.7 ps and +306.6 ps), because the layouts did not fit in the time (`make pnr`).
 - The joined block has not been laid out or timed after placement, because the units are laid out alone and at reduced sizes.
 - The data cache's coherence ready can be low for up to 3 cycles in a row (Microarchitecture document, section 4.4), because an atomic refused for a cycle takes the next shared-pipe cycle ahead of coherence lookups.
 - The store install hold lasts at most LOAD_HOLD cycles, so a commit-buffer write queued behind other entries for longer can lose its line to a snoop and ask for it again (found by reasoning, not run).
@@ -190,13 +190,13 @@ run. Each line below gives an issue and its reason.
 - `spec_amo_acquire` checks acquire order only with the lock line fetched after the second agent's writes, because an atomic that hits its lock line gives the second agent no write to order.
 - `review_squash_pregrant` squashes no later than 3 cycles after the grant, so no squashed load in it has a result before its squash.
 - The tracker's reduced layout build narrows its ports (two decode slots, three learn ports) and the miss-handling unit's has one MSHR, so their layouts do not cover the full-size in-group chain, learn select and MSHR selects.
-- The load queue's layout size (8 entries, the smallest size the unit allows) is above the 40,000 cells of one layout, at 50,195 cells, and its layout needed 18.7 GB in detailed routing.
+- The load queue's layout size (8 entries, the smallest size the unit allows) is above the 40,000 cells of one layout, at 50,195 cells after synthesis and 54,128 placed, and its layout needed 19.7 GB in detailed routing.
 - The data cache's reduced layout places the full tag RAM, because its tag macros keep their full width at 4 ways.
 - The full-size data cache after its way-count parameter rests on the tests and a comparison of the pseudo-LRU functions, because a Yosys equivalence check did not finish in 20 minutes.
 - The split of the load queue into `wd_lq`, `wd_lq_pick` and `wd_lq_settle` is proven equivalent to the module before it only at `ENTRIES` 8, because at the default size the Yosys check ran out of its 6 GB memory limit (Verification document, section 8.3), so the default size rests on that proof and the tests.
 - The netlists and layouts of section 4 were made from the RTL before `wd_lq` and `wd_dc_shared` were split, which Verification document section 8.3 proves equivalent at `ENTRIES` 8 and at the data cache's default and 4-way sizes, not at the load queue's default size.
 - The gate-level reset check has not run on the joined block netlist (Icarus passed 14 GB) or on any routed netlist of this RTL.
-- The reduced miss-handling netlist has 55,185 cells and its layout 58,644, above the 40,000 of one layout (`syn/config.mk` lists 33,009 from an older RTL); the cause has not been looked into.
+- The reduced miss-handling netlist has 55,185 cells and its layouts 58,644 and 53,871, above the 40,000 of one layout (`syn/config.mk` lists 33,009 from an older RTL); the cause has not been looked into.
 - Unit sizes below the defaults are built only for layout and no `make test` run covers them, because the testbench and the block checker assume the default sizes.
 - `make regress` has run its release scope only for `random_quiet`, `random_squash`, `reset_traffic`, `snoop_burst`, `forward_bytes` and `lrsc_progress` on 111 and for the first five on 000 (`forward_bytes` to seed 154), because of time; `snoop_stress`, `random_stream` and the tracker unit testbench ran on older RTL, and the other six builds have not run.
 - `random_stream+52@000` and `random_squash+40@000` failed `a_atomic_done_in_hold` before the snoop hold register was reworked and pass since; whether their cause was the completion-port wait fixed for `random_squash+126@000` (an atomic's completion held behind younger store completions) was not checked.
