@@ -3706,9 +3706,9 @@ Unit         Build parameters             File  Cells   Area um2  Util.  DRC  WC
                                                                                                                 20.3 GB
 ``wd_sq``    ``ENTRIES 4 CB_DEPTH 1``     C     30,716  3,699.8   31.3%  0    +31.5    +32.8   +253.5   +29.7   14 min,
                                                                                                                 12.6 GB
-``wd_mhu``   ``MSHR_DEPTH 1``,             B     58,644  6,782.6   31.4%  0    -60.8    +59.3   +106.2   +30.8   31 min,
+``wd_mhu``   ``MSHR_DEPTH 1``,            B     58,644  6,782.6   31.4%  0    -60.8    +59.3   +106.2   +30.8   31 min,
              ``WB_DEPTH 2``, first run                                                                          21.8 GB
-``wd_mhu``   ``MSHR_DEPTH 1``,             D     53,871  6,461.9   29.9%  0    +12.1    +41.1   +112.8   +27.9   57 min,
+``wd_mhu``   ``MSHR_DEPTH 1``,            D     53,871  6,461.9   29.9%  0    +12.1    +41.1   +112.8   +27.9   57 min,
              ``WB_DEPTH 2``, second run                                                                         21.0 GB
 ``wd_eau``   ``UTLB_DEPTH 4 EIQ_DEPTH 8   B     33,278  4,223.2   31.7%  0    +11.1    +33.7   +114.7   +25.5   21 min,
              FED_DEPTH 8``                                                                                      14.3 GB
